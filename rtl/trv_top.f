@@ -1,0 +1,13 @@
++incdir+${TRV_RTL}
+${TRV_RTL}/trv_ram_1r1w.v
+${TRV_RTL}/trv_fifo.v
+${TRV_RTL}/trv_rr_arb.v
+${TRV_RTL}/trv_tlrx.v
+${TRV_RTL}/trv_fc.v
+${TRV_RTL}/trv_ctn.v
+${TRV_RTL}/trv_ord.v
+${TRV_RTL}/trv_dmaw.v
+${TRV_RTL}/trv_dmar.v
+${TRV_RTL}/trv_obreq.v
+${TRV_RTL}/trv_regs.v
+${TRV_RTL}/trv_top.v
