@@ -1,0 +1,490 @@
+==========================================
+Torrevieja-RC Interface Specification
+==========================================
+
+1 Design
+========
+
+Torrevieja-RC is a PCI Express 5.0 root complex with four x4 root ports. Each
+root port faces a data link layer controller (DLL) through a 512-bit TLP
+stream in each direction. CPU requests enter on one AXI4 slave (``s_axi``),
+device DMA leaves on two AXI4 masters (``m_axi0``, ``m_axi1``) interleaved on
+4 KB, and software controls the block through an APB4 slave. Every port is
+synchronous to ``clk`` (425 MHz). ``rst_n`` is a synchronous active-low reset.
+
+This document states what is seen at the ports. It is the specification the
+reference model and the tests are written from. The internal structure is
+described in the Torrevieja-RC Microarchitecture document and the inbound
+ordering implementation in the Torrevieja-RC Ordering Engine document.
+
+2 Ports
+=======
+
+Per-port signals are packed vectors, port 0 in the least significant
+position. ``P`` is the number of ports (4). The ports are listed in the
+following table.
+
+================== ====== ============= ==================================================
+Signal             Dir    Width         Description
+================== ====== ============= ==================================================
+clk                in     1             Core clock
+rst_n              in     1             Synchronous reset, active low
+s_rx_valid         in     P             Receive beat valid
+s_rx_ready         out    P             Receive beat accepted
+s_rx_sop           in     P             First beat of a TLP
+s_rx_eop           in     P             Last beat of a TLP
+s_rx_data          in     512 P         Receive beat
+s_rx_last_dw       in     4 P           Index of the last valid DW on the eop beat
+m_tx_valid         out    P             Transmit beat valid
+m_tx_ready         in     P             Transmit beat accepted
+m_tx_sop           out    P             First beat of a TLP
+m_tx_eop           out    P             Last beat of a TLP
+m_tx_data          out    512 P         Transmit beat
+m_tx_last_dw       out    4 P           Index of the last valid DW on the eop beat
+m_tx_nullify       out    P             On the eop beat: discard this TLP
+rxfc_ph_inc        out    8 P           Posted header credits freed this cycle
+rxfc_pd_inc        out    12 P          Posted data credits freed this cycle
+rxfc_nph_inc       out    8 P           Non-posted header credits freed this cycle
+rxfc_npd_inc       out    12 P          Non-posted data credits freed this cycle
+txfc_ph_limit      in     8 P           Link partner posted header credit limit
+txfc_pd_limit      in     12 P          Link partner posted data credit limit
+txfc_nph_limit     in     8 P           Non-posted header credit limit
+txfc_npd_limit     in     12 P          Non-posted data credit limit
+txfc_cplh_limit    in     8 P           Completion header credit limit
+txfc_cpld_limit    in     12 P          Completion data credit limit
+txfc_inf           in     6 P           Infinite flags: PH, PD, NPH, NPD, CPLH, CPLD (bit 0 to 5)
+link_up            in     P             Data link layer up
+link_disable       out    P             Hold the link down
+s_axi_*            slave  AXI4          CPU requests and ECAM, 512-bit data, 48-bit address, 8-bit ID
+m_axi0_*           master AXI4          DMA to memory, 512-bit data, 64-bit address, 6-bit ID, 16-bit user
+m_axi1_*           master AXI4          As m_axi0
+s_apb_*            slave  APB4          Control, 16-bit address, 32-bit data
+irq_err            out    P             Error interrupt level per port
+irq_intx           out    4 P           INTA to INTD levels per port (bit 4p is INTA of port p)
+================== ====== ============= ==================================================
+
+The AXI4 channels carry the usual signals (``awid``, ``awaddr``, ``awlen``,
+``awsize``, ``awburst``, ``awcache``, ``awprot``, ``awvalid``, ``awready``,
+``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``,
+``bready``, and the same for reads). ``s_axi`` also has ``awlock`` and ``arlock``,
+and the masters have ``awuser`` and ``aruser`` instead. Region, QoS and
+``wuser`` are not used.
+
+3 TLP Streams
+=============
+
+3.1 Format
+----------
+
+A beat moves when valid and ready are both high. A TLP starts in DW 0 of its
+sop beat and occupies consecutive DWs. DW i of a beat is ``data[32i+31:32i]``.
+A header DW holds its value as the PCI Express Base Specification writes it
+(bit 31 is bit 7 of header byte 0). The payload follows the header directly,
+with no padding, and the payload byte at bus address A sits in byte lane
+``A mod 4`` of its DW. On the eop beat ``last_dw`` is the index of the last DW
+of the TLP, and DWs above it are don't care. A TLP of one beat has sop and
+eop together. This is the layout cocotbext-pcie gives when its TLP byte image
+is cut into 64-byte beats. TLP prefixes and ECRC are not carried (TD must be
+0).
+
+3.2 Receive
+-----------
+
+``s_rx_ready`` is high whenever the block can take a beat. It is low in reset
+and may be low for any number of cycles. The block does not require a gap
+between TLPs and takes one beat per cycle at most.
+
+3.3 Transmit
+------------
+
+Once a TLP has started, the block presents its next beat in every cycle
+until eop, so ``m_tx_valid`` stays high from sop to eop while ``m_tx_ready`` is
+low. A TLP is only ended early by containment (section 11). It then ends
+with a beat carrying ``m_tx_eop`` and ``m_tx_nullify``, and the DLL must
+discard the whole TLP. ``m_tx_nullify`` is low on every other beat.
+
+4 Flow Control
+==============
+
+4.1 Receive credits
+-------------------
+
+The block advertises credits by increments. In the first cycle after
+``link_up`` rises it returns the full advertisement in one increment, given
+in the following table, and afterwards it returns credits as the block frees
+them. The DLL's credits allocated for a class are the sum of the increments
+since ``link_up`` rose. Completion credits are infinite, and the DLL advertises
+them as such.
+
+========= ============ ===========================================
+Class     Advertised   Backed by
+========= ============ ===========================================
+PH        32           Posted descriptors
+PD        384          128-line posted buffer, one line lost per TLP
+NPH       32           Non-posted queue
+NPD       64           Non-posted data, discarded after the header
+CPLH      infinite     Completion space reserved at request issue
+CPLD      infinite     As CPLH
+========= ============ ===========================================
+
+A posted TLP's credits (one PH, and PD equal to its length in DW divided by 4
+and rounded up) return after the TLP has been disposed of: written to
+memory as far as the last W beat, copied to a peer port, or dropped. A
+non-posted TLP's credits return when it leaves the non-posted queue. All
+increments are zero while ``link_up`` is low. A receiver that checks the block
+(the DLL model) must flag any TLP the DLL sends beyond its credits as an
+error of the DLL.
+
+4.2 Transmit credits
+--------------------
+
+``txfc_*_limit`` are the link partner's credit limits, modulo 256 for headers
+and 4096 for data, as UpdateFC carries them. A set ``txfc_inf`` bit marks a
+class as infinite. The block counts credits consumed per class from the rise
+of ``link_up`` and starts a TLP only when ``(limit - consumed - needed) mod 2^N``
+is at most ``2^(N-1)`` for both header and data (N is 8 or 12). A TLP without
+data needs no data credit.
+
+5 Links
+=======
+
+``link_disable`` is high in reset and while the port is contained or
+containing with its link enable bit clear. Bring-up and recovery are one
+sequence:
+
+1. Program the port's shadow registers (section 12).
+2. Set LINK_CTRL.EN of the port. ``link_disable`` falls.
+3. Wait for ``link_up``.
+4. Commit the port. The port enters RUNNING.
+
+A commit while ``link_up`` is low leaves a contained port contained. ``link_up``
+falling while the port is RUNNING is a surprise link-down (section 11).
+Transmit credit counters restart at every rise of ``link_up``.
+
+6 Inbound Requests
+==================
+
+6.1 Routing
+-----------
+
+Each received TLP is checked completely (section 6.2) before it is acted on.
+It is then routed as given in the following table. The Requester ID of a
+port is bus 0, device equal to the port number, function 0.
+
+============================================= ===============================================
+TLP                                           Outcome
+============================================= ===============================================
+MWr to memory                                 Written through m_axi (address bit 12 picks the master)
+MWr inside the port's MSI window              Written through m_axi after every earlier write (section 8)
+MWr inside another port's memory or           Copied to that port's transmit stream when peer-to-peer
+prefetchable window                           is enabled on the receiving port and the target port is
+                                              running, otherwise dropped and logged (P2P_DROP)
+MRd (3 DW or 4 DW)                            Read through m_axi, answered with CplD (section 6.4)
+MRd with length 1 and first byte enables 0    Zero-length read: answered with one CplD of one DW, byte count 1, no
+                                              memory access, after every earlier write
+Cpl, CplD for an outstanding tag of the port  Ends the outbound request (section 10)
+Cpl, CplD otherwise                           Dropped, logged as unexpected (UNEXP_CPL)
+ERR_COR, ERR_NONFATAL, ERR_FATAL              Source ID logged, the two uncorrectable kinds trigger containment
+                                              when enabled
+Assert_INTx, Deassert_INTx                    INTx level of the port changes after every earlier write
+PM_PME                                        Logged (PME)
+Other messages                                Dropped and counted (MSG_OTHER)
+I/O, configuration, atomic, locked read,      Posted: dropped and logged (UNSUP_REQ). Non-posted: answered
+vendor and other request types                with a UR completion, no memory access
+============================================= ===============================================
+
+Windows are inclusive ranges. The memory window is
+``[MEM_BASE << 20, (MEM_LIMIT << 20) | 0xFFFFF]`` in the 32-bit space, the
+prefetchable window is the same on 64-bit addresses, and the MSI window is
+``[MSI_BASE << 12, (MSI_LIMIT << 12) | 0xFFF]``. A window whose base is above
+its limit is closed. The MSI window is checked before the peer windows.
+
+6.2 Checks
+----------
+
+A TLP that fails a check is dropped whole, its credits are returned, and the
+event is logged with the TLP's header in the first-error header log. The
+checks are given in the following table in priority order.
+
+====================================================== ==================== ==============
+Check                                                  Event                Containment
+====================================================== ==================== ==============
+Fmt/Type not defined, TD set, prefix present           MALFORMED            malformed
+Header and payload length against the beats received   MALFORMED            malformed
+Payload larger than the port's maximum payload size    MALFORMED            malformed
+Request crosses a 4 KB boundary                        MALFORMED            malformed
+Byte enables invalid (LBE zero with length above 1,    MALFORMED            malformed
+LBE non-zero with length 1, non-contiguous FBE or LBE
+with length 2 and above when contiguous is required)
+Requester ID bus outside secondary to subordinate      BUS_RANGE            none
+Poisoned (EP set) request with data                    POISONED             none
+====================================================== ==================== ==============
+
+A non-posted request that fails the bus-range check is answered with a UR
+completion. A poisoned CplD is not dropped here. It ends its request with
+the error response (section 10).
+
+6.3 Posted writes to memory
+---------------------------
+
+A posted write becomes one AXI write burst on the master chosen by address
+bit 12. A write never crosses 4 KB, so it never spans both masters. The AW
+and W fields are given in the following table.
+
+========== =====================================================================
+Field      Value
+========== =====================================================================
+AWID       Port number
+AWADDR     TLP address with bits 5:0 cleared
+AWLEN      Number of 64-byte blocks the payload touches, minus one
+AWSIZE     6 (64 bytes)
+AWBURST    INCR
+AWCACHE    4'b0011 (normal, non-cacheable, bufferable)
+AWPROT     3'b000
+AWUSER     Requester ID of the TLP
+WDATA      Payload in address lanes (byte at address A in lane A mod 64)
+WSTRB      Bytes written: the payload range, less the bytes that FBE and LBE clear
+========== =====================================================================
+
+A BRESP other than OKAY is logged (BRESP_ERR). A posted write has no
+completion, so nothing else happens.
+
+6.4 Reads and completions
+-------------------------
+
+A read of up to 512 bytes becomes one AXI read burst (ARSIZE 6, INCR,
+ARADDR with bits 5:0 cleared, ARLEN blocks touched minus one). A longer read
+is split into bursts of at most 512 bytes. ARID is chosen by the block and has
+no meaning outside it. ARUSER is the Requester ID, ARCACHE 4'b0011 and ARPROT
+3'b000.
+
+Completions of one request return in address order. Each completion carries
+at most the port's maximum payload size and ends on a read completion
+boundary (RCB, 64 or 128 bytes per port) unless it is the last. The block
+sends the largest completion these rules allow. Header fields follow the
+PCI Express Base Specification. The Completer ID is the port's Requester ID,
+the Requester ID, tag, TC and attributes (RO, IDO, NS) are the request's,
+status is SC, byte count is the number of bytes still to be returned
+including this completion, and lower address is the address of the first
+enabled byte of this completion (bits 6:0).
+
+An RRESP of SLVERR ends the request with a completion with status CA for the
+remaining bytes, and DECERR with status UR. Data already sent stays valid.
+Both are logged (RRESP_ERR). A UR completion for an unsupported request has
+byte count 4 and lower address 0.
+
+6.5 Messages and interrupts
+---------------------------
+
+The Requester ID of ERR_COR, ERR_NONFATAL and ERR_FATAL is kept as the error
+source ID. Assert_INTx sets and Deassert_INTx clears the port's INTx level,
+and ``irq_intx`` shows each level that is enabled. MSI and MSI-X are ordinary
+memory writes and need no support beyond the MSI window ordering rule.
+
+7 Memory Masters
+================
+
+Both masters follow AXI4. The block keeps at most 128 writes and 64 reads
+outstanding per master. The block relies on one property of the SoC
+interconnect: writes with the same AWID on one master are observed in
+memory in the order they were issued (ordered write observation). B
+responses of one AWID return in order, and B responses of different AWIDs and
+R data of different ARIDs may return in any order. Each master must accept
+W beats before their AW and must not make AW wait for W, or W for AW.
+
+8 Inbound Ordering
+==================
+
+The block keeps the PCI Express ordering rules for each port's inbound
+traffic. A write is complete when its B response has been received, or for a
+peer write when the peer port's transmit queue has taken it. A barrier is a
+TLP that is released only after earlier writes of its port are complete. The
+rules are given in the following table. Only the later TLP's RO and IDO
+attributes relax them.
+
+===================================================== =================================================
+Later TLP                                             Released after
+===================================================== =================================================
+Read (including zero-length)                          Every earlier write of the port
+Completion, MSI-window write, INTx message            Every earlier write of the port
+Write without RO, when earlier writes of the port     Every earlier write of the port
+are still incomplete on another destination
+Write without RO, when every incomplete earlier       Nothing (same AWID keeps the order)
+write of the port has the same destination
+Any of the above with IDO                             Only earlier writes with the same Requester ID stream
+                                                      (RID bits 1:0), the Completer ID for a completion
+Write, completion or MSI-window write with RO         Nothing
+===================================================== =================================================
+
+Destinations are master 0, master 1 and each peer port. In relaxed mode
+(per port) the destination rule is dropped and a write without RO waits for
+nothing. A read or any non-posted TLP never delays a posted TLP. Traffic of
+different ports is not ordered.
+
+The outcomes where two requests meet on one address are the following.
+
+* Two writes of one port to one address are written in arrival order when
+  neither has RO, or when both go to one master (same AWID). A later RO
+  write to another destination may be observed first, which only happens to
+  one address through aliasing and is allowed by PCI Express.
+* A read of one port returns the data of every earlier write of that port
+  to the same address, because the read is a barrier.
+* Writes and reads of different ports to one address are not ordered. The
+  order is free.
+* A zero-length read is answered only after every earlier write of its port
+  is complete, so it works as a flush.
+
+9 Outbound Requests
+===================
+
+9.1 Decode
+----------
+
+Each s_axi request is decoded by its start address as given in the
+following table. The ECAM window is the 256 MB at ``ECAM_BASE << 28``, with bus
+in address bits 27:20, device in 19:15, function in 14:12 and the register
+DW in 11:2.
+
+===================================================== ===========================================
+Address                                               Outcome
+===================================================== ===========================================
+ECAM, bus 0, device below P, function 0               Root port type-1 header (section 12.3)
+ECAM, bus 0, other device or function                 Reads all-ones, writes OKAY, no TLP
+ECAM, bus equal to a port's secondary bus, device 0   Type 0 configuration request to that port
+ECAM, bus equal to a port's secondary bus, device >0  Reads all-ones, writes OKAY, no TLP
+ECAM, bus above secondary and up to subordinate       Type 1 configuration request to that port
+ECAM, bus claimed by no port                          Reads all-ones, writes OKAY, no TLP
+Memory or prefetchable window of a port               Memory request to that port
+Anything else                                         DECERR
+===================================================== ===========================================
+
+A request to a port that is not RUNNING sends no TLP and is answered at
+once with the port's error response (all-ones for configuration reads).
+
+9.2 Requests
+------------
+
+Outbound TLPs carry the port's Requester ID, TC 0, attributes 0 and a
+3-DW header below 4 GB, 4 DW above. The tag is ``{generation[2:0], index[4:0]}``
+with 32 indexes per port. A write becomes one or more MWr TLPs, split at the
+port's maximum payload size and wherever the strobes of a beat can't be
+expressed with first and last byte enables. Its B response (OKAY) is given
+once every TLP of the write is in the transmit queue. A read becomes one MRd
+of the bytes it spans. A configuration read or write becomes a CfgRd or
+CfgWr of one DW, and a configuration write is answered when its completion
+returns.
+
+Reads longer than 512 bytes, reads of more than 64 beats, WRAP and FIXED
+bursts, and writes with a strobe pattern that would need more than one TLP
+per beat are answered SLVERR with no TLP. Responses with one AXI ID return
+in request order, and responses with different IDs may return in any order.
+A read or configuration write whose ID has requests outstanding at another
+port waits until they are answered. Posted writes are sent at once and only
+their B responses keep ID order.
+
+9.3 Transmit order
+------------------
+
+Each port's transmit stream keeps three classes. A non-posted request or a
+completion is not sent before every posted TLP queued for that port before
+it, except a completion with RO. Posted TLPs and completions pass a
+non-posted request that waits for credits. A write followed on s_axi by a
+read to the same device, with the read issued after the write's B response,
+is therefore seen by the device in that order.
+
+10 Outbound Completions
+=======================
+
+A read is answered when its last completion has been received and every
+earlier write of that port is complete (completions obey section 8). R data
+is in address lanes, one beat per 64-byte block of the AXI transfer. Byte
+count and lower address of each completion are checked, and a completion
+that does not match is treated as malformed.
+
+The port's error response (ERR_MODE) decides how an error is answered: SLVERR
+(mode 0), or all-ones data with OKAY (mode 1). Configuration reads always get
+all-ones data with OKAY on an error, and configuration writes OKAY. The error
+cases are given in the following table.
+
+==================================== ======================================
+Case                                 Answer
+==================================== ======================================
+Completion status UR, CA or CRS      Error response, CPL_ERR logged
+Poisoned CplD                        Error response, POISONED logged
+Completion timeout                   Error response, CPL_TIMEOUT logged, containment when enabled
+Port contained with the read pending Error response
+==================================== ======================================
+
+Every tag is answered exactly once. The completion timer runs from the cycle
+the request is queued to the cycle its last completion arrives, with the
+period in COMPLETION_TIMEOUT. When the last completion arrives in the cycle
+the timeout would fire, the completion wins. A completion for a tag that has
+been answered is dropped, and a timed-out tag is not reused for one further
+timeout period. Its generation changes at each reuse, so a late completion
+is unexpected.
+
+11 Containment
+==============
+
+Each port is in one of three states, given in the following table.
+
+============ =================================================== ============================================
+State        Entered on                                          Behaviour
+============ =================================================== ============================================
+CONTAINED    Reset, or the end of a containment                  No traffic, link held down until enabled
+RUNNING      Commit while ``link_up`` is high                    Normal traffic
+CONTAINING   A trigger while RUNNING                             Transmit stopped, receive discarded, link
+                                                                 disabled, everything owed answered
+============ =================================================== ============================================
+
+The triggers are surprise link-down (always enabled), ERR_FATAL,
+ERR_NONFATAL, completion timeout, malformed TLP and transmit stall, each with
+its enable bit. A transmit stall is a transmit class head that has waited for
+credits longer than the port's stall timeout. A disabled trigger is still
+logged. Entry to CONTAINING clears LINK_CTRL.EN.
+
+If a trigger is seen in cycle t, no beat is presented on the port's
+``m_tx_valid`` from cycle t+3 on (a TLP in progress is ended with nullify), and
+receive beats from cycle t+3 on are discarded. TLPs received completely
+before then are processed, except that completions toward the port are
+dropped. Every outstanding outbound request of the port is answered with the
+port's error response within 100 cycles, and these answers take priority on
+R and B. Requests queued toward the port are dropped and answered the same
+way. Reads of the port already issued on m_axi finish there and their
+completions are dropped. While the port is not RUNNING, requests to it are
+answered at once, and peer writes toward it are dropped as accepted. The
+port's INTx levels are cleared on entry to CONTAINING and again on entry to
+CONTAINED, and INTx messages released while the port is not RUNNING change
+nothing. The port reaches CONTAINED when nothing is owed and its buffers are
+empty. The other ports keep running.
+
+12 Registers
+============
+
+12.1 Shadow registers and commit
+--------------------------------
+
+Windows, bus ranges, the MSI window, timeouts, maximum payload size, read
+completion boundary, error response mode, relaxed mode, peer-to-peer and
+trigger enables are shadow registers. Writes, by APB or by ECAM, change the
+shadow copy only. A commit of a port copies its whole shadow set to the
+active set at one clock edge, at a point where no routing decision is part
+way through, so every TLP and every s_axi request is routed entirely under
+the old or entirely under the new set. Requests routed before the commit
+keep their routing. The commit completes within a few cycles of the write to
+COMMIT while traffic runs, and COMMIT reads back the ports still pending.
+
+12.2 Register map
+-----------------
+
+.. include:: registers.rst
+
+13 Reset
+========
+
+There is one clock domain and one reset. While ``rst_n`` is low every ready,
+valid and credit output is low (``s_apb_pready`` included), ``link_disable`` is
+high, ``irq_err`` and ``irq_intx`` are low, and no transfer is accepted or
+issued. Every port leaves reset CONTAINED with its link enable clear, so a
+link never stays up across a reset. An access on any interface in the first
+cycle after ``rst_n`` rises is handled normally.

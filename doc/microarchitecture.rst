@@ -1,0 +1,243 @@
+==========================================
+Torrevieja-RC Microarchitecture
+==========================================
+
+1 Units
+=======
+
+Torrevieja-RC runs on one clock (``clk``) with one synchronous active-low
+reset (``rst_n``). It is built from eight units. Per-port units are
+instantiated once for each root port inside ``trv_top``.
+
+The units and their jobs are listed in the following table.
+
+============ ========== ==============================================================
+Unit         Instances  Job
+============ ========== ==============================================================
+trv_tlrx     per port   Parses and checks the receive stream, routes each TLP, stores
+                        posted payload in address lanes, owns the posted buffer
+trv_ord      one        Inbound queues with epoch ordering, peer copy, transmit class
+                        queues and the transmit scheduler
+trv_dmaw     one        Posted writes to the AW, W and B channels of both masters
+trv_dmar     one        Reads to the AR and R channels, reorder buffers, completions
+trv_obreq    one        s_axi decode, outbound TLPs, tags, completion pool, timeouts
+trv_fc       per port   Receive credits advertised and returned, transmit credits
+trv_ctn      per port   Containment state machine and link disable
+trv_regs     one        APB4 registers, shadow and active copies, root port headers
+============ ========== ==============================================================
+
+The shared definitions (field positions, widths, codes) are in
+``rtl/trv_defs.vh``. Every field name used below is a macro of that file
+without its ``TRV_`` prefix.
+
+2 Conventions
+=============
+
+2.1 Streams
+-----------
+
+Every TLP stream inside the block uses the DLL stream format of the
+interface specification (section 2). A TLP starts in DW 0 of its first
+beat, its header is followed directly by its payload, ``last_dw`` on the
+eop beat is the index of the last valid DW, and a beat moves when valid and
+ready are both high. Valid never depends on ready.
+
+2.2 Descriptors
+---------------
+
+The inbound descriptor (``IBD``, 192 bits) carries one TLP from trv_tlrx
+through trv_ord to its consumer. Its fields are given in the following
+table. Unused fields are zero.
+
+=========== ============================================================
+Field       Content
+=========== ============================================================
+ADDR        Request address (P, NP), zero for completions
+LEN         Length field in DW (0 means 1024), of the TLP as received
+FBE, LBE    First and last DW byte enables (requests)
+RID         Requester ID (requests), Completer ID (completions)
+TAG         Tag (requests and completions)
+TC          Traffic class
+RO, IDO, NS Attribute bits
+EP          Poisoned
+CLASS       P, NP or CPL
+KIND        Posted kind (MEM, MSI, PEER, INTX) or non-posted kind (MRD, UR)
+DEST        Posted destination: master number, or peer port with bit 2 set
+HEAD, TAIL  First and last posted buffer line of the payload
+NLINES      Posted buffer lines used (0 for no payload)
+PD          Data credits of the TLP, ceil(LEN/4) for TLPs with data
+STATUS      Completion status
+BYTECNT     Completion byte count
+LOWADDR     Completion lower address
+INTX        INTx message: {assert, pin}
+EPOCH       Epoch recorded by trv_ord (zero from trv_tlrx)
+DATA        The TLP carries a payload
+=========== ============================================================
+
+A posted payload is stored in address lanes. Line k of a TLP holds the 64
+bytes at ``(ADDR & ~63) + 64k`` in byte lanes ``address mod 64``, so one line
+is one W beat of a burst that starts at ``ADDR & ~63``. NLINES is the number
+of 64-byte blocks that the payload touches (at most 9 at 512 bytes).
+
+The Requester ID stream of a TLP is ``RID[1:0]``.
+
+3 Configuration and commit
+==========================
+
+trv_regs drives ``cfg_all``, the concatenation of one ``CFG`` bundle per
+port (port 0 in the low bits), from the active copy. A commit of port p
+copies its shadow set to its active set at one clock edge, so a unit sees
+either the whole old set or the whole new set.
+
+The commit handshake runs as follows.
+
+1. Software requests a commit. trv_regs raises ``commit_pending`` and holds
+   it until every requested port has committed.
+2. While ``commit_pending`` is high, trv_tlrx (every port) and trv_obreq start
+   no new routing or decode decision. Each raises ``quiesce`` when no decision
+   made under the current set is still part way through its pipeline. A
+   TLP or request that was decided keeps the routing it was given.
+3. trv_regs pulses ``commit[p]`` when ``commit_pending`` and every
+   ``quiesce_rx`` bit and ``quiesce_ob`` are high. The active set changes at
+   that edge. ``commit_pending`` falls in the next cycle unless another port
+   still waits.
+
+The commit of a port that is contained with its link up also releases it
+(trv_ctn sees the same ``commit[p]`` pulse).
+
+4 Inbound path
+==============
+
+4.1 trv_tlrx and the posted buffer
+----------------------------------
+
+Each port owns a posted buffer of 128 lines of 512 bits behind the RAM
+wrapper and a next-line table of 128 entries in flops. Free lines form one
+linked list (head, tail, count). A TLP takes consecutive lines from the
+head of the free list, so its lines are already linked when it is stored,
+and HEAD, TAIL and NLINES describe its chain. A chain returns to the free
+list in one cycle by linking the free tail to its head.
+
+The read port of the posted buffer is shared as follows.
+
+* The write engine reads with ``pb_rd_en`` and ``pb_rd_line`` in cycle t.
+  ``pb_rd_data`` holds the line in cycle t+1. ``pb_rd_next`` is the next line
+  of the chain after ``pb_rd_line`` in cycle t (combinational), so a burst
+  reads one line every cycle.
+* The peer copy reads with ``pb_peer_rd_en`` and ``pb_peer_rd_line``. It is
+  granted (``pb_peer_rd_grant``, combinational) only in cycles in which
+  ``pb_rd_en`` is low, and its data appears on ``pb_rd_data`` in the next cycle.
+
+A chain is disposed of exactly once, with a one-cycle pulse of
+``dw_free_valid`` (write engine, at the read of the last line) or
+``pc_free_valid`` (peer copy, at the read of the last line), or by trv_tlrx
+itself for messages and dropped TLPs at eop. A disposal returns its lines and
+one posted header credit plus PD data credits through ``ret_ph`` and ``ret_pd``
+to trv_fc in the same or the next cycle. Up to three disposals can reach one
+port in one cycle.
+
+4.2 Descriptor hand-off
+-----------------------
+
+trv_tlrx presents a TLP to trv_ord on ``ibd_valid`` only after its eop beat
+has passed every check, in receive order, one TLP at a time. A TLP whose
+descriptor is not yet taken holds the receive stream. Messages, dropped TLPs
+and events never produce a descriptor, except INTx messages (posted, kind
+INTX, no payload).
+
+Completions split in two. The payload is written to the port's completion
+pool in trv_obreq as it arrives (``cpl_wr_valid``, one address-lane line per
+pulse, in order) and the TLP ends with ``cpl_end_valid``. ``cpl_end_ok`` is high
+only in the cycle in which trv_ord takes the completion's descriptor
+(``ibd_valid && ibd_ready``). A completion that fails a check ends with
+``cpl_end_ok`` low and no descriptor, and trv_obreq frees its lines. A
+completion is expected only when ``tag_pending`` has its tag index set, its
+tag generation (``TAG[7:5]``) equals ``tag_gen`` of that index, and its
+Requester ID is the port's own ID (bus 0, device equal to the port number,
+function 0). An unexpected completion writes nothing to the pool.
+
+4.3 trv_ord inbound
+-------------------
+
+trv_ord keeps per-port posted, non-posted and completion queues and the
+epoch state described in the ordering specification. Released writes leave on
+``wr0``/``wr1`` (per port, per master) with EPOCH filled in, released reads on
+``np``, and released completions on ``rel`` in per-port arrival order. Released
+INTx messages change the port's INTx level through ``intx_valid`` and ``intx``.
+Non-posted credits return on ``ret_nph``/``ret_npd`` when a non-posted TLP
+leaves its queue. A peer write is copied line by line into the target port's
+transmit posted buffer and is complete for its epoch when the copy is
+accepted.
+
+4.4 trv_dmaw
+------------
+
+trv_dmaw takes descriptors from ``wr0`` and ``wr1``, issues AW with AWID equal to
+the port number and AWUSER equal to RID, and streams W from the port's
+posted buffer. It never reads one port's buffer for both masters at once.
+When a B arrives it reports ``wcM_valid`` with the port, epoch and stream of
+the write (one report per master per cycle). B responses with one AWID
+return in order, so a FIFO per master and port holds the epoch and stream of
+each write in flight.
+
+4.5 trv_dmar
+------------
+
+trv_dmar takes released reads from ``np``, issues AR per master (ARID is the
+slot number), stores R data in the master's reorder buffer and forms
+completions for each port in request order on ``txc`` (header and payload as
+one TLP stream per port, ``txc_ro`` on the sop beat). The Completer ID is the
+port's own ID. Completions toward a port that is not running are dropped.
+
+5 Outbound path
+===============
+
+5.1 trv_obreq
+-------------
+
+trv_obreq decodes s_axi requests and sends each outbound TLP to trv_ord on
+the ``txr`` stream (one TLP at a time, ``txr_port`` and ``txr_np`` constant over
+the TLP). It owns each port's completion pool (64 lines, linked free list
+like the posted buffer), the tag tables and the timers. Released completions
+arrive on ``rel``. Configuration accesses to ECAM bus 0 go to trv_regs on
+``cfg_req`` (valid and ready), and the response comes on ``cfg_rsp_valid`` one
+cycle after the request is taken.
+
+5.2 Transmit queues and trv_fc
+------------------------------
+
+trv_ord holds three class queues per port. A class is eligible when its head
+TLP is fully buffered and trv_fc raises ``tx_ok`` for it. trv_ord shows the head
+of each class on ``tx_head_valid`` and its data credits on ``tx_need_*``, and
+consumes credits with ``tx_consume_valid`` in the cycle a TLP is started (one
+header credit and ``tx_consume_data`` data credits of ``tx_consume_class``).
+
+trv_fc returns receive credits on the ``rxfc_*_inc`` outputs. In the first
+cycle after ``link_up`` rises it emits the full advertisement (32 PH, 384 PD,
+32 NPH, 64 NPD) as one increment, and after that every credit freed inside
+the block. ``trig_txstall`` pulses when a class head has waited for credits for
+longer than the port's stall timeout.
+
+6 Containment
+=============
+
+Each trv_ctn drives the control outputs given in the following table. Every
+output is registered.
+
+============= ==============================================================
+Output        Meaning
+============= ==============================================================
+running       State is RUNNING
+tx_stop       Stop starting TLPs and nullify a TLP in progress
+rx_discard    Discard receive beats
+flush         State is CONTAINING: answer or drop everything owed
+link_disable  Hold the link down
+state         CONTAINED, RUNNING or CONTAINING
+cause         Trigger that started the last containment (sticky)
+trig_seen     Every trigger seen this cycle, enabled or not
+contain_event One-cycle pulse on entry to CONTAINING
+============= ==============================================================
+
+``owed_idle`` is the AND of the ``idle`` outputs of trv_tlrx, trv_ord, trv_dmar
+and trv_obreq for the port. Each is high when that unit owes the port
+nothing and holds none of its buffer lines.

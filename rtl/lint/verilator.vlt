@@ -1,0 +1,5 @@
+// ============================================================================
+// verilator.vlt : lint waivers, each with its reason
+// ============================================================================
+
+`verilator_config
