@@ -27,6 +27,9 @@ module trv_fifo #(
   wire               push;
   wire               pop;
 
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [ADDR_W-1:0] LAST = LAST_INDEX[ADDR_W-1:0];
+
   assign in_ready  = rst_n && (count_reg != DEPTH);
   assign out_valid = (count_reg != {COUNT_W{1'b0}});
   assign out_data  = mem[rd_ptr_reg];
@@ -49,10 +52,10 @@ module trv_fifo #(
       count_reg  <= {COUNT_W{1'b0}};
     end else begin
       if (push) begin
-        wr_ptr_reg <= (wr_ptr_reg == DEPTH - 1) ? {ADDR_W{1'b0}} : wr_ptr_reg + 1'b1;
+        wr_ptr_reg <= (wr_ptr_reg == LAST) ? {ADDR_W{1'b0}} : wr_ptr_reg + 1'b1;
       end
       if (pop) begin
-        rd_ptr_reg <= (rd_ptr_reg == DEPTH - 1) ? {ADDR_W{1'b0}} : rd_ptr_reg + 1'b1;
+        rd_ptr_reg <= (rd_ptr_reg == LAST) ? {ADDR_W{1'b0}} : rd_ptr_reg + 1'b1;
       end
       if (push && !pop) begin
         count_reg <= count_reg + 1'b1;

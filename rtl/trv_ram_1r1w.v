@@ -16,6 +16,7 @@ module trv_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
+`ifdef TRV_ASAP7_MACROS
   // --------------------------------------------------------------------------
   // Macro tiling
   // --------------------------------------------------------------------------
@@ -24,7 +25,6 @@ module trv_ram_1r1w #(
   localparam MACRO_ADDR_W = 7;
   localparam TOTAL_BITS = DEPTH * WIDTH;
 
-`ifdef TRV_ASAP7_MACROS
   generate
     if (TOTAL_BITS > 4096) begin : g_macro
       localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;

@@ -7,7 +7,13 @@ ${TRV_RTL}/trv_fc.v
 ${TRV_RTL}/trv_ctn.v
 ${TRV_RTL}/trv_ord.v
 ${TRV_RTL}/trv_dmaw.v
+${TRV_RTL}/trv_dmar_freelist.v
+${TRV_RTL}/trv_dmar_rob.v
+${TRV_RTL}/trv_dmar_issue.v
+${TRV_RTL}/trv_dmar_walk.v
+${TRV_RTL}/trv_dmar_cpl.v
 ${TRV_RTL}/trv_dmar.v
 ${TRV_RTL}/trv_obreq.v
+${TRV_RTL}/trv_regs_port.v
 ${TRV_RTL}/trv_regs.v
 ${TRV_RTL}/trv_top.v

@@ -16,12 +16,12 @@ close $fp
 # Read and flatten
 read_slang -I rtl --top trv_top {*}$rtl_files
 hierarchy -check -top trv_top
-proc
+yosys proc
 flatten
 opt_clean
 
 # Latches
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
+select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr}
 
 # Loops, undriven and multiply driven nets
 check -assert -allow-tbuf
