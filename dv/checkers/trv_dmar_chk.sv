@@ -1,0 +1,395 @@
+// ============================================================================
+// trv_dmar_chk.sv : bound assertions for the read engine
+// ============================================================================
+
+`include "trv_defs.vh"
+
+module trv_dmar_chk #(
+    parameter NUM_PORTS = 4
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [    NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
+    input logic [               NUM_PORTS-1:0] np_valid,
+    input logic [               NUM_PORTS-1:0] np_ready,
+    input logic [    NUM_PORTS*`TRV_IBD_W-1:0] np_desc,
+    input logic [               NUM_PORTS-1:0] txc_valid,
+    input logic [               NUM_PORTS-1:0] txc_ready,
+    input logic [               NUM_PORTS-1:0] txc_sop,
+    input logic [               NUM_PORTS-1:0] txc_eop,
+    input logic [   NUM_PORTS*`TRV_DATA_W-1:0] txc_data,
+    input logic [NUM_PORTS*`TRV_LAST_DW_W-1:0] txc_last_dw,
+    input logic [               NUM_PORTS-1:0] txc_ro,
+    input logic [               NUM_PORTS-1:0] port_running,
+    input logic [               NUM_PORTS-1:0] idle,
+    input logic [               NUM_PORTS-1:0] rresp_err,
+    input logic [             `TRV_M_ID_W-1:0] m_axi0_arid,
+    input logic [           `TRV_M_ADDR_W-1:0] m_axi0_araddr,
+    input logic [                         7:0] m_axi0_arlen,
+    input logic [                         2:0] m_axi0_arsize,
+    input logic [                         1:0] m_axi0_arburst,
+    input logic [                         3:0] m_axi0_arcache,
+    input logic [                         2:0] m_axi0_arprot,
+    input logic [           `TRV_M_USER_W-1:0] m_axi0_aruser,
+    input logic                                m_axi0_arvalid,
+    input logic                                m_axi0_arready,
+    input logic [             `TRV_M_ID_W-1:0] m_axi0_rid,
+    input logic [             `TRV_DATA_W-1:0] m_axi0_rdata,
+    input logic [                         1:0] m_axi0_rresp,
+    input logic                                m_axi0_rlast,
+    input logic                                m_axi0_rvalid,
+    input logic                                m_axi0_rready,
+    input logic [             `TRV_M_ID_W-1:0] m_axi1_arid,
+    input logic [           `TRV_M_ADDR_W-1:0] m_axi1_araddr,
+    input logic [                         7:0] m_axi1_arlen,
+    input logic [                         2:0] m_axi1_arsize,
+    input logic [                         1:0] m_axi1_arburst,
+    input logic [                         3:0] m_axi1_arcache,
+    input logic [                         2:0] m_axi1_arprot,
+    input logic [           `TRV_M_USER_W-1:0] m_axi1_aruser,
+    input logic                                m_axi1_arvalid,
+    input logic                                m_axi1_arready,
+    input logic [             `TRV_M_ID_W-1:0] m_axi1_rid,
+    input logic [             `TRV_DATA_W-1:0] m_axi1_rdata,
+    input logic [                         1:0] m_axi1_rresp,
+    input logic                                m_axi1_rlast,
+    input logic                                m_axi1_rvalid,
+    input logic                                m_axi1_rready
+);
+
+  // ==========================================================================
+  // Master channels gathered by index
+  // ==========================================================================
+  localparam SLOTS = `TRV_AR_SLOTS;
+
+  logic [1:0]                    ar_valid;
+  logic [1:0]                    ar_ready;
+  logic [1:0][  `TRV_M_ID_W-1:0] ar_id;
+  logic [1:0][`TRV_M_ADDR_W-1:0] ar_addr;
+  logic [1:0][              7:0] ar_len;
+  logic [1:0][             99:0] ar_payload;
+  logic [1:0]                    r_valid;
+  logic [1:0]                    r_ready;
+  logic [1:0]                    r_last;
+  logic [1:0][  `TRV_M_ID_W-1:0] r_id;
+  logic [1:0][            514:0] r_payload;
+
+  assign ar_valid = {m_axi1_arvalid, m_axi0_arvalid};
+  assign ar_ready = {m_axi1_arready, m_axi0_arready};
+  assign ar_id[0] = m_axi0_arid;
+  assign ar_id[1] = m_axi1_arid;
+  assign ar_addr[0] = m_axi0_araddr;
+  assign ar_addr[1] = m_axi1_araddr;
+  assign ar_len[0] = m_axi0_arlen;
+  assign ar_len[1] = m_axi1_arlen;
+  assign ar_payload[0] = {
+    m_axi0_araddr,
+    m_axi0_arlen,
+    m_axi0_aruser,
+    m_axi0_arsize,
+    m_axi0_arburst,
+    m_axi0_arcache,
+    m_axi0_arprot
+  };
+  assign ar_payload[1] = {
+    m_axi1_araddr,
+    m_axi1_arlen,
+    m_axi1_aruser,
+    m_axi1_arsize,
+    m_axi1_arburst,
+    m_axi1_arcache,
+    m_axi1_arprot
+  };
+  assign r_valid = {m_axi1_rvalid, m_axi0_rvalid};
+  assign r_ready = {m_axi1_rready, m_axi0_rready};
+  assign r_last = {m_axi1_rlast, m_axi0_rlast};
+  assign r_id[0] = m_axi0_rid;
+  assign r_id[1] = m_axi1_rid;
+  assign r_payload[0] = {m_axi0_rdata, m_axi0_rresp, m_axi0_rlast};
+  assign r_payload[1] = {m_axi1_rdata, m_axi1_rresp, m_axi1_rlast};
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  a_ar_constants :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_axi0_arsize == 3'd6) && (m_axi1_arsize == 3'd6) &&
+      (m_axi0_arburst == `TRV_AXI_BURST_INCR) && (m_axi1_arburst == `TRV_AXI_BURST_INCR) &&
+      (m_axi0_arcache == 4'b0011) && (m_axi1_arcache == 4'b0011) &&
+      (m_axi0_arprot == 3'd0) && (m_axi1_arprot == 3'd0));
+
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> (txc_valid == '0) && (np_ready == '0) && (ar_valid == 2'b00) &&
+                 (m_axi0_rready == 1'b0) && (m_axi1_rready == 1'b0));
+
+  // ==========================================================================
+  // Port streams
+  // ==========================================================================
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      logic [`TRV_IBD_W-1:0] desc;
+      logic [`TRV_IBD_W-1:0] desc_prev_reg;
+      logic np_wait_reg;
+      logic [`TRV_DATA_W+`TRV_LAST_DW_W+2:0] beat;
+      logic [`TRV_DATA_W+`TRV_LAST_DW_W+2:0] beat_prev_reg;
+      logic txc_wait_reg;
+      logic in_tlp_reg;
+
+      assign desc = np_desc[port*`TRV_IBD_W+:`TRV_IBD_W];
+      assign beat = {
+        txc_data[port*`TRV_DATA_W+:`TRV_DATA_W],
+        txc_last_dw[port*`TRV_LAST_DW_W+:`TRV_LAST_DW_W],
+        txc_sop[port],
+        txc_eop[port],
+        txc_ro[port]
+      };
+
+      // Stalled transfers, one cycle back
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          np_wait_reg  <= 1'b0;
+          txc_wait_reg <= 1'b0;
+        end else begin
+          np_wait_reg  <= np_valid[port] && !np_ready[port];
+          txc_wait_reg <= txc_valid[port] && !txc_ready[port];
+        end
+        desc_prev_reg <= desc;
+        beat_prev_reg <= beat;
+      end
+
+      // Descriptor handshake
+      a_np_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          np_wait_reg |-> np_valid[port] && (desc == desc_prev_reg));
+
+      // Completion handshake
+      a_txc_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          txc_wait_reg |-> txc_valid[port] && (beat == beat_prev_reg));
+
+      // Framing
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          in_tlp_reg <= 1'b0;
+        end else if (txc_valid[port] && txc_ready[port]) begin
+          in_tlp_reg <= !txc_eop[port];
+        end
+      end
+
+      a_txc_sop_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          txc_valid[port] && !in_tlp_reg |-> txc_sop[port]);
+
+      a_txc_no_sop_inside :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          txc_valid[port] && in_tlp_reg |-> !txc_sop[port]);
+
+      a_txc_full_beats :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          txc_valid[port] && !txc_eop[port] |->
+          (txc_last_dw[port*`TRV_LAST_DW_W+:`TRV_LAST_DW_W] == 4'd15));
+
+      // A completion header is 3 DW, so an eop on the first beat ends at DW 2 or later
+      a_txc_header_fits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          txc_valid[port] && txc_sop[port] && txc_eop[port] |->
+          (txc_last_dw[port*`TRV_LAST_DW_W+:`TRV_LAST_DW_W] >= 4'd2));
+
+      a_txc_is_completion :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          txc_valid[port] && txc_sop[port] |->
+          (txc_data[port*`TRV_DATA_W+24+:5] == `TRV_TYPE_CPL));
+
+      a_idle_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n) idle[port] |-> !txc_valid[port]);
+
+      // Reservation limits
+      a_port_slots :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (u_issue.port_slots_reg[port*2] <= 6'(SLOTS / 2)) &&
+          (u_issue.port_slots_reg[port*2+1] <= 6'(SLOTS / 2)));
+
+      a_port_lines :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (u_issue.port_lines_reg[port*2] <= 9'(`TRV_ROB_LINES / 2)) &&
+          (u_issue.port_lines_reg[port*2+1] <= 9'(`TRV_ROB_LINES / 2)));
+
+      // Queues of the completion former
+      a_req_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_cpl[port].u_cpl.req_push |-> g_cpl[port].u_cpl.req_ready);
+
+      a_req_no_underflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_cpl[port].u_cpl.req_pop |-> g_cpl[port].u_cpl.req_valid);
+
+      a_slot_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_cpl[port].u_cpl.slot_push |-> g_cpl[port].u_cpl.slot_ready_unused);
+
+      a_slot_no_underflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_cpl[port].u_cpl.slot_pop |-> g_cpl[port].u_cpl.slot_valid);
+
+      a_hdr_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_cpl[port].u_cpl.hdr_push |-> g_cpl[port].u_cpl.hdr_in_ready);
+
+      a_hdr_no_underflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_cpl[port].u_cpl.hdr_pop |-> g_cpl[port].u_cpl.hdr_valid);
+
+      a_run_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (g_cpl[port].u_cpl.run_push & ~g_cpl[port].u_cpl.run_in_ready) == 2'b00);
+
+      a_line_buffer_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (g_cpl[port].u_cpl.g_walk[0].u_walk.line_count_reg <= 3'd4) &&
+          (g_cpl[port].u_cpl.g_walk[1].u_walk.line_count_reg <= 3'd4));
+
+      a_line_pop_available :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ({1'b0, g_cpl[port].u_cpl.g_walk[0].u_walk.line_pop} <=
+           g_cpl[port].u_cpl.g_walk[0].u_walk.line_count_reg) &&
+          ({1'b0, g_cpl[port].u_cpl.g_walk[1].u_walk.line_pop} <=
+           g_cpl[port].u_cpl.g_walk[1].u_walk.line_count_reg));
+
+      a_line_claim_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (g_cpl[port].u_cpl.g_walk[0].u_walk.claim_reg <= 3'd4) &&
+          (g_cpl[port].u_cpl.g_walk[1].u_walk.claim_reg <= 3'd4));
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Master channels
+  // ==========================================================================
+  genvar master;
+  generate
+    for (master = 0; master < 2; master = master + 1) begin : g_master
+      logic [SLOTS-1:0] open_reg;
+      logic [9:0] lines_held;
+      logic ar_wait_reg;
+      logic r_wait_reg;
+      logic [99:0] ar_prev_reg;
+      logic [`TRV_M_ID_W-1:0] ar_id_prev_reg;
+      logic [514:0] r_prev_reg;
+      logic [`TRV_M_ID_W-1:0] r_id_prev_reg;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          ar_wait_reg <= 1'b0;
+          r_wait_reg  <= 1'b0;
+        end else begin
+          ar_wait_reg <= ar_valid[master] && !ar_ready[master];
+          r_wait_reg  <= r_valid[master] && !r_ready[master];
+        end
+        ar_prev_reg    <= ar_payload[master];
+        ar_id_prev_reg <= ar_id[master];
+        r_prev_reg     <= r_payload[master];
+        r_id_prev_reg  <= r_id[master];
+      end
+
+      a_ar_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ar_wait_reg |-> ar_valid[master] && (ar_payload[master] == ar_prev_reg) &&
+          (ar_id[master] == ar_id_prev_reg));
+
+      a_r_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          r_wait_reg |-> r_valid[master] && (r_payload[master] == r_prev_reg) &&
+          (r_id[master] == r_id_prev_reg));
+
+      // Burst shape
+      a_ar_shape :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ar_valid[master] |-> (ar_addr[master][5:0] == 6'd0) && (ar_len[master] <= 8'd8));
+
+      // The master follows address bit 12
+      a_ar_master :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ar_valid[master] |-> (ar_addr[master][12] == master[0]));
+
+      // Slots open from AR to the last R beat
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          open_reg <= '0;
+        end else begin
+          if (ar_valid[master] && ar_ready[master]) begin
+            open_reg[ar_id[master]] <= 1'b1;
+          end
+          if (r_valid[master] && r_ready[master] && r_last[master]) begin
+            open_reg[r_id[master]] <= 1'b0;
+          end
+        end
+      end
+
+      a_arid_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ar_valid[master] && ar_ready[master] |-> !open_reg[ar_id[master]]);
+
+      a_rid_known :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          r_valid[master] && r_ready[master] |-> open_reg[r_id[master]]);
+
+      // Reservation bookkeeping
+      always_comb begin
+        lines_held = '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          lines_held = lines_held + 10'(u_issue.port_lines_reg[p*2+master]);
+        end
+      end
+
+      a_lines_conserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (u_issue.free_lines_reg[master] + lines_held) == 10'(`TRV_ROB_LINES));
+
+      a_slots_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.free_slots_reg[master] <= 7'(SLOTS));
+
+      a_ar_queue_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.ar_push[master] |-> u_issue.ar_push_ready[master]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Reorder buffers
+  // ==========================================================================
+  a_rob0_line_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob0.beat_store |-> u_rob0.u_freelist.head_valid);
+
+  a_rob1_line_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob1.beat_store |-> u_rob1.u_freelist.head_valid);
+
+  a_rob0_free_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob0.u_freelist.stored_reg <= 10'(`TRV_ROB_LINES));
+
+  a_rob1_free_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob1.u_freelist.stored_reg <= 10'(`TRV_ROB_LINES));
+
+  a_rob0_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob0.alloc_valid |-> !u_rob0.slot_busy_reg[u_rob0.alloc_slot]);
+
+  a_rob1_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob1.alloc_valid |-> !u_rob1.slot_busy_reg[u_rob1.alloc_slot]);
+
+  a_rob0_beat_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob0.beat_store |-> (u_rob0.beat_index < 4'd9));
+
+  a_rob1_beat_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob1.beat_store |-> (u_rob1.beat_index < 4'd9));
+
+endmodule

@@ -1,0 +1,547 @@
+// ============================================================================
+// trv_dmar_issue.v : read acceptance, reservations and AR issue
+// ============================================================================
+
+`include "trv_defs.vh"
+
+module trv_dmar_issue #(
+    parameter NUM_PORTS = 4
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire [NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
+
+    // Non-posted issue
+    input  wire [           NUM_PORTS-1:0] np_valid,
+    output wire [           NUM_PORTS-1:0] np_ready,
+    input  wire [NUM_PORTS*`TRV_IBD_W-1:0] np_desc,
+
+    // Request entries toward the completion formers
+    input  wire [ NUM_PORTS-1:0] req_ready,
+    output wire [ NUM_PORTS-1:0] req_push,
+    output wire [           1:0] req_kind,
+    output wire                  req_master,
+    output wire [           9:0] req_start,
+    output wire [          10:0] req_end,
+    output wire [          10:0] req_chunk_end,
+    output wire [           1:0] req_lead,
+    output wire [           1:0] req_trail,
+    output wire [           1:0] req_mps,
+    output wire                  req_rcb,
+    output wire [          15:0] req_rid,
+    output wire [`TRV_TAG_W-1:0] req_tag,
+    output wire [           2:0] req_tc,
+    output wire [           2:0] req_attr,
+
+    // Slot numbers toward the completion formers, one per AR
+    output wire [     NUM_PORTS-1:0] slot_push,
+    output wire [`TRV_AR_SLOT_W-1:0] slot_value,
+
+    // Slot allocation and releases, per master
+    output wire [                 1:0] alloc_valid,
+    output wire [       NUM_PORTS-1:0] alloc_port,
+    input  wire [2*`TRV_AR_SLOT_W-1:0] alloc_slot,
+    input  wire [     2*NUM_PORTS-1:0] arrive_line,
+    input  wire [     2*NUM_PORTS-1:0] free_line,
+    input  wire [     2*NUM_PORTS-1:0] free_slot,
+
+    // AR channels
+    output wire [                1:0] ar_valid,
+    input  wire [                1:0] ar_ready,
+    output wire [  2*`TRV_M_ID_W-1:0] ar_id,
+    output wire [2*`TRV_M_ADDR_W-1:0] ar_addr,
+    output wire [               15:0] ar_len,
+    output wire [2*`TRV_M_USER_W-1:0] ar_user,
+
+    // Nothing of the port accepted and not yet released
+    output wire [NUM_PORTS-1:0] idle
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+  localparam SLOT_W = `TRV_AR_SLOT_W;
+  localparam PAGE_W = `TRV_M_ADDR_W - 12;
+  localparam AR_W = SLOT_W + `TRV_M_ADDR_W + 8 + `TRV_M_USER_W;
+  localparam PORT_SLOTS = `TRV_AR_SLOTS / 2;
+  localparam PORT_LINES = `TRV_ROB_LINES / 2;
+  localparam PARK_LIMIT = 64;
+
+  localparam KIND_MRD = 2'd0;
+  localparam KIND_ZERO = 2'd1;
+  localparam KIND_UR = 2'd2;
+
+  // Accepted descriptor per port
+  reg  [NUM_PORTS-1:0] hold_valid_reg;
+  reg  [NUM_PORTS-1:0] hold_sized_reg;
+  reg  [NUM_PORTS-1:0] hold_ready_reg;
+  reg  [          1:0] hold_kind_reg      [  0:NUM_PORTS-1];
+  reg  [   PAGE_W-1:0] hold_page_reg      [  0:NUM_PORTS-1];
+  reg  [          9:0] hold_start_reg     [  0:NUM_PORTS-1];
+  reg  [         10:0] hold_end_reg       [  0:NUM_PORTS-1];
+  reg  [         10:0] hold_chunk_end_reg [  0:NUM_PORTS-1];
+  reg  [          1:0] hold_lead_reg      [  0:NUM_PORTS-1];
+  reg  [          1:0] hold_trail_reg     [  0:NUM_PORTS-1];
+  reg  [          1:0] hold_mps_reg       [  0:NUM_PORTS-1];
+  reg                  hold_rcb_reg       [  0:NUM_PORTS-1];
+  reg  [         15:0] hold_rid_reg       [  0:NUM_PORTS-1];
+  reg  [          7:0] hold_tag_reg       [  0:NUM_PORTS-1];
+  reg  [          2:0] hold_tc_reg        [  0:NUM_PORTS-1];
+  reg  [          2:0] hold_attr_reg      [  0:NUM_PORTS-1];
+  reg  [          3:0] hold_chunks_reg    [  0:NUM_PORTS-1];
+  reg  [          6:0] hold_lines_reg     [  0:NUM_PORTS-1];
+
+  // Reservations
+  reg  [          6:0] free_slots_reg     [            0:1];
+  reg  [          9:0] free_lines_reg     [            0:1];
+  reg  [          5:0] port_slots_reg     [0:2*NUM_PORTS-1];
+  reg  [          8:0] port_lines_reg     [0:2*NUM_PORTS-1];
+  reg  [          9:0] parked_reg         [  0:NUM_PORTS-1];
+
+  // AR engine
+  reg                  engine_valid_reg;
+  reg  [NUM_PORTS-1:0] engine_port_reg;
+  reg                  engine_master_reg;
+  reg  [   PAGE_W-1:0] engine_page_reg;
+  reg  [          6:0] engine_cs_line_reg;
+  reg  [         10:0] engine_ce_reg;
+  reg  [         10:0] engine_end_reg;
+  reg                  engine_rcb_reg;
+  reg  [         15:0] engine_rid_reg;
+
+  reg                  run_reg;
+  reg  [NUM_PORTS-1:0] eligible_reg;
+  reg                  cooldown_reg;
+
+  wire [NUM_PORTS-1:0] eligible;
+  wire [NUM_PORTS-1:0] request;
+  wire [NUM_PORTS-1:0] grant;
+  wire                 take;
+  wire                 take_mrd;
+  wire                 engine_emit;
+  wire                 engine_last;
+  wire                 engine_free;
+  wire [          1:0] ar_push;
+  wire [          1:0] ar_push_ready;
+  wire [          1:0] ar_out_valid;
+  wire [          3:0] ar_count_unused;
+  wire [     AR_W-1:0] ar_entry;
+  wire [     AR_W-1:0] ar_out0;
+  wire [     AR_W-1:0] ar_out1;
+  wire [   SLOT_W-1:0] engine_slot;
+  wire [         10:0] engine_next_ce;
+  wire [          6:0] engine_last_line;
+
+  // Selected port
+  reg  [          1:0] sel_kind;
+  reg                  sel_master;
+  reg  [   PAGE_W-1:0] sel_page;
+  reg  [          9:0] sel_start;
+  reg  [         10:0] sel_end;
+  reg  [         10:0] sel_chunk_end;
+  reg  [          1:0] sel_lead;
+  reg  [          1:0] sel_trail;
+  reg  [          1:0] sel_mps;
+  reg                  sel_rcb;
+  reg  [         15:0] sel_rid;
+  reg  [          7:0] sel_tag;
+  reg  [          2:0] sel_tc;
+  reg  [          2:0] sel_attr;
+  reg  [          3:0] sel_chunks;
+  reg  [          6:0] sel_lines;
+
+  // ==========================================================================
+  // Address helpers
+  // ==========================================================================
+  // End of the chunk that starts at start_dw. A rest of up to 512 bytes is one
+  // chunk, otherwise the chunk ends on the read completion boundary at or
+  // below start + 512 bytes, which is always a completion boundary too.
+  function [10:0] chunk_end;
+    input [10:0] start_dw;
+    input [10:0] end_dw;
+    input rcb;
+    begin
+      if ((end_dw - start_dw) <= 11'd128) begin
+        chunk_end = end_dw;
+      end else begin
+        chunk_end = (start_dw + 11'd128) & (rcb ? 11'h7e0 : 11'h7f0);
+      end
+    end
+  endfunction
+
+  function [1:0] lead_bytes;
+    input [3:0] be;
+    begin
+      casez (be)
+        4'b???1: lead_bytes = 2'd0;
+        4'b??10: lead_bytes = 2'd1;
+        4'b?100: lead_bytes = 2'd2;
+        default: lead_bytes = 2'd3;
+      endcase
+    end
+  endfunction
+
+  function [1:0] trail_bytes;
+    input [3:0] be;
+    begin
+      casez (be)
+        4'b1???: trail_bytes = 2'd0;
+        4'b01??: trail_bytes = 2'd1;
+        4'b001?: trail_bytes = 2'd2;
+        default: trail_bytes = 2'd3;
+      endcase
+    end
+  endfunction
+
+  // ==========================================================================
+  // Acceptance
+  // ==========================================================================
+  assign np_ready = (rst_n && run_reg) ? ~hold_valid_reg : {NUM_PORTS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_hold
+      // Only the read fields of the descriptor and the payload settings of
+      // the configuration bundle are used here.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`TRV_IBD_W-1:0] desc;
+      wire [`TRV_CFG_W-1:0] cfg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [          10:0] len_dw;
+      wire [           3:0] fbe;
+      wire [           3:0] lbe;
+      wire [           2:0] mps;
+      wire [          10:0] first_limit;
+      wire [          10:0] rest;
+
+      assign desc = np_desc[port*`TRV_IBD_W+:`TRV_IBD_W];
+      assign cfg = cfg_all[port*`TRV_CFG_W+:`TRV_CFG_W];
+      assign len_dw = (desc[`TRV_IBD_LEN] == 10'd0) ? 11'd1024 : {1'b0, desc[`TRV_IBD_LEN]};
+      assign fbe = desc[`TRV_IBD_FBE];
+      assign lbe = desc[`TRV_IBD_LBE];
+      assign mps = cfg[`TRV_CFG_MPS];
+
+      // Stage one: descriptor fields
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_valid_reg[port] <= 1'b0;
+          hold_sized_reg[port] <= 1'b0;
+          hold_ready_reg[port] <= 1'b0;
+        end else begin
+          if (np_valid[port] && np_ready[port]) begin
+            hold_valid_reg[port] <= 1'b1;
+          end else if (grant[port] && take) begin
+            hold_valid_reg[port] <= 1'b0;
+          end
+          hold_sized_reg[port] <= hold_valid_reg[port] && !(grant[port] && take);
+          hold_ready_reg[port] <= hold_sized_reg[port] && !(grant[port] && take);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (np_valid[port] && np_ready[port]) begin
+          if (desc[`TRV_IBD_KIND] == `TRV_NK_UR) begin
+            hold_kind_reg[port] <= KIND_UR;
+          end else if ((len_dw == 11'd1) && (fbe == 4'd0)) begin
+            hold_kind_reg[port] <= KIND_ZERO;
+          end else begin
+            hold_kind_reg[port] <= KIND_MRD;
+          end
+          hold_page_reg[port]  <= desc[`TRV_M_ADDR_W-1:12];
+          hold_start_reg[port] <= desc[11:2];
+          hold_end_reg[port]   <= {1'b0, desc[11:2]} + len_dw;
+          hold_lead_reg[port]  <= lead_bytes(fbe);
+          hold_trail_reg[port] <= (len_dw == 11'd1) ? trail_bytes(fbe) : trail_bytes(lbe);
+          hold_mps_reg[port]   <= (mps > `TRV_MPS_512) ? 2'd2 : mps[1:0];
+          hold_rcb_reg[port]   <= cfg[`TRV_CFG_RCB];
+          hold_rid_reg[port]   <= desc[`TRV_IBD_RID];
+          hold_tag_reg[port]   <= desc[`TRV_IBD_TAG];
+          hold_tc_reg[port]    <= desc[`TRV_IBD_TC];
+          hold_attr_reg[port]  <= {desc[`TRV_IBD_IDO], desc[`TRV_IBD_RO], desc[`TRV_IBD_NS]};
+        end
+      end
+
+      // Stage two: first chunk and line count
+      assign first_limit = chunk_end(
+          {1'b0, hold_start_reg[port]}, hold_end_reg[port], hold_rcb_reg[port]
+      );
+
+      always @(posedge clk) begin
+        if (hold_valid_reg[port] && !hold_sized_reg[port]) begin
+          hold_chunk_end_reg[port] <= first_limit;
+          hold_lines_reg[port]     <= hold_end_reg[port][10:4] - {1'b0, hold_start_reg[port][9:4]} +
+              ((hold_end_reg[port][3:0] != 4'd0) ? 7'd1 : 7'd0);
+        end
+      end
+
+      // Stage three: chunk count
+      assign rest = hold_end_reg[port] - hold_chunk_end_reg[port];
+
+      always @(posedge clk) begin
+        if (hold_sized_reg[port] && !hold_ready_reg[port]) begin
+          hold_chunks_reg[port] <= 4'd1 + rest[10:7] + {3'b000, (rest[6:0] != 7'd0)};
+        end
+      end
+
+      // Room for the whole request on its master
+      wire master;
+      assign master = hold_page_reg[port][0];
+
+      // A port whose data waits in the buffer beyond the park limit issues no
+      // new read, so a slowly drained port cannot hold the lines and slots
+      // that the other ports need to cover the memory latency.
+      assign eligible[port] = hold_ready_reg[port] && req_ready[port] &&
+          ((hold_kind_reg[port] != KIND_MRD) ||
+           (engine_free && (parked_reg[port] < PARK_LIMIT) &&
+            ({3'b000, hold_chunks_reg[port]} <= free_slots_reg[master]) &&
+            ({3'b000, hold_lines_reg[port]} <= free_lines_reg[master]) &&
+            (({1'b0, port_slots_reg[port*2+master]} + {2'b00, hold_chunks_reg[port]}) <=
+             PORT_SLOTS) &&
+            (({1'b0, port_lines_reg[port*2+master]} + {3'b000, hold_lines_reg[port]}) <=
+             PORT_LINES)));
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+  // Eligibility is registered to keep the counter arithmetic off the grant
+  // path. A take blocks the next cycle, whose eligibility is then stale.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eligible_reg <= {NUM_PORTS{1'b0}};
+      cooldown_reg <= 1'b0;
+    end else begin
+      eligible_reg <= eligible;
+      cooldown_reg <= take;
+    end
+  end
+
+  assign request = cooldown_reg ? {NUM_PORTS{1'b0}} : eligible_reg;
+
+  trv_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request),
+      .advance(take),
+      .grant  (grant)
+  );
+
+  assign take = (request != {NUM_PORTS{1'b0}});
+
+  integer pick;
+  always @(*) begin
+    sel_kind      = 2'd0;
+    sel_master    = 1'b0;
+    sel_page      = {PAGE_W{1'b0}};
+    sel_start     = 10'd0;
+    sel_end       = 11'd0;
+    sel_chunk_end = 11'd0;
+    sel_lead      = 2'd0;
+    sel_trail     = 2'd0;
+    sel_mps       = 2'd0;
+    sel_rcb       = 1'b0;
+    sel_rid       = 16'd0;
+    sel_tag       = 8'd0;
+    sel_tc        = 3'd0;
+    sel_attr      = 3'd0;
+    sel_chunks    = 4'd0;
+    sel_lines     = 7'd0;
+    for (pick = 0; pick < NUM_PORTS; pick = pick + 1) begin
+      if (grant[pick]) begin
+        sel_kind      = sel_kind | hold_kind_reg[pick];
+        sel_master    = sel_master | hold_page_reg[pick][0];
+        sel_page      = sel_page | hold_page_reg[pick];
+        sel_start     = sel_start | hold_start_reg[pick];
+        sel_end       = sel_end | hold_end_reg[pick];
+        sel_chunk_end = sel_chunk_end | hold_chunk_end_reg[pick];
+        sel_lead      = sel_lead | hold_lead_reg[pick];
+        sel_trail     = sel_trail | hold_trail_reg[pick];
+        sel_mps       = sel_mps | hold_mps_reg[pick];
+        sel_rcb       = sel_rcb | hold_rcb_reg[pick];
+        sel_rid       = sel_rid | hold_rid_reg[pick];
+        sel_tag       = sel_tag | hold_tag_reg[pick];
+        sel_tc        = sel_tc | hold_tc_reg[pick];
+        sel_attr      = sel_attr | hold_attr_reg[pick];
+        sel_chunks    = sel_chunks | hold_chunks_reg[pick];
+        sel_lines     = sel_lines | hold_lines_reg[pick];
+      end
+    end
+  end
+
+  assign take_mrd      = take && (sel_kind == KIND_MRD);
+  assign req_push      = take ? grant : {NUM_PORTS{1'b0}};
+  assign req_kind      = sel_kind;
+  assign req_master    = sel_master;
+  assign req_start     = sel_start;
+  assign req_end       = sel_end;
+  assign req_chunk_end = sel_chunk_end;
+  assign req_lead      = sel_lead;
+  assign req_trail     = sel_trail;
+  assign req_mps       = sel_mps;
+  assign req_rcb       = sel_rcb;
+  assign req_rid       = sel_rid;
+  assign req_tag       = sel_tag;
+  assign req_tc        = sel_tc;
+  assign req_attr      = sel_attr;
+
+  // ==========================================================================
+  // Reservations
+  // ==========================================================================
+  integer m;
+  integer p;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (m = 0; m < 2; m = m + 1) begin
+        free_slots_reg[m] <= `TRV_AR_SLOTS;
+        free_lines_reg[m] <= `TRV_ROB_LINES;
+      end
+      for (p = 0; p < 2 * NUM_PORTS; p = p + 1) begin
+        port_slots_reg[p] <= 6'd0;
+        port_lines_reg[p] <= 9'd0;
+      end
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        parked_reg[p] <= 10'd0;
+      end
+    end else begin
+      for (m = 0; m < 2; m = m + 1) begin
+        free_slots_reg[m] <= free_slots_reg[m] -
+            ((take_mrd && (sel_master == m[0])) ? {3'b000, sel_chunks} : 7'd0) +
+            ((free_slot[m*NUM_PORTS+:NUM_PORTS] != {NUM_PORTS{1'b0}}) ? 7'd1 : 7'd0);
+        free_lines_reg[m] <= free_lines_reg[m] -
+            ((take_mrd && (sel_master == m[0])) ? {3'b000, sel_lines} : 10'd0) +
+            ((free_line[m*NUM_PORTS+:NUM_PORTS] != {NUM_PORTS{1'b0}}) ? 10'd1 : 10'd0);
+      end
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        parked_reg[p] <= parked_reg[p] + {9'd0, arrive_line[p]} +
+            {9'd0, arrive_line[NUM_PORTS+p]} - {9'd0, free_line[p]} -
+            {9'd0, free_line[NUM_PORTS+p]};
+        for (m = 0; m < 2; m = m + 1) begin
+          port_slots_reg[p*2+m] <= port_slots_reg[p*2+m] +
+              ((take_mrd && grant[p] && (sel_master == m[0])) ? {2'b00, sel_chunks} : 6'd0) -
+              (free_slot[m*NUM_PORTS+p] ? 6'd1 : 6'd0);
+          port_lines_reg[p*2+m] <= port_lines_reg[p*2+m] +
+              ((take_mrd && grant[p] && (sel_master == m[0])) ? {2'b00, sel_lines} : 9'd0) -
+              (free_line[m*NUM_PORTS+p] ? 9'd1 : 9'd0);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // AR engine
+  // ==========================================================================
+  assign engine_emit = engine_valid_reg && ar_push_ready[engine_master_reg];
+  assign engine_last = (engine_ce_reg == engine_end_reg);
+  assign engine_free = !engine_valid_reg || (engine_emit && engine_last);
+  assign engine_slot = alloc_slot[engine_master_reg*SLOT_W+:SLOT_W];
+  assign engine_next_ce = chunk_end(engine_ce_reg, engine_end_reg, engine_rcb_reg);
+  assign engine_last_line = engine_ce_reg[10:4] - ((engine_ce_reg[3:0] == 4'd0) ? 7'd1 : 7'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      engine_valid_reg <= 1'b0;
+    end else if (take_mrd) begin
+      engine_valid_reg <= 1'b1;
+    end else if (engine_emit && engine_last) begin
+      engine_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_mrd) begin
+      engine_port_reg    <= grant;
+      engine_master_reg  <= sel_master;
+      engine_page_reg    <= sel_page;
+      engine_cs_line_reg <= {1'b0, sel_start[9:4]};
+      engine_ce_reg      <= sel_chunk_end;
+      engine_end_reg     <= sel_end;
+      engine_rcb_reg     <= sel_rcb;
+      engine_rid_reg     <= sel_rid;
+    end else if (engine_emit) begin
+      engine_cs_line_reg <= engine_ce_reg[10:4];
+      engine_ce_reg      <= engine_next_ce;
+    end
+  end
+
+  assign alloc_valid = engine_emit ? {engine_master_reg, !engine_master_reg} : 2'b00;
+  assign alloc_port = engine_port_reg;
+  assign slot_push = engine_emit ? engine_port_reg : {NUM_PORTS{1'b0}};
+  assign slot_value = engine_slot;
+  assign ar_push = alloc_valid;
+  assign ar_entry = {
+    engine_slot,
+    engine_page_reg,
+    engine_cs_line_reg[5:0],
+    6'b000000,
+    1'b0,
+    engine_last_line - engine_cs_line_reg,
+    engine_rid_reg
+  };
+
+  // ==========================================================================
+  // AR queues
+  // ==========================================================================
+  trv_fifo #(
+      .WIDTH  (AR_W),
+      .DEPTH  (2),
+      .ADDR_W (1),
+      .COUNT_W(2)
+  ) u_ar0 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_push[0]),
+      .in_ready (ar_push_ready[0]),
+      .in_data  (ar_entry),
+      .out_valid(ar_out_valid[0]),
+      .out_ready(ar_ready[0]),
+      .out_data (ar_out0),
+      .count    (ar_count_unused[1:0])
+  );
+
+  trv_fifo #(
+      .WIDTH  (AR_W),
+      .DEPTH  (2),
+      .ADDR_W (1),
+      .COUNT_W(2)
+  ) u_ar1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_push[1]),
+      .in_ready (ar_push_ready[1]),
+      .in_data  (ar_entry),
+      .out_valid(ar_out_valid[1]),
+      .out_ready(ar_ready[1]),
+      .out_data (ar_out1),
+      .count    (ar_count_unused[3:2])
+  );
+
+  assign ar_valid = rst_n ? ar_out_valid : 2'b00;
+
+  assign {ar_id[0+:SLOT_W], ar_addr[0+:`TRV_M_ADDR_W], ar_len[0+:8], ar_user[0+:16]} = ar_out0;
+  assign {ar_id[SLOT_W+:SLOT_W], ar_addr[`TRV_M_ADDR_W+:`TRV_M_ADDR_W], ar_len[8+:8],
+          ar_user[16+:16]} = ar_out1;
+
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_idle
+      assign idle[port] = !hold_valid_reg[port] &&
+          !(engine_valid_reg && engine_port_reg[port]) &&
+          (port_slots_reg[port*2] == 6'd0) && (port_slots_reg[port*2+1] == 6'd0) &&
+          (port_lines_reg[port*2] == 9'd0) && (port_lines_reg[port*2+1] == 9'd0);
+    end
+  endgenerate
+
+endmodule
