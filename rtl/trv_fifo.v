@@ -27,10 +27,12 @@ module trv_fifo #(
   wire               push;
   wire               pop;
 
-  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam integer DEPTH_COUNT = DEPTH;
+  localparam integer LAST_INDEX = DEPTH_COUNT - 1;
   localparam [ADDR_W-1:0] LAST = LAST_INDEX[ADDR_W-1:0];
+  localparam [COUNT_W-1:0] FULL = DEPTH_COUNT[COUNT_W-1:0];
 
-  assign in_ready  = rst_n && (count_reg != DEPTH);
+  assign in_ready  = rst_n && (count_reg != FULL);
   assign out_valid = (count_reg != {COUNT_W{1'b0}});
   assign out_data  = mem[rd_ptr_reg];
   assign count     = count_reg;
