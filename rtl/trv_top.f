@@ -5,6 +5,10 @@ ${TRV_RTL}/trv_rr_arb.v
 ${TRV_RTL}/trv_tlrx.v
 ${TRV_RTL}/trv_fc.v
 ${TRV_RTL}/trv_ctn.v
+${TRV_RTL}/trv_ord_epoch.v
+${TRV_RTL}/trv_ord_rx.v
+${TRV_RTL}/trv_ord_tx.v
+${TRV_RTL}/trv_ord_peer.v
 ${TRV_RTL}/trv_ord.v
 ${TRV_RTL}/trv_dmaw.v
 ${TRV_RTL}/trv_dmar_freelist.v

@@ -1,0 +1,585 @@
+// ============================================================================
+// trv_ord_rx.v : per-port inbound queues and release
+// ============================================================================
+
+`include "trv_defs.vh"
+
+module trv_ord_rx (
+    input wire clk,
+    input wire rst_n,
+    input wire relaxed,
+    input wire port_running,
+
+    // Descriptors from the parser
+    input  wire                  ibd_valid,
+    output wire                  ibd_ready,
+    input  wire [`TRV_IBD_W-1:0] ibd,
+
+    // Posted issue per master
+    output wire                  wr0_valid,
+    input  wire                  wr0_ready,
+    output wire [`TRV_IBD_W-1:0] wr0_desc,
+    output wire                  wr1_valid,
+    input  wire                  wr1_ready,
+    output wire [`TRV_IBD_W-1:0] wr1_desc,
+
+    // Peer writes toward the copy engine
+    output wire                  peer_valid,
+    input  wire                  peer_ready,
+    output wire [`TRV_IBD_W-1:0] peer_desc,
+
+    // Non-posted issue
+    output wire                  np_valid,
+    input  wire                  np_ready,
+    output wire [`TRV_IBD_W-1:0] np_desc,
+    output wire                  ret_nph,
+    output wire [           5:0] ret_npd,
+
+    // Completions toward the release arbiter
+    output wire                  cpl_valid,
+    input  wire                  cpl_ready,
+    output wire [`TRV_IBD_W-1:0] cpl_desc,
+
+    // INTx level change
+    output wire       intx_valid,
+    output wire [2:0] intx,
+
+    // Completed writes of this port
+    input wire                     wc0_valid,
+    input wire [ `TRV_EPOCH_W-1:0] wc0_epoch,
+    input wire [`TRV_STREAM_W-1:0] wc0_stream,
+    input wire                     wc1_valid,
+    input wire [ `TRV_EPOCH_W-1:0] wc1_epoch,
+    input wire [`TRV_STREAM_W-1:0] wc1_stream,
+    input wire                     pc_done_valid,
+    input wire [ `TRV_EPOCH_W-1:0] pc_done_epoch,
+    input wire [`TRV_STREAM_W-1:0] pc_done_stream,
+
+    output wire idle
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam SLOTS = 32;
+  localparam SLOT_W = 5;
+  localparam NP_DEPTH = 32;
+  localparam NP_PTR_W = 5;
+  localparam CPL_DEPTH = 32;
+  localparam CPL_PTR_W = 5;
+  localparam CPL_W = 10 + 16 + 8 + 3 + 4 + 2 + 3 + 13 + 7 + 6 + 1;
+  localparam INTX_DEPTH = 4;
+  localparam INTX_PTR_W = 2;
+  localparam SEQ_W = 8;
+  localparam NZ_W = `TRV_EPOCHS * `TRV_STREAMS;
+  localparam META_W = 1 + SEQ_W + `TRV_STREAMS;
+  localparam DESTS = 3;
+  localparam DEST_PEER = 2;
+
+  // ==========================================================================
+  // Release condition
+  // ==========================================================================
+  // A barrier waits for the epochs from old up to its boundary. A distance
+  // of 32 or more means old has already passed it.
+  function release_ok;
+    input [META_W-1:0] meta;
+    input [SEQ_W-1:0] old;
+    input [NZ_W-1:0] nz;
+    reg                        bar;
+    reg     [       SEQ_W-1:0] bseq;
+    reg     [`TRV_STREAMS-1:0] smask;
+    reg     [       SEQ_W-1:0] distance;
+    reg     [`TRV_EPOCH_W-1:0] offset;
+    integer                    e;
+    begin
+      {bar, bseq, smask} = meta;
+      distance = bseq - old;
+      release_ok = 1'b1;
+      if (bar && (distance != {SEQ_W{1'b0}}) && (distance < 8'd32)) begin
+        for (e = 0; e < `TRV_EPOCHS; e = e + 1) begin
+          offset = e[`TRV_EPOCH_W-1:0] - old[`TRV_EPOCH_W-1:0];
+          if ((offset < distance[`TRV_EPOCH_W-1:0]) && ((nz[e*`TRV_STREAMS+:`TRV_STREAMS] & smask) != 0)) begin
+            release_ok = 1'b0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Enqueue decode
+  // ==========================================================================
+  wire [             1:0] in_class;
+  wire [             2:0] in_kind;
+  wire [             2:0] in_dest;
+  wire [            15:0] in_rid;
+  wire                    in_posted;
+  wire                    in_intx;
+  wire                    in_msi;
+  wire                    in_write;
+  wire                    in_np;
+  wire                    in_cpl;
+  wire                    in_ro;
+  wire [             1:0] in_dest_index;
+  wire                    in_barrier_kind;
+  wire                    enq;
+  wire                    enq_hold;
+  wire                    enq_barrier;
+  wire [       SEQ_W-1:0] enq_bseq;
+  wire [`TRV_STREAMS-1:0] enq_smask;
+  wire [`TRV_EPOCH_W-1:0] enq_ep;
+  wire [      META_W-1:0] enq_meta;
+  wire                    enq_release_now;
+  wire [       SEQ_W-1:0] old_seq;
+  wire [        NZ_W-1:0] nonzero;
+  reg  [  `TRV_IBD_W-1:0] in_word;
+  reg                     class_room;
+
+  assign in_class        = ibd[`TRV_IBD_CLASS];
+  assign in_kind         = ibd[`TRV_IBD_KIND];
+  assign in_dest         = ibd[`TRV_IBD_DEST];
+  assign in_rid          = ibd[`TRV_IBD_RID];
+  assign in_ro           = ibd[`TRV_IBD_RO];
+  assign in_posted       = (in_class == `TRV_CLASS_P);
+  assign in_intx         = in_posted && (in_kind == `TRV_PK_INTX);
+  assign in_msi          = in_posted && (in_kind == `TRV_PK_MSI);
+  assign in_write        = in_posted && !in_intx;
+  assign in_np           = (in_class == `TRV_CLASS_NP);
+  assign in_cpl          = (in_class == `TRV_CLASS_CPL);
+  assign in_dest_index   = in_dest[`TRV_DEST_PEER_BIT] ? DEST_PEER[1:0] : {1'b0, in_dest[0]};
+  assign in_barrier_kind = in_np || in_intx || ((in_cpl || in_msi) && !in_ro);
+
+  assign ibd_ready       = rst_n && class_room && !enq_hold;
+  assign enq             = ibd_valid && ibd_ready;
+
+  always @(*) begin
+    in_word                 = ibd;
+    in_word[`TRV_IBD_EPOCH] = enq_ep;
+  end
+
+  assign enq_meta = {enq_barrier, enq_bseq, enq_smask};
+
+  // An entry that finds nothing unreleased ahead of it is released as it
+  // enters when it waits for no epoch, which keeps a cycle off MMIO reads.
+  assign enq_release_now = !enq_barrier || (enq_bseq == old_seq);
+
+  trv_ord_epoch u_epoch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .relaxed         (relaxed),
+      .enq_take        (enq),
+      .enq_write       (in_write),
+      .enq_msi         (in_msi),
+      .enq_barrier_kind(in_barrier_kind),
+      .enq_dest        (in_dest_index),
+      .enq_ro          (in_ro),
+      .enq_ido         (ibd[`TRV_IBD_IDO]),
+      .enq_stream      (in_rid[`TRV_STREAM_W-1:0]),
+      .enq_hold        (enq_hold),
+      .enq_barrier     (enq_barrier),
+      .enq_bseq        (enq_bseq),
+      .enq_smask       (enq_smask),
+      .enq_ep          (enq_ep),
+      .wc0_valid       (wc0_valid),
+      .wc0_epoch       (wc0_epoch),
+      .wc0_stream      (wc0_stream),
+      .wc1_valid       (wc1_valid),
+      .wc1_epoch       (wc1_epoch),
+      .wc1_stream      (wc1_stream),
+      .pc_valid        (pc_done_valid),
+      .pc_epoch        (pc_done_epoch),
+      .pc_stream       (pc_done_stream),
+      .old_seq         (old_seq),
+      .nonzero         (nonzero)
+  );
+
+  // ==========================================================================
+  // Posted descriptor store
+  // ==========================================================================
+  reg     [     SLOTS-1:0] slot_free_reg;
+  reg     [    META_W-1:0] slot_meta_reg   [0:SLOTS-1];
+  reg     [    SLOT_W-1:0] alloc_slot;
+  wire                     slot_available;
+  wire                     store_write;
+  wire                     store_read;
+  wire    [    SLOT_W-1:0] store_read_slot;
+  wire    [`TRV_IBD_W-1:0] store_rd_data;
+
+  integer                  s;
+  always @(*) begin
+    alloc_slot = {SLOT_W{1'b0}};
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (slot_free_reg[s]) begin
+        alloc_slot = s[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign slot_available = (slot_free_reg != {SLOTS{1'b0}});
+  assign store_write    = enq && in_write;
+
+  trv_ram_1r1w #(
+      .DEPTH (SLOTS),
+      .WIDTH (`TRV_IBD_W),
+      .ADDR_W(SLOT_W)
+  ) u_store (
+      .clk    (clk),
+      .wr_en  (store_write),
+      .wr_addr(alloc_slot),
+      .wr_data(in_word),
+      .rd_en  (store_read),
+      .rd_addr(store_read_slot),
+      .rd_data(store_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_free_reg <= {SLOTS{1'b1}};
+    end else begin
+      if (store_write) begin
+        slot_free_reg[alloc_slot] <= 1'b0;
+      end
+      if (store_read) begin
+        slot_free_reg[store_read_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (store_write) begin
+      slot_meta_reg[alloc_slot] <= enq_meta;
+    end
+  end
+
+  // ==========================================================================
+  // Destination queues
+  // ==========================================================================
+  // Each queue keeps three pointers: write, release and read. The release
+  // pointer checks one entry per cycle even while the head is blocked, so a
+  // boundary never falls more than one queue depth behind old.
+  reg  [        SLOT_W:0] dq_wr_reg          [0:DESTS-1];
+  reg  [        SLOT_W:0] dq_rel_reg         [0:DESTS-1];
+  reg  [        SLOT_W:0] dq_rd_reg          [0:DESTS-1];
+  reg  [      SLOT_W-1:0] dq_slot_reg        [0:DESTS-1] [0:SLOTS-1];
+  reg  [       DESTS-1:0] out_valid_reg;
+  reg  [  `TRV_IBD_W-1:0] out_word_reg       [0:DESTS-1];
+  wire [       DESTS-1:0] dq_push;
+  wire [       DESTS-1:0] out_take;
+  wire [       DESTS-1:0] read_request;
+  wire [       DESTS-1:0] read_grant;
+  wire [DESTS*SLOT_W-1:0] read_slot;
+  reg                     read_pend_reg;
+  reg  [       DESTS-1:0] read_pend_dest_reg;
+
+  genvar d;
+  generate
+    for (d = 0; d < DESTS; d = d + 1) begin : g_dest
+      wire              check_valid;
+      wire [SLOT_W-1:0] check_slot;
+      wire              check_pass;
+      wire              enter_released;
+      wire              advance;
+
+      assign dq_push[d] = store_write && (in_dest_index == d);
+      assign check_valid = (dq_rel_reg[d] != dq_wr_reg[d]);
+      assign check_slot = dq_slot_reg[d][dq_rel_reg[d][SLOT_W-1:0]];
+      assign check_pass = check_valid && release_ok(slot_meta_reg[check_slot], old_seq, nonzero);
+      assign enter_released = dq_push[d] && !check_valid && enq_release_now;
+      assign advance = check_pass || enter_released;
+      assign read_request[d] = (dq_rd_reg[d] != dq_rel_reg[d]) && (!out_valid_reg[d] || out_take[d])
+                               && !(read_pend_reg && read_pend_dest_reg[d]);
+      assign read_slot[d*SLOT_W+:SLOT_W] = dq_slot_reg[d][dq_rd_reg[d][SLOT_W-1:0]];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          dq_wr_reg[d]  <= {(SLOT_W + 1) {1'b0}};
+          dq_rel_reg[d] <= {(SLOT_W + 1) {1'b0}};
+          dq_rd_reg[d]  <= {(SLOT_W + 1) {1'b0}};
+        end else begin
+          if (dq_push[d]) begin
+            dq_wr_reg[d] <= dq_wr_reg[d] + 1'b1;
+          end
+          if (advance) begin
+            dq_rel_reg[d] <= dq_rel_reg[d] + 1'b1;
+          end
+          if (store_read && read_grant[d]) begin
+            dq_rd_reg[d] <= dq_rd_reg[d] + 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (dq_push[d]) begin
+          dq_slot_reg[d][dq_wr_reg[d][SLOT_W-1:0]] <= alloc_slot;
+        end
+        if (read_pend_reg && read_pend_dest_reg[d]) begin
+          out_word_reg[d] <= store_rd_data;
+        end
+      end
+    end
+  endgenerate
+
+  trv_rr_arb #(
+      .N(DESTS)
+  ) u_read_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(read_request),
+      .advance(store_read),
+      .grant  (read_grant)
+  );
+
+  assign store_read = rst_n && (read_request != {DESTS{1'b0}});
+  assign store_read_slot = read_grant[2] ? read_slot[2*SLOT_W+:SLOT_W] :
+                           read_grant[1] ? read_slot[SLOT_W+:SLOT_W] : read_slot[SLOT_W-1:0];
+
+  assign wr0_valid = rst_n && out_valid_reg[0];
+  assign wr0_desc = out_word_reg[0];
+  assign wr1_valid = rst_n && out_valid_reg[1];
+  assign wr1_desc = out_word_reg[1];
+  assign peer_valid = rst_n && out_valid_reg[DEST_PEER];
+  assign peer_desc = out_word_reg[DEST_PEER];
+  assign out_take[0] = wr0_valid && wr0_ready;
+  assign out_take[1] = wr1_valid && wr1_ready;
+  assign out_take[2] = peer_valid && peer_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg      <= {DESTS{1'b0}};
+      read_pend_reg      <= 1'b0;
+      read_pend_dest_reg <= {DESTS{1'b0}};
+    end else begin
+      out_valid_reg      <= (out_valid_reg & ~out_take) | (read_pend_reg ? read_pend_dest_reg : {DESTS{1'b0}});
+      read_pend_reg <= store_read;
+      read_pend_dest_reg <= read_grant;
+    end
+  end
+
+  // ==========================================================================
+  // Non-posted queue
+  // ==========================================================================
+  reg  [    NP_PTR_W:0] np_wr_reg;
+  reg  [    NP_PTR_W:0] np_rel_reg;
+  reg  [    NP_PTR_W:0] np_rd_reg;
+  reg  [    META_W-1:0] np_meta_reg      [0:NP_DEPTH-1];
+  reg                   np_out_valid_reg;
+  wire                  np_push;
+  wire                  np_check_valid;
+  wire                  np_advance;
+  wire                  np_read;
+  wire                  np_take;
+  wire [`TRV_IBD_W-1:0] np_word;
+
+  assign np_push = enq && in_np;
+  assign np_take = np_valid && np_ready;
+  assign np_check_valid = (np_rel_reg != np_wr_reg);
+  assign np_advance = (np_check_valid && release_ok(
+      np_meta_reg[np_rel_reg[NP_PTR_W-1:0]], old_seq, nonzero
+  )) || (np_push && !np_check_valid && enq_release_now);
+  assign np_read = rst_n && (np_rd_reg != np_rel_reg) && (!np_out_valid_reg || np_take);
+
+  trv_ram_1r1w #(
+      .DEPTH (NP_DEPTH),
+      .WIDTH (`TRV_IBD_W),
+      .ADDR_W(NP_PTR_W)
+  ) u_np_ram (
+      .clk    (clk),
+      .wr_en  (np_push),
+      .wr_addr(np_wr_reg[NP_PTR_W-1:0]),
+      .wr_data(in_word),
+      .rd_en  (np_read),
+      .rd_addr(np_rd_reg[NP_PTR_W-1:0]),
+      .rd_data(np_word)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      np_wr_reg        <= {(NP_PTR_W + 1) {1'b0}};
+      np_rel_reg       <= {(NP_PTR_W + 1) {1'b0}};
+      np_rd_reg        <= {(NP_PTR_W + 1) {1'b0}};
+      np_out_valid_reg <= 1'b0;
+    end else begin
+      if (np_push) begin
+        np_wr_reg <= np_wr_reg + 1'b1;
+      end
+      if (np_advance) begin
+        np_rel_reg <= np_rel_reg + 1'b1;
+      end
+      if (np_read) begin
+        np_rd_reg <= np_rd_reg + 1'b1;
+      end
+      np_out_valid_reg <= np_read || (np_out_valid_reg && !np_take);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (np_push) begin
+      np_meta_reg[np_wr_reg[NP_PTR_W-1:0]] <= enq_meta;
+    end
+  end
+
+  assign np_valid = rst_n && np_out_valid_reg;
+  assign np_desc  = np_word;
+  assign ret_nph  = np_take;
+  assign ret_npd  = np_take ? np_word[`TRV_IBD_PD] : 6'd0;
+
+  // ==========================================================================
+  // Completion queue
+  // ==========================================================================
+  reg  [   CPL_PTR_W:0] cpl_wr_reg;
+  reg  [   CPL_PTR_W:0] cpl_rel_reg;
+  reg  [   CPL_PTR_W:0] cpl_rd_reg;
+  reg  [    META_W-1:0] cpl_meta_reg    [0:CPL_DEPTH-1];
+  reg  [     CPL_W-1:0] cpl_word_reg    [0:CPL_DEPTH-1];
+  wire [     CPL_W-1:0] cpl_in_word;
+  wire [     CPL_W-1:0] cpl_out_word;
+  reg  [`TRV_IBD_W-1:0] cpl_out_desc;
+  wire                  cpl_push;
+  wire                  cpl_check_valid;
+  wire                  cpl_advance;
+  wire                  cpl_take;
+  wire                  cpl_room;
+
+  assign cpl_push = enq && in_cpl;
+  assign cpl_take = cpl_valid && cpl_ready;
+  assign cpl_room = ((cpl_wr_reg - cpl_rd_reg) != CPL_DEPTH[CPL_PTR_W:0]);
+  assign cpl_check_valid = (cpl_rel_reg != cpl_wr_reg);
+  assign cpl_advance = (cpl_check_valid && release_ok(
+      cpl_meta_reg[cpl_rel_reg[CPL_PTR_W-1:0]], old_seq, nonzero
+  )) || (cpl_push && !cpl_check_valid && enq_release_now);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_wr_reg  <= {(CPL_PTR_W + 1) {1'b0}};
+      cpl_rel_reg <= {(CPL_PTR_W + 1) {1'b0}};
+      cpl_rd_reg  <= {(CPL_PTR_W + 1) {1'b0}};
+    end else begin
+      if (cpl_push) begin
+        cpl_wr_reg <= cpl_wr_reg + 1'b1;
+      end
+      if (cpl_advance) begin
+        cpl_rel_reg <= cpl_rel_reg + 1'b1;
+      end
+      if (cpl_take) begin
+        cpl_rd_reg <= cpl_rd_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpl_push) begin
+      cpl_meta_reg[cpl_wr_reg[CPL_PTR_W-1:0]] <= enq_meta;
+      cpl_word_reg[cpl_wr_reg[CPL_PTR_W-1:0]] <= cpl_in_word;
+    end
+  end
+
+  // Completion entries keep only the completion fields, the rest leave as zero
+  assign cpl_in_word = {
+    ibd[`TRV_IBD_LEN],
+    ibd[`TRV_IBD_RID],
+    ibd[`TRV_IBD_TAG],
+    ibd[`TRV_IBD_TC],
+    ibd[`TRV_IBD_RO],
+    ibd[`TRV_IBD_IDO],
+    ibd[`TRV_IBD_NS],
+    ibd[`TRV_IBD_EP],
+    ibd[`TRV_IBD_CLASS],
+    ibd[`TRV_IBD_STATUS],
+    ibd[`TRV_IBD_BYTECNT],
+    ibd[`TRV_IBD_LOWADDR],
+    ibd[`TRV_IBD_PD],
+    ibd[`TRV_IBD_DATA]
+  };
+
+  assign cpl_out_word = cpl_word_reg[cpl_rd_reg[CPL_PTR_W-1:0]];
+
+  always @(*) begin
+    cpl_out_desc = {`TRV_IBD_W{1'b0}};
+    {cpl_out_desc[`TRV_IBD_LEN], cpl_out_desc[`TRV_IBD_RID], cpl_out_desc[`TRV_IBD_TAG],
+     cpl_out_desc[`TRV_IBD_TC], cpl_out_desc[`TRV_IBD_RO], cpl_out_desc[`TRV_IBD_IDO],
+     cpl_out_desc[`TRV_IBD_NS], cpl_out_desc[`TRV_IBD_EP], cpl_out_desc[`TRV_IBD_CLASS],
+     cpl_out_desc[`TRV_IBD_STATUS], cpl_out_desc[`TRV_IBD_BYTECNT], cpl_out_desc[`TRV_IBD_LOWADDR],
+     cpl_out_desc[`TRV_IBD_PD], cpl_out_desc[`TRV_IBD_DATA]} = cpl_out_word;
+  end
+
+  assign cpl_valid = rst_n && (cpl_rd_reg != cpl_rel_reg);
+  assign cpl_desc  = cpl_out_desc;
+
+  // ==========================================================================
+  // INTx queue
+  // ==========================================================================
+  reg  [INTX_PTR_W:0] intx_wr_reg;
+  reg  [INTX_PTR_W:0] intx_rel_reg;
+  reg  [INTX_PTR_W:0] intx_rd_reg;
+  reg  [  META_W-1:0] intx_meta_reg    [0:INTX_DEPTH-1];
+  reg  [         2:0] intx_value_reg   [0:INTX_DEPTH-1];
+  wire                intx_push;
+  wire                intx_check_valid;
+  wire                intx_advance;
+  wire                intx_out;
+  wire                intx_room;
+
+  assign intx_push = enq && in_intx;
+  assign intx_room = ((intx_wr_reg - intx_rd_reg) != INTX_DEPTH[INTX_PTR_W:0]);
+  assign intx_check_valid = (intx_rel_reg != intx_wr_reg);
+  assign intx_advance = (intx_check_valid && release_ok(
+      intx_meta_reg[intx_rel_reg[INTX_PTR_W-1:0]], old_seq, nonzero
+  )) || (intx_push && !intx_check_valid && enq_release_now);
+  assign intx_out = rst_n && (intx_rd_reg != intx_rel_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      intx_wr_reg  <= {(INTX_PTR_W + 1) {1'b0}};
+      intx_rel_reg <= {(INTX_PTR_W + 1) {1'b0}};
+      intx_rd_reg  <= {(INTX_PTR_W + 1) {1'b0}};
+    end else begin
+      if (intx_push) begin
+        intx_wr_reg <= intx_wr_reg + 1'b1;
+      end
+      if (intx_advance) begin
+        intx_rel_reg <= intx_rel_reg + 1'b1;
+      end
+      if (intx_out) begin
+        intx_rd_reg <= intx_rd_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (intx_push) begin
+      intx_meta_reg[intx_wr_reg[INTX_PTR_W-1:0]]  <= enq_meta;
+      intx_value_reg[intx_wr_reg[INTX_PTR_W-1:0]] <= ibd[`TRV_IBD_INTX];
+    end
+  end
+
+  // A message released while the port is not running changes no level
+  assign intx_valid = intx_out && port_running;
+  assign intx       = intx_value_reg[intx_rd_reg[INTX_PTR_W-1:0]];
+
+  // ==========================================================================
+  // Room per class
+  // ==========================================================================
+  // Credits and tags keep every queue but INTx from filling. The room check
+  // guards the INTx queue and any neighbour that breaks those limits.
+  always @(*) begin
+    if (in_np) begin
+      class_room = ((np_wr_reg - np_rd_reg) != NP_DEPTH[NP_PTR_W:0]);
+    end else if (in_cpl) begin
+      class_room = cpl_room;
+    end else if (in_intx) begin
+      class_room = intx_room;
+    end else begin
+      class_room = slot_available;
+    end
+  end
+
+  assign idle = (slot_free_reg == {SLOTS{1'b1}}) && (out_valid_reg == {DESTS{1'b0}}) && !read_pend_reg
+                && (np_wr_reg == np_rd_reg) && !np_out_valid_reg && (cpl_wr_reg == cpl_rd_reg)
+                && (intx_wr_reg == intx_rd_reg);
+
+  // Fields of the Requester ID beyond the stream are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, in_rid[15:`TRV_STREAM_W], in_dest[1]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
