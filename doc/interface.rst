@@ -120,7 +120,7 @@ them as such.
 Class     Advertised   Backed by
 ========= ============ ===========================================
 PH        32           Posted descriptors
-PD        384          128-line posted buffer, one line lost per TLP
+PD        272          128-line posted buffer, up to two lines lost per TLP
 NPH       32           Non-posted queue
 NPD       64           Non-posted data, discarded after the header
 CPLH      infinite     Completion space reserved at request issue

@@ -213,7 +213,7 @@ consumes credits with ``tx_consume_valid`` in the cycle a TLP is started (one
 header credit and ``tx_consume_data`` data credits of ``tx_consume_class``).
 
 trv_fc returns receive credits on the ``rxfc_*_inc`` outputs. In the first
-cycle after ``link_up`` rises it emits the full advertisement (32 PH, 384 PD,
+cycle after ``link_up`` rises it emits the full advertisement (32 PH, 272 PD,
 32 NPH, 64 NPD) as one increment, and after that every credit freed inside
 the block. ``trig_txstall`` pulses when a class head has waited for credits for
 longer than the port's stall timeout.

@@ -65,10 +65,10 @@
 // ----------------------------------------------------------------------------
 // Receive credits advertised at link-up
 // ----------------------------------------------------------------------------
-// 32 headers and 96 lines of data fill the 128-line posted buffer even when
-// every TLP wastes one line to address-lane rotation.
+// A TLP of d data credits can span (4d + 15) / 16 lines rounded up, so 32
+// headers and 272 data credits fit the 128-line posted buffer in every case.
 `define TRV_ADV_PH          8'd32
-`define TRV_ADV_PD          12'd384
+`define TRV_ADV_PD          12'd272
 `define TRV_ADV_NPH         8'd32
 `define TRV_ADV_NPD         12'd64
 `define TRV_FC_HDR_W        8

@@ -8,76 +8,738 @@ module trv_tlrx #(
     parameter NUM_PORTS = 4,
     parameter PORT_ID   = 0
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Receive stream
-    input  wire                                   s_rx_valid,
-    output wire                                   s_rx_ready,
-    input  wire                                   s_rx_sop,
-    input  wire                                   s_rx_eop,
-    input  wire [              `TRV_DATA_W-1:0]   s_rx_data,
-    input  wire [           `TRV_LAST_DW_W-1:0]   s_rx_last_dw,
+    input  wire                      s_rx_valid,
+    output wire                      s_rx_ready,
+    input  wire                      s_rx_sop,
+    input  wire                      s_rx_eop,
+    input  wire [   `TRV_DATA_W-1:0] s_rx_data,
+    input  wire [`TRV_LAST_DW_W-1:0] s_rx_last_dw,
 
     // Configuration and state
-    input  wire [NUM_PORTS*`TRV_CFG_W-1:0]        cfg_all,
-    input  wire [NUM_PORTS-1:0]                   port_running,
-    input  wire                                   discard,
-    input  wire                                   commit_pending,
-    output wire                                   quiesce,
+    input  wire [NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
+    input  wire [           NUM_PORTS-1:0] port_running,
+    input  wire                            discard,
+    input  wire                            commit_pending,
+    output wire                            quiesce,
 
     // Descriptor to ordering
-    output wire                                   ibd_valid,
-    input  wire                                   ibd_ready,
-    output wire [               `TRV_IBD_W-1:0]   ibd,
+    output wire                  ibd_valid,
+    input  wire                  ibd_ready,
+    output wire [`TRV_IBD_W-1:0] ibd,
 
     // Posted buffer read, write engine
-    input  wire                                   pb_rd_en,
-    input  wire [            `TRV_PB_LINE_W-1:0]  pb_rd_line,
-    output wire [              `TRV_DATA_W-1:0]   pb_rd_data,
-    output wire [            `TRV_PB_LINE_W-1:0]  pb_rd_next,
+    input  wire                      pb_rd_en,
+    input  wire [`TRV_PB_LINE_W-1:0] pb_rd_line,
+    output wire [   `TRV_DATA_W-1:0] pb_rd_data,
+    output wire [`TRV_PB_LINE_W-1:0] pb_rd_next,
 
     // Posted buffer read, peer copy
-    input  wire                                   pb_peer_rd_en,
-    input  wire [            `TRV_PB_LINE_W-1:0]  pb_peer_rd_line,
-    output wire                                   pb_peer_rd_grant,
-    output wire [            `TRV_PB_LINE_W-1:0]  pb_peer_rd_next,
+    input  wire                      pb_peer_rd_en,
+    input  wire [`TRV_PB_LINE_W-1:0] pb_peer_rd_line,
+    output wire                      pb_peer_rd_grant,
+    output wire [`TRV_PB_LINE_W-1:0] pb_peer_rd_next,
 
     // Disposal, write engine
-    input  wire                                   dw_free_valid,
-    input  wire [            `TRV_PB_LINE_W-1:0]  dw_free_head,
-    input  wire [            `TRV_PB_LINE_W-1:0]  dw_free_tail,
-    input  wire [          `TRV_PB_NLINES_W-1:0]  dw_free_nlines,
-    input  wire [                          5:0]   dw_free_pd,
+    input wire                        dw_free_valid,
+    input wire [  `TRV_PB_LINE_W-1:0] dw_free_head,
+    input wire [  `TRV_PB_LINE_W-1:0] dw_free_tail,
+    input wire [`TRV_PB_NLINES_W-1:0] dw_free_nlines,
+    input wire [                 5:0] dw_free_pd,
 
     // Disposal, peer copy
-    input  wire                                   pc_free_valid,
-    input  wire [            `TRV_PB_LINE_W-1:0]  pc_free_head,
-    input  wire [            `TRV_PB_LINE_W-1:0]  pc_free_tail,
-    input  wire [          `TRV_PB_NLINES_W-1:0]  pc_free_nlines,
-    input  wire [                          5:0]   pc_free_pd,
+    input wire                        pc_free_valid,
+    input wire [  `TRV_PB_LINE_W-1:0] pc_free_head,
+    input wire [  `TRV_PB_LINE_W-1:0] pc_free_tail,
+    input wire [`TRV_PB_NLINES_W-1:0] pc_free_nlines,
+    input wire [                 5:0] pc_free_pd,
 
     // Completion data to the completion pool
-    output wire                                   cpl_wr_valid,
-    output wire [              `TRV_DATA_W-1:0]   cpl_wr_data,
-    output wire                                   cpl_end_valid,
-    output wire                                   cpl_end_ok,
-    output wire [                `TRV_TAG_W-1:0]  cpl_end_tag,
-    input  wire [       (1<<`TRV_TAG_IDX_W)-1:0]  tag_pending,
+    output wire                                          cpl_wr_valid,
+    output wire [                       `TRV_DATA_W-1:0] cpl_wr_data,
+    output wire                                          cpl_end_valid,
+    output wire                                          cpl_end_ok,
+    output wire [                        `TRV_TAG_W-1:0] cpl_end_tag,
+    input  wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
     input  wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
 
     // Posted credits returned
-    output wire [                          1:0]   ret_ph,
-    output wire [                          7:0]   ret_pd,
+    output wire [1:0] ret_ph,
+    output wire [7:0] ret_pd,
 
     // Events and triggers
-    output wire [                `TRV_EV_W-1:0]   ev,
-    output wire [                        127:0]   ev_hdr,
-    output wire [                         15:0]   ev_src_id,
-    output wire                                   trig_fatal,
-    output wire                                   trig_nonfatal,
-    output wire                                   trig_malformed,
-    output wire                                   idle
+    output wire [`TRV_EV_W-1:0] ev,
+    output wire [        127:0] ev_hdr,
+    output wire [         15:0] ev_src_id,
+    output wire                 trig_fatal,
+    output wire                 trig_nonfatal,
+    output wire                 trig_malformed,
+    output wire                 idle
 );
+
+
+  localparam LINE_W = `TRV_PB_LINE_W;
+  localparam NLINES_W = `TRV_PB_NLINES_W;
+  localparam TAG_IDX_W = `TRV_TAG_IDX_W;
+  localparam [LINE_W:0] LINE_RESERVE = 4;
+  localparam [LINE_W:0] ALL_LINES = `TRV_PB_LINES;
+  localparam [6:0] BEAT_MAX = 7'h7f;
+  localparam [8:0] OWN_PD_MAX = 9'd128;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+  // Decode results
+  wire                      dec_is_posted;
+  wire                      dec_is_cpl;
+  wire                      dec_malformed;
+  wire [               6:0] dec_exp_last_beat;
+  wire [`TRV_LAST_DW_W-1:0] dec_exp_last_dw;
+  wire [               8:0] dec_pd_credits;
+  wire [               3:0] dec_pos_sel;
+  wire                      dec_lag;
+  wire [      NLINES_W-1:0] dec_nlines;
+  wire                      dec_store;
+  wire [               2:0] dec_pkind;
+  wire [               2:0] dec_dest;
+  wire                      dec_peer_check;
+  wire [               1:0] dec_peer_port;
+  wire                      dec_np_desc;
+  wire [               2:0] dec_np_kind;
+  wire                      dec_cpl_expected;
+  wire                      dec_cpl_store;
+  wire                      dec_intx_msg;
+  wire [               2:0] dec_intx;
+  wire                      dec_msg_fatal;
+  wire                      dec_msg_nonfatal;
+  wire [     `TRV_EV_W-1:0] dec_ev_mask;
+  wire [              63:0] dec_addr;
+  wire [               9:0] dec_len_field;
+  wire [               3:0] dec_fbe;
+  wire [               3:0] dec_lbe;
+  wire [              15:0] dec_rid;
+  wire [    `TRV_TAG_W-1:0] dec_tag;
+  wire [               2:0] dec_tc;
+  wire                      dec_ro;
+  wire                      dec_ido;
+  wire                      dec_ns;
+  wire                      dec_ep;
+  wire [               2:0] dec_status;
+  wire [              12:0] dec_bytecnt;
+  wire [               6:0] dec_lowaddr;
+  wire                      dec_has_data;
+
+  // Receive stage
+  reg                       in_tlp_reg;
+  reg                       abort_pending_reg;
+  reg  [  `TRV_DATA_W-1:32] prev_beat_reg;
+  wire                      accept;
+  wire                      beat_load;
+  wire                      sop_start;
+  wire                      s1_can_take;
+  wire                      lines_ok;
+  wire                      sop_blocked;
+  wire                      hdr_dw3;
+  wire [          LINE_W:0] free_count;
+  wire [        LINE_W-1:0] free_head;
+  wire [               3:0] rotate_sel;
+  wire [2*`TRV_DATA_W-33:0] window;
+  wire [   `TRV_DATA_W-1:0] line_next;
+  wire                      tail_inject;
+
+  // TLP state
+  reg  [             127:0] tlp_raw_reg;
+  reg                       tlp_is_posted_reg;
+  reg                       tlp_is_cpl_reg;
+  reg                       tlp_malformed_reg;
+  reg  [               6:0] tlp_exp_last_beat_reg;
+  reg  [`TRV_LAST_DW_W-1:0] tlp_exp_last_dw_reg;
+  reg  [               8:0] tlp_pd_credits_reg;
+  reg  [               3:0] tlp_pos_sel_reg;
+  reg                       tlp_lag_reg;
+  reg  [      NLINES_W-1:0] tlp_nlines_reg;
+  reg                       tlp_store_reg;
+  reg  [               2:0] tlp_pkind_reg;
+  reg  [               2:0] tlp_dest_reg;
+  reg                       tlp_peer_check_reg;
+  reg  [               1:0] tlp_peer_port_reg;
+  reg                       tlp_np_desc_reg;
+  reg  [               2:0] tlp_np_kind_reg;
+  reg                       tlp_cpl_expected_reg;
+  reg                       tlp_cpl_store_reg;
+  reg                       tlp_intx_msg_reg;
+  reg  [               2:0] tlp_intx_reg;
+  reg                       tlp_msg_fatal_reg;
+  reg                       tlp_msg_nonfatal_reg;
+  reg  [     `TRV_EV_W-1:0] tlp_ev_mask_reg;
+  reg  [              63:0] tlp_addr_reg;
+  reg  [               9:0] tlp_len_field_reg;
+  reg  [               3:0] tlp_fbe_reg;
+  reg  [               3:0] tlp_lbe_reg;
+  reg  [              15:0] tlp_rid_reg;
+  reg  [    `TRV_TAG_W-1:0] tlp_tag_reg;
+  reg  [               2:0] tlp_tc_reg;
+  reg                       tlp_ro_reg;
+  reg                       tlp_ido_reg;
+  reg                       tlp_ns_reg;
+  reg                       tlp_ep_reg;
+  reg  [               2:0] tlp_status_reg;
+  reg  [              12:0] tlp_bytecnt_reg;
+  reg  [               6:0] tlp_lowaddr_reg;
+  reg                       tlp_has_data_reg;
+
+  // Line stage
+  reg                       s1_valid_reg;
+  reg                       s1_sop_reg;
+  reg                       s1_eop_reg;
+  reg                       s1_tail_reg;
+  reg  [`TRV_LAST_DW_W-1:0] s1_last_dw_reg;
+  reg  [   `TRV_DATA_W-1:0] s1_line_reg;
+  reg  [               6:0] beat_count_reg;
+  reg  [      NLINES_W-1:0] line_count_reg;
+  reg  [        LINE_W-1:0] chain_head_reg;
+  reg  [        LINE_W-1:0] chain_tail_reg;
+  reg                       len_error_reg;
+  wire [               6:0] beat_index;
+  wire [      NLINES_W-1:0] lines_before;
+  wire [      NLINES_W-1:0] lines_after;
+  wire                      payload_kept;
+  wire                      emit;
+  wire                      tail_needed;
+  wire                      len_error_now;
+  wire                      final_cand;
+  wire                      s1_stall;
+  wire                      s1_fire;
+  wire                      final_fire;
+  wire                      abort_fire;
+  wire                      pb_write;
+  wire                      cpl_block;
+  wire                      out_busy;
+  wire                      produce_desc;
+
+  // Disposition
+  wire                      tlp_malformed;
+  wire                      peer_ok;
+  wire [     NUM_PORTS-1:0] peer_select;
+  wire                      desc_posted;
+  wire                      desc_np;
+  wire                      desc_cpl;
+  wire                      desc_intx;
+  wire                      cpl_tag_live;
+  wire [     TAG_IDX_W-1:0] cpl_tag_index;
+  wire [`TRV_TAG_GEN_W-1:0] cpl_tag_generation;
+  wire [      NLINES_W-1:0] chain_lines;
+  wire [        LINE_W-1:0] chain_head;
+  wire [        LINE_W-1:0] chain_tail;
+  wire                      chain_drop;
+  wire                      credit_drop;
+  wire                      fail_end;
+  reg  [     `TRV_EV_W-1:0] final_events;
+
+  // Descriptor
+  reg                       out_valid_reg;
+  reg                       out_is_cpl_reg;
+  reg  [    `TRV_IBD_W-1:0] out_ibd_reg;
+  reg  [    `TRV_TAG_W-1:0] out_tag_reg;
+  reg  [    `TRV_IBD_W-1:0] ibd_next;
+  wire                      out_load;
+  wire                      out_take;
+
+  // Completion end
+  reg                       fail_end_reg;
+  reg  [    `TRV_TAG_W-1:0] fail_tag_reg;
+  wire                      abort_fail_end;
+
+  // Own disposal and credits
+  reg                       own_valid_reg;
+  reg  [        LINE_W-1:0] own_head_reg;
+  reg  [        LINE_W-1:0] own_tail_reg;
+  reg  [      NLINES_W-1:0] own_nlines_reg;
+  reg  [               1:0] ret_ph_reg;
+  reg  [               7:0] ret_pd_reg;
+  wire                      own_chain_now;
+  wire                      own_credit_now;
+  wire [               7:0] own_pd_now;
+  wire                      abort_chain;
+
+  // Events
+  reg  [     `TRV_EV_W-1:0] ev_reg;
+  reg  [             127:0] ev_hdr_reg;
+  reg  [              15:0] ev_src_id_reg;
+  reg                       trig_fatal_reg;
+  reg                       trig_nonfatal_reg;
+  reg                       trig_malformed_reg;
+
+  // ==========================================================================
+  // Header decode at sop
+  // ==========================================================================
+
+  trv_tlrx_decode #(
+      .NUM_PORTS(NUM_PORTS),
+      .PORT_ID  (PORT_ID)
+  ) u_decode (
+      .hdr_raw      (s_rx_data[159:0]),
+      .cfg_all      (cfg_all),
+      .tag_pending  (tag_pending),
+      .tag_gen      (tag_gen),
+      .is_posted    (dec_is_posted),
+      .is_cpl       (dec_is_cpl),
+      .malformed    (dec_malformed),
+      .exp_last_beat(dec_exp_last_beat),
+      .exp_last_dw  (dec_exp_last_dw),
+      .pd_credits   (dec_pd_credits),
+      .pos_sel      (dec_pos_sel),
+      .lag          (dec_lag),
+      .nlines       (dec_nlines),
+      .store        (dec_store),
+      .pkind        (dec_pkind),
+      .dest         (dec_dest),
+      .peer_check   (dec_peer_check),
+      .peer_port    (dec_peer_port),
+      .np_desc      (dec_np_desc),
+      .np_kind      (dec_np_kind),
+      .cpl_expected (dec_cpl_expected),
+      .cpl_store    (dec_cpl_store),
+      .intx_msg     (dec_intx_msg),
+      .intx         (dec_intx),
+      .msg_fatal    (dec_msg_fatal),
+      .msg_nonfatal (dec_msg_nonfatal),
+      .ev_mask      (dec_ev_mask),
+      .addr         (dec_addr),
+      .len_field    (dec_len_field),
+      .fbe          (dec_fbe),
+      .lbe          (dec_lbe),
+      .rid          (dec_rid),
+      .tag          (dec_tag),
+      .tc           (dec_tc),
+      .ro           (dec_ro),
+      .ido          (dec_ido),
+      .ns           (dec_ns),
+      .ep           (dec_ep),
+      .status       (dec_status),
+      .bytecnt      (dec_bytecnt),
+      .lowaddr      (dec_lowaddr),
+      .has_data     (dec_has_data)
+  );
+
+  // ==========================================================================
+  // Receive stage
+  // ==========================================================================
+
+  // New TLPs wait while a commit is pending, so every routing decision is
+  // taken entirely under the old or the new configuration.
+  assign sop_blocked = commit_pending && !in_tlp_reg;
+  assign lines_ok = (free_count >= LINE_RESERVE);
+  assign s_rx_ready  = rst_n && (discard || (s1_can_take && lines_ok && !abort_pending_reg &&
+                                             !sop_blocked));
+  assign accept = s_rx_valid && s_rx_ready;
+
+  // A sop inside a TLP is taken as an ordinary beat, so the TLP fails its
+  // length check. A beat outside any TLP is dropped.
+  assign beat_load = accept && !discard && (in_tlp_reg || s_rx_sop);
+  assign sop_start = beat_load && !in_tlp_reg;
+
+  assign quiesce = commit_pending;
+
+  // DW3 of the sop beat belongs to the header of 4DW and prefixed TLPs only
+  assign hdr_dw3 = s_rx_data[29] || s_rx_data[31];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_tlp_reg        <= 1'b0;
+      abort_pending_reg <= 1'b0;
+    end else begin
+      if (discard) begin
+        in_tlp_reg <= 1'b0;
+      end else if (beat_load) begin
+        in_tlp_reg <= !s_rx_eop;
+      end
+      if (discard && in_tlp_reg) begin
+        abort_pending_reg <= 1'b1;
+      end else if (abort_fire) begin
+        abort_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Payload rotation to address lanes
+  assign rotate_sel = sop_start ? dec_pos_sel : tlp_pos_sel_reg;
+  assign window     = {s_rx_data, prev_beat_reg[`TRV_DATA_W-1:32]};
+  assign line_next  = window[rotate_sel*32+:`TRV_DATA_W];
+
+  always @(posedge clk) begin
+    if (beat_load) begin
+      prev_beat_reg <= s_rx_data[`TRV_DATA_W-1:32];
+    end
+  end
+
+  // ==========================================================================
+  // TLP state, loaded with the sop beat
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (sop_start) begin
+      tlp_raw_reg           <= {s_rx_data[127:96] & {32{hdr_dw3}}, s_rx_data[95:0]};
+      tlp_is_posted_reg     <= dec_is_posted;
+      tlp_is_cpl_reg        <= dec_is_cpl;
+      tlp_malformed_reg     <= dec_malformed;
+      tlp_exp_last_beat_reg <= dec_exp_last_beat;
+      tlp_exp_last_dw_reg   <= dec_exp_last_dw;
+      tlp_pd_credits_reg    <= dec_pd_credits;
+      tlp_pos_sel_reg       <= dec_pos_sel;
+      tlp_lag_reg           <= dec_lag;
+      tlp_nlines_reg        <= dec_nlines;
+      tlp_store_reg         <= dec_store;
+      tlp_pkind_reg         <= dec_pkind;
+      tlp_dest_reg          <= dec_dest;
+      tlp_peer_check_reg    <= dec_peer_check;
+      tlp_peer_port_reg     <= dec_peer_port;
+      tlp_np_desc_reg       <= dec_np_desc;
+      tlp_np_kind_reg       <= dec_np_kind;
+      tlp_cpl_expected_reg  <= dec_cpl_expected;
+      tlp_cpl_store_reg     <= dec_cpl_store;
+      tlp_intx_msg_reg      <= dec_intx_msg;
+      tlp_intx_reg          <= dec_intx;
+      tlp_msg_fatal_reg     <= dec_msg_fatal;
+      tlp_msg_nonfatal_reg  <= dec_msg_nonfatal;
+      tlp_ev_mask_reg       <= dec_ev_mask;
+      tlp_addr_reg          <= dec_addr;
+      tlp_len_field_reg     <= dec_len_field;
+      tlp_fbe_reg           <= dec_fbe;
+      tlp_lbe_reg           <= dec_lbe;
+      tlp_rid_reg           <= dec_rid;
+      tlp_tag_reg           <= dec_tag;
+      tlp_tc_reg            <= dec_tc;
+      tlp_ro_reg            <= dec_ro;
+      tlp_ido_reg           <= dec_ido;
+      tlp_ns_reg            <= dec_ns;
+      tlp_ep_reg            <= dec_ep;
+      tlp_status_reg        <= dec_status;
+      tlp_bytecnt_reg       <= dec_bytecnt;
+      tlp_lowaddr_reg       <= dec_lowaddr;
+      tlp_has_data_reg      <= dec_has_data;
+    end
+  end
+
+  // ==========================================================================
+  // Line stage
+  // ==========================================================================
+
+  assign beat_index = s1_sop_reg ? 7'd0 : beat_count_reg;
+  assign lines_before = s1_sop_reg ? {NLINES_W{1'b0}} : line_count_reg;
+  assign payload_kept = tlp_store_reg || tlp_cpl_store_reg;
+  assign emit          = s1_valid_reg && payload_kept &&
+                         (s1_sop_reg ? !tlp_lag_reg : (lines_before < tlp_nlines_reg));
+  assign lines_after = lines_before + {{(NLINES_W - 1) {1'b0}}, emit};
+
+  // The last line of the payload can lie past the eop beat. It is built from
+  // the eop beat in the next cycle, so the receive stream stalls for one cycle.
+  assign tail_needed = s1_eop_reg && payload_kept && (lines_after < tlp_nlines_reg);
+  assign tail_inject = s1_fire && tail_needed;
+
+  assign len_error_now = (beat_index != tlp_exp_last_beat_reg) ||
+                         (s1_last_dw_reg != tlp_exp_last_dw_reg);
+  assign final_cand = s1_valid_reg && ((s1_eop_reg && !tail_needed) || s1_tail_reg);
+
+  // Completion lines of a TLP never share a cycle with the end of another
+  assign out_busy = out_valid_reg && !ibd_ready;
+  assign cpl_block = (out_valid_reg && out_is_cpl_reg) || fail_end_reg;
+  assign s1_stall      = (final_cand && produce_desc && out_busy) ||
+                         (emit && tlp_cpl_store_reg && cpl_block);
+  assign s1_fire = s1_valid_reg && !s1_stall;
+  assign final_fire = s1_fire && final_cand;
+  assign abort_fire = abort_pending_reg && !s1_valid_reg;
+  assign s1_can_take = !s1_valid_reg || (s1_fire && !tail_needed);
+
+  assign pb_write = s1_fire && emit && tlp_store_reg;
+  assign cpl_wr_valid = s1_fire && emit && tlp_cpl_store_reg;
+  assign cpl_wr_data = s1_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else if (beat_load || tail_inject) begin
+      s1_valid_reg <= 1'b1;
+    end else if (s1_fire) begin
+      s1_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_load || tail_inject) begin
+      s1_sop_reg     <= sop_start;
+      s1_eop_reg     <= beat_load && s_rx_eop;
+      s1_tail_reg    <= tail_inject;
+      s1_last_dw_reg <= s_rx_last_dw;
+      s1_line_reg    <= line_next;
+    end
+  end
+
+  // Per-TLP counters and chain
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_count_reg <= 7'd0;
+      line_count_reg <= {NLINES_W{1'b0}};
+      len_error_reg  <= 1'b0;
+    end else if (s1_fire) begin
+      if (!s1_tail_reg) begin
+        beat_count_reg <= (beat_index == BEAT_MAX) ? BEAT_MAX : beat_index + 7'd1;
+      end
+      line_count_reg <= lines_after;
+      if (s1_eop_reg) begin
+        len_error_reg <= len_error_now;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pb_write && (lines_before == {NLINES_W{1'b0}})) begin
+      chain_head_reg <= free_head;
+    end
+    if (pb_write) begin
+      chain_tail_reg <= free_head;
+    end
+  end
+
+  // ==========================================================================
+  // TLP disposition at the final cycle
+  // ==========================================================================
+
+  assign tlp_malformed = tlp_malformed_reg || (s1_tail_reg ? len_error_reg : len_error_now);
+  assign peer_select = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << tlp_peer_port_reg;
+  assign peer_ok = !tlp_peer_check_reg || |(port_running & peer_select);
+
+  // Tag state is checked again at eop because a timeout can retire the tag
+  assign cpl_tag_index = tlp_tag_reg[TAG_IDX_W-1:0];
+  assign cpl_tag_generation = tag_gen[cpl_tag_index*`TRV_TAG_GEN_W+:`TRV_TAG_GEN_W];
+  assign cpl_tag_live       = tlp_cpl_expected_reg && tag_pending[cpl_tag_index] &&
+                              (cpl_tag_generation == tlp_tag_reg[`TRV_TAG_W-1:TAG_IDX_W]);
+
+  assign desc_posted = tlp_store_reg && !tlp_malformed && peer_ok;
+  assign desc_np = tlp_np_desc_reg && !tlp_malformed;
+  assign desc_cpl = cpl_tag_live && !tlp_malformed;
+  assign desc_intx = tlp_intx_msg_reg && !tlp_malformed;
+  assign produce_desc = desc_posted || desc_np || desc_cpl || desc_intx;
+
+  assign chain_lines = lines_after;
+  assign chain_head = (lines_before == {NLINES_W{1'b0}}) ? free_head : chain_head_reg;
+  assign chain_tail = pb_write ? free_head : chain_tail_reg;
+  assign chain_drop = tlp_store_reg && !desc_posted && (chain_lines != {NLINES_W{1'b0}});
+  assign credit_drop = tlp_is_posted_reg && !desc_posted;
+  assign fail_end = tlp_cpl_store_reg && !desc_cpl && (chain_lines != {NLINES_W{1'b0}});
+
+  always @(*) begin
+    if (tlp_malformed) begin
+      final_events                    = {`TRV_EV_W{1'b0}};
+      final_events[`TRV_EV_MALFORMED] = 1'b1;
+    end else begin
+      final_events = tlp_ev_mask_reg;
+      final_events[`TRV_EV_P2P_DROP] = tlp_ev_mask_reg[`TRV_EV_P2P_DROP] || !peer_ok;
+      final_events[`TRV_EV_UNEXP_CPL] = tlp_ev_mask_reg[`TRV_EV_UNEXP_CPL] ||
+                                        (tlp_is_cpl_reg && !cpl_tag_live);
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor
+  // ==========================================================================
+
+  assign out_load  = final_fire && produce_desc;
+  assign out_take  = out_valid_reg && ibd_ready;
+  assign ibd_valid = out_valid_reg;
+  assign ibd       = out_ibd_reg;
+
+  always @(*) begin
+    ibd_next                = {`TRV_IBD_W{1'b0}};
+    ibd_next[`TRV_IBD_LEN]  = tlp_len_field_reg;
+    ibd_next[`TRV_IBD_RID]  = tlp_rid_reg;
+    ibd_next[`TRV_IBD_TAG]  = tlp_tag_reg;
+    ibd_next[`TRV_IBD_TC]   = tlp_tc_reg;
+    ibd_next[`TRV_IBD_RO]   = tlp_ro_reg;
+    ibd_next[`TRV_IBD_IDO]  = tlp_ido_reg;
+    ibd_next[`TRV_IBD_NS]   = tlp_ns_reg;
+    ibd_next[`TRV_IBD_EP]   = tlp_ep_reg;
+    ibd_next[`TRV_IBD_DATA] = tlp_has_data_reg;
+    ibd_next[`TRV_IBD_PD]   = tlp_pd_credits_reg[5:0];
+    if (tlp_is_cpl_reg) begin
+      ibd_next[`TRV_IBD_CLASS]   = `TRV_CLASS_CPL;
+      ibd_next[`TRV_IBD_STATUS]  = tlp_status_reg;
+      ibd_next[`TRV_IBD_BYTECNT] = tlp_bytecnt_reg;
+      ibd_next[`TRV_IBD_LOWADDR] = tlp_lowaddr_reg;
+    end else if (tlp_is_posted_reg) begin
+      ibd_next[`TRV_IBD_ADDR]  = tlp_addr_reg;
+      ibd_next[`TRV_IBD_FBE]   = tlp_fbe_reg;
+      ibd_next[`TRV_IBD_LBE]   = tlp_lbe_reg;
+      ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_P;
+      ibd_next[`TRV_IBD_KIND]  = tlp_pkind_reg;
+      ibd_next[`TRV_IBD_INTX]  = tlp_intx_msg_reg ? tlp_intx_reg : 3'd0;
+      if (tlp_store_reg) begin
+        ibd_next[`TRV_IBD_DEST]   = tlp_dest_reg;
+        ibd_next[`TRV_IBD_HEAD]   = chain_head;
+        ibd_next[`TRV_IBD_TAIL]   = chain_tail;
+        ibd_next[`TRV_IBD_NLINES] = chain_lines;
+      end else begin
+        ibd_next[`TRV_IBD_ADDR] = 64'd0;
+        ibd_next[`TRV_IBD_PD]   = 6'd0;
+        ibd_next[`TRV_IBD_DATA] = 1'b0;
+      end
+    end else begin
+      ibd_next[`TRV_IBD_ADDR]  = tlp_addr_reg;
+      ibd_next[`TRV_IBD_FBE]   = tlp_fbe_reg;
+      ibd_next[`TRV_IBD_LBE]   = tlp_lbe_reg;
+      ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_NP;
+      ibd_next[`TRV_IBD_KIND]  = tlp_np_kind_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else if (out_load) begin
+      out_valid_reg <= 1'b1;
+    end else if (out_take) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_load) begin
+      out_ibd_reg    <= ibd_next;
+      out_is_cpl_reg <= tlp_is_cpl_reg;
+      out_tag_reg    <= tlp_tag_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Completion end
+  // ==========================================================================
+
+  assign abort_fail_end = abort_fire && tlp_cpl_store_reg && (line_count_reg != {NLINES_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fail_end_reg <= 1'b0;
+    end else begin
+      fail_end_reg <= (final_fire && fail_end) || abort_fail_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    fail_tag_reg <= tlp_tag_reg;
+  end
+
+  assign cpl_end_valid = (out_take && out_is_cpl_reg) || fail_end_reg;
+  assign cpl_end_ok = !fail_end_reg;
+  assign cpl_end_tag = fail_end_reg ? fail_tag_reg : out_tag_reg;
+
+  // ==========================================================================
+  // Own disposal and credit return
+  // ==========================================================================
+
+  assign abort_chain = abort_fire && tlp_store_reg && (line_count_reg != {NLINES_W{1'b0}});
+  assign own_chain_now = (final_fire && chain_drop) || abort_chain;
+  assign own_credit_now = (final_fire && credit_drop) || (abort_fire && tlp_is_posted_reg);
+
+  // Drops of malformed TLPs longer than 512 bytes return at most 128 data
+  // credits, which keeps the sum of three disposals inside ret_pd.
+  assign own_pd_now = (tlp_pd_credits_reg > OWN_PD_MAX) ? OWN_PD_MAX[7:0] : tlp_pd_credits_reg[7:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_valid_reg <= 1'b0;
+      ret_ph_reg    <= 2'd0;
+      ret_pd_reg    <= 8'd0;
+    end else begin
+      own_valid_reg <= own_chain_now;
+      ret_ph_reg <= {1'b0, dw_free_valid} + {1'b0, pc_free_valid} + {1'b0, own_credit_now};
+      ret_pd_reg    <= (dw_free_valid ? {2'b00, dw_free_pd} : 8'd0) +
+                       (pc_free_valid ? {2'b00, pc_free_pd} : 8'd0) +
+                       (own_credit_now ? own_pd_now : 8'd0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (own_chain_now) begin
+      own_head_reg   <= abort_fire ? chain_head_reg : chain_head;
+      own_tail_reg   <= abort_fire ? chain_tail_reg : chain_tail;
+      own_nlines_reg <= abort_fire ? line_count_reg : chain_lines;
+    end
+  end
+
+  assign ret_ph = ret_ph_reg;
+  assign ret_pd = ret_pd_reg;
+
+  // ==========================================================================
+  // Posted buffer
+  // ==========================================================================
+  trv_tlrx_pbuf u_pbuf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_en           (pb_write),
+      .wr_data         (s1_line_reg),
+      .free_head       (free_head),
+      .free_count      (free_count),
+      .dw_free_valid   (dw_free_valid),
+      .dw_free_head    (dw_free_head),
+      .dw_free_tail    (dw_free_tail),
+      .dw_free_nlines  (dw_free_nlines),
+      .pc_free_valid   (pc_free_valid),
+      .pc_free_head    (pc_free_head),
+      .pc_free_tail    (pc_free_tail),
+      .pc_free_nlines  (pc_free_nlines),
+      .own_free_valid  (own_valid_reg),
+      .own_free_head   (own_head_reg),
+      .own_free_tail   (own_tail_reg),
+      .own_free_nlines (own_nlines_reg),
+      .pb_rd_en        (pb_rd_en),
+      .pb_rd_line      (pb_rd_line),
+      .pb_rd_data      (pb_rd_data),
+      .pb_rd_next      (pb_rd_next),
+      .pb_peer_rd_en   (pb_peer_rd_en),
+      .pb_peer_rd_line (pb_peer_rd_line),
+      .pb_peer_rd_grant(pb_peer_rd_grant),
+      .pb_peer_rd_next (pb_peer_rd_next)
+  );
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_reg             <= {`TRV_EV_W{1'b0}};
+      trig_fatal_reg     <= 1'b0;
+      trig_nonfatal_reg  <= 1'b0;
+      trig_malformed_reg <= 1'b0;
+    end else begin
+      ev_reg             <= final_fire ? final_events : {`TRV_EV_W{1'b0}};
+      trig_fatal_reg     <= final_fire && !tlp_malformed && tlp_msg_fatal_reg;
+      trig_nonfatal_reg  <= final_fire && !tlp_malformed && tlp_msg_nonfatal_reg;
+      trig_malformed_reg <= final_fire && tlp_malformed;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (final_fire) begin
+      ev_hdr_reg    <= tlp_raw_reg;
+      ev_src_id_reg <= tlp_rid_reg;
+    end
+  end
+
+  assign ev = ev_reg;
+  assign ev_hdr = ev_hdr_reg;
+  assign ev_src_id = ev_src_id_reg;
+  assign trig_fatal = trig_fatal_reg;
+  assign trig_nonfatal = trig_nonfatal_reg;
+  assign trig_malformed = trig_malformed_reg;
+
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+  assign idle = (free_count == ALL_LINES) && !in_tlp_reg && !s1_valid_reg && !out_valid_reg &&
+                !own_valid_reg && !fail_end_reg && !abort_pending_reg;
 
 endmodule

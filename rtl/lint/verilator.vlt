@@ -1,8 +1,8 @@
-// ============================================================================
-// verilator.vlt : lint waivers, each with its reason
-// ============================================================================
-
 `verilator_config
+
+// ============================================================================
+// lint/verilator.vlt : lint waivers, each with its reason
+// ============================================================================
 
 // trv_top takes only the stall timeout and trigger enables from each port's
 // bundle; every other field reaches the units through cfg_all

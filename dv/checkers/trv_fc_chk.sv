@@ -1,0 +1,134 @@
+// ============================================================================
+// trv_fc_chk.sv : bound assertions for trv_fc
+// ============================================================================
+
+`include "trv_defs.vh"
+
+// The checker takes every port of the unit through the bind, and some are
+// not checked.
+/* verilator lint_off UNUSEDSIGNAL */
+module trv_fc_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire link_up,
+
+    // Receive credit return to the link controller
+    input wire [ `TRV_FC_HDR_W-1:0] rxfc_ph_inc,
+    input wire [`TRV_FC_DATA_W-1:0] rxfc_pd_inc,
+    input wire [ `TRV_FC_HDR_W-1:0] rxfc_nph_inc,
+    input wire [`TRV_FC_DATA_W-1:0] rxfc_npd_inc,
+
+    // Credits freed inside the block
+    input wire [1:0] ret_ph,
+    input wire [7:0] ret_pd,
+    input wire       ret_nph,
+    input wire [5:0] ret_npd,
+
+    // Link partner limits
+    input wire [ `TRV_FC_HDR_W-1:0] txfc_ph_limit,
+    input wire [`TRV_FC_DATA_W-1:0] txfc_pd_limit,
+    input wire [ `TRV_FC_HDR_W-1:0] txfc_nph_limit,
+    input wire [`TRV_FC_DATA_W-1:0] txfc_npd_limit,
+    input wire [ `TRV_FC_HDR_W-1:0] txfc_cplh_limit,
+    input wire [`TRV_FC_DATA_W-1:0] txfc_cpld_limit,
+    input wire [               5:0] txfc_inf,
+
+    // Transmit gate
+    input wire [2:0] tx_head_valid,
+    input wire [5:0] tx_need_pd,
+    input wire [5:0] tx_need_npd,
+    input wire [5:0] tx_need_cpld,
+    input wire       tx_ok_p,
+    input wire       tx_ok_np,
+    input wire       tx_ok_cpl,
+    input wire       tx_consume_valid,
+    input wire [1:0] tx_consume_class,
+    input wire [5:0] tx_consume_data,
+
+    // Transmit stall
+    input wire [31:0] stall_timeout,
+    input wire        trig_txstall
+);
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+  reg link_up_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_reg <= 1'b0;
+    end else begin
+      link_up_reg <= link_up;
+    end
+  end
+
+  // ==========================================================================
+  // Reset and link down
+  // ==========================================================================
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> (rxfc_ph_inc == '0) && (rxfc_pd_inc == '0) &&
+                   (rxfc_nph_inc == '0) && (rxfc_npd_inc == '0) && !trig_txstall);
+
+  a_link_down_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !link_up |=> (rxfc_ph_inc == '0) && (rxfc_pd_inc == '0) &&
+                   (rxfc_nph_inc == '0) && (rxfc_npd_inc == '0));
+
+  a_link_down_no_tx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !link_up |-> !tx_ok_p && !tx_ok_np && !tx_ok_cpl);
+
+  // ==========================================================================
+  // Receive credits
+  // ==========================================================================
+  a_advertise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   link_up && !link_up_reg |=>
+                   (rxfc_ph_inc == `TRV_ADV_PH + `TRV_FC_HDR_W'($past(
+      ret_ph
+  ))) && (rxfc_pd_inc == `TRV_ADV_PD + `TRV_FC_DATA_W'($past(
+      ret_pd
+  ))) && (rxfc_nph_inc == `TRV_ADV_NPH + `TRV_FC_HDR_W'($past(
+      ret_nph
+  ))) && (rxfc_npd_inc == `TRV_ADV_NPD + `TRV_FC_DATA_W'($past(
+      ret_npd
+  ))));
+
+  a_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   link_up && link_up_reg |=>
+                   (rxfc_ph_inc == `TRV_FC_HDR_W'($past(
+      ret_ph
+  ))) && (rxfc_pd_inc == `TRV_FC_DATA_W'($past(
+      ret_pd
+  ))) && (rxfc_nph_inc == `TRV_FC_HDR_W'($past(
+      ret_nph
+  ))) && (rxfc_npd_inc == `TRV_FC_DATA_W'($past(
+      ret_npd
+  ))));
+
+  // ==========================================================================
+  // Transmit credits
+  // ==========================================================================
+  a_consume_p_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_consume_valid && (tx_consume_class == `TRV_CLASS_P) |-> tx_ok_p);
+
+  a_consume_np_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_consume_valid && (tx_consume_class == `TRV_CLASS_NP) |-> tx_ok_np);
+
+  a_consume_cpl_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_consume_valid && (tx_consume_class == `TRV_CLASS_CPL) |-> tx_ok_cpl);
+
+  a_consume_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_consume_valid |-> (tx_consume_class != 2'd3));
+
+  a_stall_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) (stall_timeout == 32'd0) |=> !trig_txstall);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,250 @@
+// ============================================================================
+// trv_tlrx_chk.sv : bound assertions for trv_tlrx
+// ============================================================================
+
+`include "trv_defs.vh"
+
+// The checker takes every port of the unit through the bind, and some are
+// not checked.
+/* verilator lint_off UNUSEDSIGNAL */
+module trv_tlrx_chk #(
+    parameter NUM_PORTS = 4,
+    parameter PORT_ID   = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Receive stream
+    input wire                      s_rx_valid,
+    input wire                      s_rx_ready,
+    input wire                      s_rx_sop,
+    input wire                      s_rx_eop,
+    input wire [   `TRV_DATA_W-1:0] s_rx_data,
+    input wire [`TRV_LAST_DW_W-1:0] s_rx_last_dw,
+
+    // Configuration and state
+    input wire [NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
+    input wire [           NUM_PORTS-1:0] port_running,
+    input wire                            discard,
+    input wire                            commit_pending,
+    input wire                            quiesce,
+
+    // Descriptor to ordering
+    input wire                  ibd_valid,
+    input wire                  ibd_ready,
+    input wire [`TRV_IBD_W-1:0] ibd,
+
+    // Posted buffer read, write engine
+    input wire                      pb_rd_en,
+    input wire [`TRV_PB_LINE_W-1:0] pb_rd_line,
+    input wire [   `TRV_DATA_W-1:0] pb_rd_data,
+    input wire [`TRV_PB_LINE_W-1:0] pb_rd_next,
+
+    // Posted buffer read, peer copy
+    input wire                      pb_peer_rd_en,
+    input wire [`TRV_PB_LINE_W-1:0] pb_peer_rd_line,
+    input wire                      pb_peer_rd_grant,
+    input wire [`TRV_PB_LINE_W-1:0] pb_peer_rd_next,
+
+    // Disposal, write engine
+    input wire                        dw_free_valid,
+    input wire [  `TRV_PB_LINE_W-1:0] dw_free_head,
+    input wire [  `TRV_PB_LINE_W-1:0] dw_free_tail,
+    input wire [`TRV_PB_NLINES_W-1:0] dw_free_nlines,
+    input wire [                 5:0] dw_free_pd,
+
+    // Disposal, peer copy
+    input wire                        pc_free_valid,
+    input wire [  `TRV_PB_LINE_W-1:0] pc_free_head,
+    input wire [  `TRV_PB_LINE_W-1:0] pc_free_tail,
+    input wire [`TRV_PB_NLINES_W-1:0] pc_free_nlines,
+    input wire [                 5:0] pc_free_pd,
+
+    // Completion data to the completion pool
+    input wire                                          cpl_wr_valid,
+    input wire [                       `TRV_DATA_W-1:0] cpl_wr_data,
+    input wire                                          cpl_end_valid,
+    input wire                                          cpl_end_ok,
+    input wire [                        `TRV_TAG_W-1:0] cpl_end_tag,
+    input wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
+    input wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
+
+    // Posted credits returned
+    input wire [1:0] ret_ph,
+    input wire [7:0] ret_pd,
+
+    // Events and triggers
+    input wire [`TRV_EV_W-1:0] ev,
+    input wire [        127:0] ev_hdr,
+    input wire [         15:0] ev_src_id,
+    input wire                 trig_fatal,
+    input wire                 trig_nonfatal,
+    input wire                 trig_malformed,
+    input wire                 idle
+);
+
+  // ==========================================================================
+  // Stream reference state
+  // ==========================================================================
+  reg         in_tlp_reg;
+  reg  [31:0] eop_count_reg;
+  reg  [31:0] desc_count_reg;
+
+  wire        rx_beat;
+  wire        ibd_fire;
+  wire [ 2:0] ibd_dest;
+
+  assign rx_beat  = s_rx_valid && s_rx_ready;
+  assign ibd_fire = ibd_valid && ibd_ready;
+  assign ibd_dest = ibd[`TRV_IBD_DEST];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_tlp_reg     <= 1'b0;
+      eop_count_reg  <= 32'd0;
+      desc_count_reg <= 32'd0;
+    end else begin
+      if (discard) begin
+        in_tlp_reg <= 1'b0;
+      end else if (rx_beat && (in_tlp_reg || s_rx_sop)) begin
+        in_tlp_reg <= !s_rx_eop;
+      end
+      if (rx_beat && !discard && s_rx_eop && (in_tlp_reg || s_rx_sop)) begin
+        eop_count_reg <= eop_count_reg + 32'd1;
+      end
+      if (ibd_fire) begin
+        desc_count_reg <= desc_count_reg + 32'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_rx_ready);
+
+  a_outputs_reset :
+  assert property (@(posedge clk) !rst_n |=> !ibd_valid && !cpl_end_valid && (ev == '0) &&
+                   (ret_ph == 2'd0));
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  a_rx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_rx_valid && !s_rx_ready |=> s_rx_valid && $stable(
+      s_rx_sop
+  ) && $stable(
+      s_rx_eop
+  ) && $stable(
+      s_rx_data
+  ) && $stable(
+      s_rx_last_dw
+  ));
+
+  a_ibd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ibd_valid && !ibd_ready |=> ibd_valid && $stable(
+      ibd
+  ));
+
+  a_peer_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pb_peer_rd_grant == (pb_peer_rd_en && !pb_rd_en));
+
+  // ==========================================================================
+  // Free list returns
+  // ==========================================================================
+  a_dw_free_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dw_free_valid |-> (dw_free_nlines != '0) && (dw_free_nlines <= 4'd9));
+
+  a_pc_free_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pc_free_valid |-> (pc_free_nlines != '0) && (pc_free_nlines <= 4'd9));
+
+  // ==========================================================================
+  // Descriptors
+  // ==========================================================================
+  a_desc_after_eop :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count_reg <= eop_count_reg);
+
+  a_desc_epoch_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ibd_valid |-> (ibd[`TRV_IBD_EPOCH] == '0));
+
+  a_desc_class :
+  assert property (@(posedge clk) disable iff (!rst_n) ibd_valid |-> (ibd[`TRV_IBD_CLASS] != 2'd3));
+
+  a_desc_posted_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ibd_valid && (ibd[`TRV_IBD_CLASS] == `TRV_CLASS_P) &&
+                   (ibd[`TRV_IBD_KIND] != `TRV_PK_INTX) |->
+                   (ibd[`TRV_IBD_NLINES] != '0) && (ibd[`TRV_IBD_NLINES] <= 4'd9) &&
+                   ibd[`TRV_IBD_DATA]);
+
+  a_desc_intx_no_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ibd_valid && (ibd[`TRV_IBD_CLASS] == `TRV_CLASS_P) &&
+                   (ibd[`TRV_IBD_KIND] == `TRV_PK_INTX) |-> (ibd[`TRV_IBD_NLINES] == '0));
+
+  a_desc_peer_other_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ibd_valid && (ibd[`TRV_IBD_CLASS] == `TRV_CLASS_P) &&
+                   (ibd[`TRV_IBD_KIND] == `TRV_PK_PEER) |->
+                   ibd_dest[`TRV_DEST_PEER_BIT] && (ibd_dest[1:0] != 2'(PORT_ID)));
+
+  a_desc_np_no_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ibd_valid && (ibd[`TRV_IBD_CLASS] != `TRV_CLASS_P) |->
+                   (ibd[`TRV_IBD_NLINES] == '0));
+
+  // ==========================================================================
+  // Completion pool
+  // ==========================================================================
+  a_cpl_wr_end_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cpl_wr_valid && cpl_end_valid));
+
+  a_cpl_end_ok_with_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_end_valid && cpl_end_ok |->
+                   ibd_fire && (ibd[`TRV_IBD_CLASS] == `TRV_CLASS_CPL) &&
+                   (ibd[`TRV_IBD_TAG] == cpl_end_tag));
+
+  a_cpl_desc_with_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ibd_fire && (ibd[`TRV_IBD_CLASS] == `TRV_CLASS_CPL) |->
+                   cpl_end_valid && cpl_end_ok);
+
+  // ==========================================================================
+  // Commit and idle
+  // ==========================================================================
+  a_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce == commit_pending);
+
+  a_no_sop_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_pending && !in_tlp_reg && !discard |-> !s_rx_ready);
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   idle |-> !ibd_valid && !cpl_end_valid && !cpl_wr_valid);
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  a_trig_malformed :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_malformed == ev[`TRV_EV_MALFORMED]);
+
+  a_trig_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_fatal == ev[`TRV_EV_ERR_FATAL]);
+
+  a_trig_nonfatal :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_nonfatal == ev[`TRV_EV_ERR_NONFATAL]);
+
+  a_malformed_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ev[`TRV_EV_MALFORMED] |-> (ev == (`TRV_EV_W'(1) << `TRV_EV_MALFORMED)));
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,472 @@
+// ============================================================================
+// trv_tlrx_decode.v : receive header decode, checks and routing
+// ============================================================================
+
+`include "trv_defs.vh"
+
+module trv_tlrx_decode #(
+    parameter NUM_PORTS = 4,
+    parameter PORT_ID   = 0
+) (
+    input wire [                                 159:0] hdr_raw,
+    input wire [              NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
+    input wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
+    input wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
+
+    // Class and checks
+    output wire                      is_posted,
+    output wire                      is_cpl,
+    output wire                      malformed,
+    output wire [               6:0] exp_last_beat,
+    output wire [`TRV_LAST_DW_W-1:0] exp_last_dw,
+    output wire [               8:0] pd_credits,
+
+    // Payload placement
+    output wire [                 3:0] pos_sel,
+    output wire                        lag,
+    output wire [`TRV_PB_NLINES_W-1:0] nlines,
+
+    // Routing
+    output wire                 store,
+    output wire [          2:0] pkind,
+    output wire [          2:0] dest,
+    output wire                 peer_check,
+    output wire [          1:0] peer_port,
+    output wire                 np_desc,
+    output wire [          2:0] np_kind,
+    output wire                 cpl_expected,
+    output wire                 cpl_store,
+    output wire                 intx_msg,
+    output wire [          2:0] intx,
+    output wire                 msg_fatal,
+    output wire                 msg_nonfatal,
+    output wire [`TRV_EV_W-1:0] ev_mask,
+
+    // Descriptor fields
+    output wire [          63:0] addr,
+    output wire [           9:0] len_field,
+    output wire [           3:0] fbe,
+    output wire [           3:0] lbe,
+    output wire [          15:0] rid,
+    output wire [`TRV_TAG_W-1:0] tag,
+    output wire [           2:0] tc,
+    output wire                  ro,
+    output wire                  ido,
+    output wire                  ns,
+    output wire                  ep,
+    output wire [           2:0] status,
+    output wire [          12:0] bytecnt,
+    output wire [           6:0] lowaddr,
+    output wire                  has_data
+);
+
+  // ==========================================================================
+  // Header fields
+  // ==========================================================================
+  wire        prefixed;
+  wire        is_np;
+  wire        p_is_np;
+  wire        p_is_posted;
+  wire        p_is_cpl;
+  wire        p_malformed;
+  wire        p_has_data;
+  wire [ 9:0] p_len_field;
+  wire [10:0] p_len_dw;
+  wire [63:0] p_addr;
+  wire [ 3:0] p_fbe;
+  wire [ 3:0] p_lbe;
+  wire [15:0] p_rid;
+  wire [ 7:0] p_tag;
+  wire [ 2:0] p_tc;
+  wire        p_ro;
+  wire        p_ns;
+  wire        p_ido;
+  wire        p_ep;
+  wire [ 2:0] p_status;
+  wire [12:0] p_bytecnt;
+  wire [ 6:0] p_lowaddr;
+  wire        rid_own;
+  wire [31:0] h1;
+  wire [31:0] h2;
+  // Reserved and unsupported header bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] h0;
+  wire [31:0] h3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 2:0] fmt;
+  wire [ 4:0] ttype;
+  wire        four_dw;
+  wire [ 2:0] inner_hdr_dw;
+
+  // Routing decodes the sop beat as it stands. A TLP behind a prefix is only
+  // classified and given a UR descriptor, so its header is decoded apart and
+  // selected at the outputs, off the routing path.
+  assign prefixed     = (hdr_raw[31:29] == `TRV_FMT_PREFIX);
+  assign h0           = hdr_raw[31:0];
+  assign h1           = hdr_raw[63:32];
+  assign h2           = hdr_raw[95:64];
+  assign h3           = hdr_raw[127:96];
+
+  assign fmt          = h0[`TRV_H0_FMT];
+  assign ttype        = h0[`TRV_H0_TYPE];
+  assign four_dw      = fmt[0];
+  assign p_has_data   = fmt[1];
+  assign p_len_field  = h0[`TRV_H0_LEN];
+  assign p_len_dw     = (p_len_field == 10'd0) ? 11'd1024 : {1'b0, p_len_field};
+  assign inner_hdr_dw = four_dw ? 3'd4 : 3'd3;
+
+  assign p_addr       = four_dw ? {h2, h3[31:2], 2'b00} : {32'h0, h2[31:2], 2'b00};
+  assign p_fbe        = h1[`TRV_H1_FBE];
+  assign p_lbe        = h1[`TRV_H1_LBE];
+  assign p_tc         = h0[`TRV_H0_TC];
+  assign p_ro         = h0[13];
+  assign p_ns         = h0[12];
+  assign p_ido        = h0[`TRV_H0_ATTR2];
+  assign p_ep         = h0[`TRV_H0_EP];
+  assign p_status     = h1[`TRV_H1_STATUS];
+  assign p_lowaddr    = h2[`TRV_H2_LOWADDR];
+  assign p_bytecnt    = (h1[`TRV_H1_BYTECNT] == 12'd0) ? 13'd4096 : {1'b0, h1[`TRV_H1_BYTECNT]};
+
+  // Completions carry the Completer ID in DW1 and the requester's tag in DW2
+  assign p_rid        = p_is_cpl ? h1[`TRV_H1_CID] : h1[`TRV_H1_RID];
+  assign p_tag        = p_is_cpl ? h2[`TRV_H2_TAG] : h1[`TRV_H1_TAG];
+
+  // ==========================================================================
+  // Header behind a prefix
+  // ==========================================================================
+  wire [31:0] g1;
+  wire [31:0] g2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] g0;
+  wire [31:0] g3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 2:0] g_fmt;
+  wire [ 4:0] g_type;
+  wire [10:0] g_len_dw;
+  wire        g_mem;
+  wire        g_is_np;
+  wire        g_is_posted;
+  wire        g_is_cpl;
+  wire        g_type_ok;
+  wire        g_malformed;
+  wire        g_cpl;
+
+  assign g0 = hdr_raw[63:32];
+  assign g1 = hdr_raw[95:64];
+  assign g2 = hdr_raw[127:96];
+  assign g3 = hdr_raw[159:128];
+  assign g_fmt = g0[`TRV_H0_FMT];
+  assign g_type = g0[`TRV_H0_TYPE];
+  assign g_len_dw = (g0[`TRV_H0_LEN] == 10'd0) ? 11'd1024 : {1'b0, g0[`TRV_H0_LEN]};
+  assign g_mem = (g_type == `TRV_TYPE_MEM);
+  assign g_cpl = ((g_type == `TRV_TYPE_CPL) || (g_type == `TRV_TYPE_CPLLK)) && !g_fmt[0];
+  assign g_is_posted = (g_mem && g_fmt[1]) ||
+                       (((g_type & `TRV_TYPE_MSG_MASK) == `TRV_TYPE_MSG) && g_fmt[0]);
+  assign g_is_np     = (g_mem && !g_fmt[1]) || ((g_type == `TRV_TYPE_MEMLK) && !g_fmt[1]) ||
+                       (((g_type == `TRV_TYPE_IO) || (g_type == `TRV_TYPE_CFG0) ||
+                         (g_type == `TRV_TYPE_CFG1)) && !g_fmt[0]) ||
+                       (((g_type == `TRV_TYPE_FETCHADD) || (g_type == `TRV_TYPE_SWAP) ||
+                         (g_type == `TRV_TYPE_CAS)) && g_fmt[1]);
+  assign g_is_cpl = g_cpl;
+  assign g_type_ok = !g_fmt[2] && (g_is_posted || g_is_np || g_is_cpl);
+
+  // ==========================================================================
+  // Selected header
+  // ==========================================================================
+  wire [ 2:0] hdr_dw;
+  wire [10:0] sel_len_dw;
+  wire        digest;
+
+  assign is_posted = prefixed ? g_is_posted : p_is_posted;
+  assign is_np = prefixed ? g_is_np : p_is_np;
+  assign is_cpl = prefixed ? g_is_cpl : p_is_cpl;
+  assign malformed = prefixed ? g_malformed : p_malformed;
+  assign has_data = prefixed ? g_fmt[1] : p_has_data;
+  assign len_field = prefixed ? g0[`TRV_H0_LEN] : p_len_field;
+  assign sel_len_dw = prefixed ? g_len_dw : p_len_dw;
+  assign digest = prefixed ? g0[`TRV_H0_TD] : h0[`TRV_H0_TD];
+  assign hdr_dw = prefixed ? (g_fmt[0] ? 3'd5 : 3'd4) : inner_hdr_dw;
+
+  assign addr = prefixed ? (g_fmt[0] ? {g2, g3[31:2], 2'b00} : {32'h0, g2[31:2], 2'b00}) : p_addr;
+  assign fbe = prefixed ? g1[`TRV_H1_FBE] : p_fbe;
+  assign lbe = prefixed ? g1[`TRV_H1_LBE] : p_lbe;
+  assign rid = prefixed ? (g_is_cpl ? g1[`TRV_H1_CID] : g1[`TRV_H1_RID]) : p_rid;
+  assign tag = prefixed ? (g_is_cpl ? g2[`TRV_H2_TAG] : g1[`TRV_H1_TAG]) : p_tag;
+  assign tc = prefixed ? g0[`TRV_H0_TC] : p_tc;
+  assign ro = prefixed ? g0[13] : p_ro;
+  assign ns = prefixed ? g0[12] : p_ns;
+  assign ido = prefixed ? g0[`TRV_H0_ATTR2] : p_ido;
+  assign ep = prefixed ? g0[`TRV_H0_EP] : p_ep;
+  assign status = prefixed ? g1[`TRV_H1_STATUS] : p_status;
+  assign lowaddr = prefixed ? g2[`TRV_H2_LOWADDR] : p_lowaddr;
+  assign bytecnt    = prefixed ? ((g1[`TRV_H1_BYTECNT] == 12'd0) ? 13'd4096 :
+                                  {1'b0, g1[`TRV_H1_BYTECNT]}) : p_bytecnt;
+
+  // ==========================================================================
+  // Fmt and Type
+  // ==========================================================================
+  wire t_mem;
+  wire t_memlk;
+  wire t_io;
+  wire t_cfg;
+  wire t_cpl;
+  wire t_cpllk;
+  wire t_atomic;
+  wire t_msg;
+  wire k_mrd;
+  wire k_mwr;
+  wire k_mrdlk;
+  wire k_io;
+  wire k_cfg;
+  wire k_atomic;
+  wire k_msg;
+  wire k_cpl;
+  wire k_cpllk;
+  wire type_ok;
+
+  assign t_mem = (ttype == `TRV_TYPE_MEM);
+  assign t_memlk = (ttype == `TRV_TYPE_MEMLK);
+  assign t_io = (ttype == `TRV_TYPE_IO);
+  assign t_cfg = (ttype == `TRV_TYPE_CFG0) || (ttype == `TRV_TYPE_CFG1);
+  assign t_cpl = (ttype == `TRV_TYPE_CPL);
+  assign t_cpllk = (ttype == `TRV_TYPE_CPLLK);
+  assign t_atomic = (ttype == `TRV_TYPE_FETCHADD) || (ttype == `TRV_TYPE_SWAP) ||
+                    (ttype == `TRV_TYPE_CAS);
+  assign t_msg = ((ttype & `TRV_TYPE_MSG_MASK) == `TRV_TYPE_MSG);
+
+  assign k_mrd = t_mem && !p_has_data;
+  assign k_mwr = t_mem && p_has_data;
+  assign k_mrdlk = t_memlk && !p_has_data;
+  assign k_io = t_io && !four_dw;
+  assign k_cfg = t_cfg && !four_dw;
+  assign k_atomic = t_atomic && p_has_data;
+  assign k_msg = t_msg && four_dw;
+  assign k_cpl = t_cpl && !four_dw;
+  assign k_cpllk = t_cpllk && !four_dw;
+
+  assign type_ok  = !fmt[2] && (k_mrd || k_mwr || k_mrdlk || k_io || k_cfg || k_atomic ||
+                                k_msg || k_cpl || k_cpllk);
+
+  assign p_is_posted = k_mwr || k_msg;
+  assign p_is_np = k_mrd || k_mrdlk || k_io || k_cfg || k_atomic;
+  assign p_is_cpl = k_cpl || k_cpllk;
+
+  // ==========================================================================
+  // Length, size and byte-enable checks
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`TRV_CFG_W-1:0] own_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           2:0] mps;
+  wire [          10:0] mps_dw;
+  wire [          10:0] total_dw;
+  wire [          10:0] last_index;
+  wire                  over_mps;
+  wire                  cross_4k;
+  wire                  fbe_contig;
+  wire                  lbe_contig;
+  wire                  contig_needed;
+  wire                  be_error;
+  wire                  mem_request;
+
+  assign own_cfg = cfg_all[PORT_ID*`TRV_CFG_W+:`TRV_CFG_W];
+  assign mps = own_cfg[`TRV_CFG_MPS];
+  assign mps_dw = (mps == `TRV_MPS_128) ? 11'd32 : (mps == `TRV_MPS_256) ? 11'd64 : 11'd128;
+  assign g_malformed = !g_type_ok || (g_fmt[1] && (g_len_dw > mps_dw));
+
+  assign total_dw = {8'd0, hdr_dw} + (has_data ? sel_len_dw : 11'd0) + {10'd0, digest};
+  assign last_index = total_dw - 11'd1;
+  assign exp_last_beat = last_index[10:4];
+  assign exp_last_dw = last_index[3:0];
+  assign pd_credits = has_data ? sel_len_dw[10:2] + {8'd0, (sel_len_dw[1:0] != 2'b00)} : 9'd0;
+
+  assign mem_request = k_mrd || k_mwr;
+  assign over_mps = p_has_data && (p_len_dw > mps_dw);
+  assign cross_4k = mem_request && (({1'b0, p_addr[11:2]} + p_len_dw) > 11'd1024);
+
+  assign fbe_contig = (p_fbe == 4'b1111) || (p_fbe == 4'b1110) || (p_fbe == 4'b1100) || (p_fbe == 4'b1000);
+  assign lbe_contig = (p_lbe == 4'b1111) || (p_lbe == 4'b0111) || (p_lbe == 4'b0011) || (p_lbe == 4'b0001);
+  assign contig_needed = (p_len_dw > 11'd2) || ((p_len_dw == 11'd2) && p_addr[2]);
+
+  // The zero-length read (one DW, no byte enabled) passes these rules
+  assign be_error      = mem_request && ((p_len_dw == 11'd1) ? (p_lbe != 4'b0000) :
+                         ((p_fbe == 4'b0000) || (p_lbe == 4'b0000) ||
+                          (contig_needed && !(fbe_contig && lbe_contig))));
+
+  assign p_malformed = !type_ok || over_mps || cross_4k || be_error;
+
+  // ==========================================================================
+  // Payload placement in address lanes
+  // ==========================================================================
+  wire [ 3:0] addr_dw;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] lines_span;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign addr_dw = p_addr[5:2];
+  assign pos_sel = {1'b0, inner_hdr_dw} - addr_dw - 4'd1;
+  assign lag = ({1'b0, addr_dw} < {2'b00, inner_hdr_dw});
+  assign lines_span = {7'd0, addr_dw} + p_len_dw + 11'd15;
+  assign nlines = lines_span[4+:`TRV_PB_NLINES_W];
+
+  // ==========================================================================
+  // Windows
+  // ==========================================================================
+  wire [NUM_PORTS-1:0] window_hit;
+  wire [NUM_PORTS-1:0] peer_hit;
+  wire                 own_hit;
+  wire                 msi_hit;
+  wire                 bus_ok;
+  wire [          7:0] rid_bus;
+  wire [         51:0] msi_base;
+  wire [         51:0] msi_limit;
+
+  genvar q;
+  generate
+    for (q = 0; q < NUM_PORTS; q = q + 1) begin : g_window
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`TRV_CFG_W-1:0] port_cfg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [          11:0] mem_base;
+      wire [          11:0] mem_limit;
+      wire [          43:0] pref_base;
+      wire [          43:0] pref_limit;
+      wire                  mem_hit;
+      wire                  pref_hit;
+
+      assign port_cfg = cfg_all[q*`TRV_CFG_W+:`TRV_CFG_W];
+      assign mem_base = port_cfg[`TRV_CFG_MEM_BASE];
+      assign mem_limit = port_cfg[`TRV_CFG_MEM_LIMIT];
+      assign pref_base = port_cfg[`TRV_CFG_PREF_BASE];
+      assign pref_limit = port_cfg[`TRV_CFG_PREF_LIMIT];
+
+      assign mem_hit       = (p_addr[63:32] == 32'h0) && (mem_base <= mem_limit) &&
+                             (p_addr[31:20] >= mem_base) && (p_addr[31:20] <= mem_limit);
+      assign pref_hit      = (pref_base <= pref_limit) && (p_addr[63:20] >= pref_base) &&
+                             (p_addr[63:20] <= pref_limit);
+      assign window_hit[q] = mem_hit || pref_hit;
+      assign peer_hit[q] = window_hit[q] && (q != PORT_ID);
+    end
+  endgenerate
+
+  assign own_hit   = window_hit[PORT_ID];
+  assign msi_base  = own_cfg[`TRV_CFG_MSI_BASE];
+  assign msi_limit = own_cfg[`TRV_CFG_MSI_LIMIT];
+  assign msi_hit   = (p_addr[63:12] >= msi_base) && (p_addr[63:12] <= msi_limit);
+
+  // Lowest peer port hit
+  reg [1:0] peer_index;
+  integer p;
+  always @(*) begin
+    peer_index = 2'd0;
+    for (p = NUM_PORTS - 1; p >= 0; p = p - 1) begin
+      if (peer_hit[p]) begin
+        peer_index = p[1:0];
+      end
+    end
+  end
+
+  assign rid_bus = h1[31:24];
+  assign bus_ok  = (rid_bus >= own_cfg[`TRV_CFG_SEC_BUS]) && (rid_bus <= own_cfg[`TRV_CFG_SUB_BUS]);
+
+  // ==========================================================================
+  // Routing
+  // ==========================================================================
+  wire plain;
+  wire request_ok;
+  wire any_peer;
+  wire p2p_en;
+  wire unsupported_np;
+  wire mwr_poisoned;
+  wire mwr_bus_fail;
+  wire mwr_msi;
+  wire mwr_own;
+  wire mwr_peer;
+  wire mwr_peer_drop;
+  wire mrd_window;
+  wire msg_poisoned;
+  wire msg_bus_fail;
+  wire msg_ok;
+  wire [7:0] msg_code;
+  wire msg_err_cor;
+  wire msg_pme;
+  wire msg_other;
+  wire prefix_drop;
+
+  assign plain = !prefixed && !p_malformed;
+  assign request_ok = plain && bus_ok;
+  assign any_peer = |peer_hit;
+  assign p2p_en = own_cfg[`TRV_CFG_P2P_EN];
+
+  // Memory write
+  assign mwr_poisoned = plain && k_mwr && p_ep;
+  assign mwr_bus_fail = plain && k_mwr && !p_ep && !bus_ok;
+  assign mwr_msi = request_ok && k_mwr && !p_ep && msi_hit;
+  assign mwr_own = request_ok && k_mwr && !p_ep && !msi_hit && own_hit;
+  assign mwr_peer = request_ok && k_mwr && !p_ep && !msi_hit && !own_hit && any_peer && p2p_en;
+  assign mwr_peer_drop = request_ok && k_mwr && !p_ep && !msi_hit && !own_hit && any_peer && !p2p_en;
+
+  assign store = request_ok && k_mwr && !p_ep && !mwr_own && !mwr_peer_drop;
+  assign pkind          = mwr_msi ? `TRV_PK_MSI : mwr_peer ? `TRV_PK_PEER :
+                          intx_msg ? `TRV_PK_INTX : `TRV_PK_MEM;
+  assign dest = mwr_peer ? {1'b1, peer_index} : {2'b00, p_addr[12]};
+  assign peer_check = mwr_peer;
+  assign peer_port = peer_index;
+
+  // Non-posted
+  assign mrd_window = request_ok && k_mrd && (own_hit || any_peer);
+  assign unsupported_np = !malformed && is_np && (prefixed || !k_mrd || !bus_ok || mrd_window);
+  assign np_desc = !malformed && is_np;
+  assign np_kind = unsupported_np ? `TRV_NK_UR : `TRV_NK_MRD;
+
+  // Completion
+  wire [`TRV_TAG_IDX_W-1:0] tag_index;
+  wire [`TRV_TAG_GEN_W-1:0] tag_generation;
+  wire                      tag_live;
+
+  assign tag_index = p_tag[`TRV_TAG_IDX_W-1:0];
+  assign tag_generation = tag_gen[tag_index*`TRV_TAG_GEN_W+:`TRV_TAG_GEN_W];
+  assign rid_own = (h2[`TRV_H2_RID] == {8'h00, PORT_ID[4:0], 3'b000});
+  assign tag_live = tag_pending[tag_index] && (tag_generation == p_tag[`TRV_TAG_W-1:`TRV_TAG_IDX_W]);
+  assign cpl_expected = plain && k_cpl && rid_own && tag_live;
+  assign cpl_store = cpl_expected && p_has_data;
+
+  // Messages
+  assign msg_code = h1[`TRV_H1_MSGCODE];
+  assign msg_poisoned = plain && k_msg && p_has_data && p_ep;
+  assign msg_bus_fail = plain && k_msg && !(p_has_data && p_ep) && !bus_ok;
+  assign msg_ok = request_ok && k_msg && !(p_has_data && p_ep);
+  assign intx_msg = msg_ok && (msg_code[7:3] == 5'b00100);
+  assign intx = {!msg_code[2], msg_code[1:0]};
+  assign msg_fatal = msg_ok && (msg_code == `TRV_MSG_ERR_FATAL);
+  assign msg_nonfatal = msg_ok && (msg_code == `TRV_MSG_ERR_NONFATAL);
+  assign msg_err_cor = msg_ok && (msg_code == `TRV_MSG_ERR_COR);
+  assign msg_pme = msg_ok && (msg_code == `TRV_MSG_PM_PME);
+  assign msg_other = msg_ok && !intx_msg && !msg_fatal && !msg_nonfatal && !msg_err_cor && !msg_pme;
+
+  assign prefix_drop = prefixed && !malformed && !is_np;
+
+  // ==========================================================================
+  // Events known from the header
+  // ==========================================================================
+  reg [`TRV_EV_W-1:0] events;
+  always @(*) begin
+    events = {`TRV_EV_W{1'b0}};
+    events[`TRV_EV_MALFORMED] = malformed;
+    events[`TRV_EV_UNSUP_REQ]    = (!malformed && is_np && (prefixed || !k_mrd || mrd_window)) ||
+                                   mwr_own || prefix_drop;
+    events[`TRV_EV_UNEXP_CPL] = plain && k_cpllk;
+    events[`TRV_EV_POISONED] = mwr_poisoned || msg_poisoned || (cpl_store && p_ep);
+    events[`TRV_EV_BUS_RANGE]    = mwr_bus_fail || msg_bus_fail ||
+                                   (!malformed && !prefixed && is_np && !bus_ok);
+    events[`TRV_EV_P2P_DROP] = mwr_peer_drop;
+    events[`TRV_EV_MSG_OTHER] = msg_other;
+    events[`TRV_EV_PME] = msg_pme;
+    events[`TRV_EV_ERR_COR] = msg_err_cor;
+    events[`TRV_EV_ERR_NONFATAL] = msg_nonfatal;
+    events[`TRV_EV_ERR_FATAL] = msg_fatal;
+  end
+
+  assign ev_mask = events;
+
+endmodule
