@@ -3,98 +3,662 @@
 // ============================================================================
 
 `include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
 
 module trv_obreq #(
     parameter NUM_PORTS = 4
 ) (
-    input  wire                                              clk,
-    input  wire                                              rst_n,
-    input  wire [                NUM_PORTS*`TRV_CFG_W-1:0]   cfg_all,
-    input  wire [                                    19:0]   ecam_base,
-    input  wire [                           NUM_PORTS-1:0]   port_running,
-    input  wire                                              commit_pending,
-    output wire                                              quiesce,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire [NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
+    input  wire [                    19:0] ecam_base,
+    input  wire [           NUM_PORTS-1:0] port_running,
+    input  wire                            commit_pending,
+    output wire                            quiesce,
 
     // CPU slave write channels
-    input  wire [                         `TRV_S_ID_W-1:0]   s_axi_awid,
-    input  wire [                       `TRV_S_ADDR_W-1:0]   s_axi_awaddr,
-    input  wire [                                     7:0]   s_axi_awlen,
-    input  wire [                                     2:0]   s_axi_awsize,
-    input  wire [                                     1:0]   s_axi_awburst,
-    input  wire                                              s_axi_awlock,
-    input  wire [                                     3:0]   s_axi_awcache,
-    input  wire [                                     2:0]   s_axi_awprot,
-    input  wire                                              s_axi_awvalid,
-    output wire                                              s_axi_awready,
-    input  wire [                         `TRV_DATA_W-1:0]   s_axi_wdata,
-    input  wire [                         `TRV_STRB_W-1:0]   s_axi_wstrb,
-    input  wire                                              s_axi_wlast,
-    input  wire                                              s_axi_wvalid,
-    output wire                                              s_axi_wready,
-    output wire [                         `TRV_S_ID_W-1:0]   s_axi_bid,
-    output wire [                                     1:0]   s_axi_bresp,
-    output wire                                              s_axi_bvalid,
-    input  wire                                              s_axi_bready,
+    input  wire [  `TRV_S_ID_W-1:0] s_axi_awid,
+    input  wire [`TRV_S_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [              7:0] s_axi_awlen,
+    input  wire [              2:0] s_axi_awsize,
+    input  wire [              1:0] s_axi_awburst,
+    // verilator lint_off UNUSEDSIGNAL
+    // Attributes with no meaning toward PCI Express
+    input  wire                     s_axi_awlock,
+    input  wire [              3:0] s_axi_awcache,
+    input  wire [              2:0] s_axi_awprot,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                     s_axi_awvalid,
+    output wire                     s_axi_awready,
+    input  wire [  `TRV_DATA_W-1:0] s_axi_wdata,
+    input  wire [  `TRV_STRB_W-1:0] s_axi_wstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // Bursts end by count
+    input  wire                     s_axi_wlast,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                     s_axi_wvalid,
+    output wire                     s_axi_wready,
+    output wire [  `TRV_S_ID_W-1:0] s_axi_bid,
+    output wire [              1:0] s_axi_bresp,
+    output wire                     s_axi_bvalid,
+    input  wire                     s_axi_bready,
 
     // CPU slave read channels
-    input  wire [                         `TRV_S_ID_W-1:0]   s_axi_arid,
-    input  wire [                       `TRV_S_ADDR_W-1:0]   s_axi_araddr,
-    input  wire [                                     7:0]   s_axi_arlen,
-    input  wire [                                     2:0]   s_axi_arsize,
-    input  wire [                                     1:0]   s_axi_arburst,
-    input  wire                                              s_axi_arlock,
-    input  wire [                                     3:0]   s_axi_arcache,
-    input  wire [                                     2:0]   s_axi_arprot,
-    input  wire                                              s_axi_arvalid,
-    output wire                                              s_axi_arready,
-    output wire [                         `TRV_S_ID_W-1:0]   s_axi_rid,
-    output wire [                         `TRV_DATA_W-1:0]   s_axi_rdata,
-    output wire [                                     1:0]   s_axi_rresp,
-    output wire                                              s_axi_rlast,
-    output wire                                              s_axi_rvalid,
-    input  wire                                              s_axi_rready,
+    input  wire [  `TRV_S_ID_W-1:0] s_axi_arid,
+    input  wire [`TRV_S_ADDR_W-1:0] s_axi_araddr,
+    input  wire [              7:0] s_axi_arlen,
+    input  wire [              2:0] s_axi_arsize,
+    input  wire [              1:0] s_axi_arburst,
+    // verilator lint_off UNUSEDSIGNAL
+    // Attributes with no meaning toward PCI Express
+    input  wire                     s_axi_arlock,
+    input  wire [              3:0] s_axi_arcache,
+    input  wire [              2:0] s_axi_arprot,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                     s_axi_arvalid,
+    output wire                     s_axi_arready,
+    output wire [  `TRV_S_ID_W-1:0] s_axi_rid,
+    output wire [  `TRV_DATA_W-1:0] s_axi_rdata,
+    output wire [              1:0] s_axi_rresp,
+    output wire                     s_axi_rlast,
+    output wire                     s_axi_rvalid,
+    input  wire                     s_axi_rready,
 
     // Outbound requests toward the transmit queues
-    output wire                                              txr_valid,
-    input  wire                                              txr_ready,
-    output wire [                                     1:0]   txr_port,
-    output wire                                              txr_np,
-    output wire                                              txr_sop,
-    output wire                                              txr_eop,
-    output wire [                         `TRV_DATA_W-1:0]   txr_data,
-    output wire [                      `TRV_LAST_DW_W-1:0]   txr_last_dw,
+    output wire                      txr_valid,
+    input  wire                      txr_ready,
+    output wire [               1:0] txr_port,
+    output wire                      txr_np,
+    output wire                      txr_sop,
+    output wire                      txr_eop,
+    output wire [   `TRV_DATA_W-1:0] txr_data,
+    output wire [`TRV_LAST_DW_W-1:0] txr_last_dw,
 
     // Completion data from each port
-    input  wire [                           NUM_PORTS-1:0]   cpl_wr_valid,
-    input  wire [               NUM_PORTS*`TRV_DATA_W-1:0]   cpl_wr_data,
-    input  wire [                           NUM_PORTS-1:0]   cpl_end_valid,
-    input  wire [                           NUM_PORTS-1:0]   cpl_end_ok,
-    input  wire [                NUM_PORTS*`TRV_TAG_W-1:0]   cpl_end_tag,
-    output wire [       NUM_PORTS*(1<<`TRV_TAG_IDX_W)-1:0]   tag_pending,
+    input  wire [                                   NUM_PORTS-1:0] cpl_wr_valid,
+    input  wire [                       NUM_PORTS*`TRV_DATA_W-1:0] cpl_wr_data,
+    input  wire [                                   NUM_PORTS-1:0] cpl_end_valid,
+    input  wire [                                   NUM_PORTS-1:0] cpl_end_ok,
+    input  wire [                        NUM_PORTS*`TRV_TAG_W-1:0] cpl_end_tag,
+    output wire [               NUM_PORTS*(1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
     output wire [NUM_PORTS*(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
 
     // Completion release
-    input  wire                                              rel_valid,
-    output wire                                              rel_ready,
-    input  wire [                                     1:0]   rel_port,
-    input  wire [                          `TRV_IBD_W-1:0]   rel_desc,
+    input  wire                  rel_valid,
+    output wire                  rel_ready,
+    input  wire [           1:0] rel_port,
+    input  wire [`TRV_IBD_W-1:0] rel_desc,
 
     // Root port configuration headers
-    output wire                                              cfg_req_valid,
-    input  wire                                              cfg_req_ready,
-    output wire                                              cfg_req_write,
-    output wire [                                     1:0]   cfg_req_dev,
-    output wire [                                     9:0]   cfg_req_reg,
-    output wire [                                     3:0]   cfg_req_be,
-    output wire [                                    31:0]   cfg_req_data,
-    input  wire                                              cfg_rsp_valid,
-    input  wire [                                    31:0]   cfg_rsp_data,
+    output wire        cfg_req_valid,
+    input  wire        cfg_req_ready,
+    output wire        cfg_req_write,
+    output wire [ 1:0] cfg_req_dev,
+    output wire [ 9:0] cfg_req_reg,
+    output wire [ 3:0] cfg_req_be,
+    output wire [31:0] cfg_req_data,
+    // verilator lint_off UNUSEDSIGNAL
+    // The response always follows one cycle after the request is taken
+    input  wire        cfg_rsp_valid,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [31:0] cfg_rsp_data,
 
     // Containment and events
-    input  wire [                           NUM_PORTS-1:0]   flush,
-    output wire [                           NUM_PORTS-1:0]   idle,
-    output wire [                           NUM_PORTS-1:0]   trig_cto,
-    output wire [                           NUM_PORTS-1:0]   ev_cpl_err
+    input  wire [NUM_PORTS-1:0] flush,
+    output wire [NUM_PORTS-1:0] idle,
+    output wire [NUM_PORTS-1:0] trig_cto,
+    output wire [NUM_PORTS-1:0] ev_cpl_err
 );
+
+
+  localparam TAGS = 1 << `TRV_TAG_IDX_W;
+  localparam LINE_W = `TRV_CP_LINE_W;
+  localparam PORT_W = (NUM_PORTS > 2) ? 2 : 1;
+
+  // ==========================================================================
+  // Port configuration
+  // ==========================================================================
+  reg     [NUM_PORTS-1:0] err_mode;
+  integer                 port_index;
+
+  always @* begin
+    for (port_index = 0; port_index < NUM_PORTS; port_index = port_index + 1) begin
+      err_mode[port_index] = cfg_all[port_index*`TRV_CFG_W+`TRV_CFG_ERR_MODE];
+    end
+  end
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  wire                     ar_cmd_valid;
+  wire                     ar_cmd_ready;
+  wire [`TRV_OB_CMD_W-1:0] ar_cmd;
+  wire                     ar_busy;
+  wire                     aw_cmd_valid;
+  wire                     aw_cmd_ready;
+  wire [`TRV_OB_CMD_W-1:0] aw_cmd;
+  wire                     aw_busy;
+  wire [              5:0] ar_offset;
+
+  trv_obreq_decode #(
+      .NUM_PORTS(NUM_PORTS),
+      .IS_READ  (1)
+  ) u_ar_decode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_all  (cfg_all),
+      .ecam_base(ecam_base),
+      .hold     (commit_pending),
+      .in_valid (s_axi_arvalid),
+      .in_ready (s_axi_arready),
+      .in_id    (s_axi_arid),
+      .in_addr  (s_axi_araddr),
+      .in_len   (s_axi_arlen),
+      .in_size  (s_axi_arsize),
+      .in_burst (s_axi_arburst),
+      .out_valid(ar_cmd_valid),
+      .out_ready(ar_cmd_ready),
+      .out_cmd  (ar_cmd),
+      .busy     (ar_busy)
+  );
+
+  trv_obreq_decode #(
+      .NUM_PORTS(NUM_PORTS),
+      .IS_READ  (0)
+  ) u_aw_decode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_all  (cfg_all),
+      .ecam_base(ecam_base),
+      .hold     (commit_pending),
+      .in_valid (s_axi_awvalid),
+      .in_ready (s_axi_awready),
+      .in_id    (s_axi_awid),
+      .in_addr  (s_axi_awaddr),
+      .in_len   (s_axi_awlen),
+      .in_size  (s_axi_awsize),
+      .in_burst (s_axi_awburst),
+      .out_valid(aw_cmd_valid),
+      .out_ready(aw_cmd_ready),
+      .out_cmd  (aw_cmd),
+      .busy     (aw_busy)
+  );
+
+  assign ar_offset = ar_cmd[`TRV_OB_CMD_OFFSET];
+
+  // Routing decisions are made in the decoders only
+  assign quiesce   = rst_n && !ar_busy && !aw_busy;
+
+  // ==========================================================================
+  // Tag allocation
+  // ==========================================================================
+  wire                            rd_alloc_valid;
+  wire [                     1:0] rd_alloc_port;
+  wire                            rd_alloc_ready;
+  wire                            rd_alloc_config;
+  wire [                     3:0] rd_alloc_nblocks;
+  wire [                     6:0] rd_alloc_nbeats;
+  wire                            wr_alloc_valid;
+  wire [                     1:0] wr_alloc_port;
+  wire                            wr_alloc_ready;
+  wire                            wr_takes_port;
+
+  wire [           NUM_PORTS-1:0] alloc_valid;
+  wire [           NUM_PORTS-1:0] alloc_ready;
+  wire [           NUM_PORTS-1:0] alloc_write;
+  wire [NUM_PORTS*`TRV_TAG_W-1:0] alloc_tag;
+
+  // Configuration writes are rare and go first when both want one port
+  assign wr_takes_port  = wr_alloc_valid && (wr_alloc_port == rd_alloc_port);
+  assign rd_alloc_ready = alloc_ready[rd_alloc_port[PORT_W-1:0]] && !wr_takes_port;
+  assign wr_alloc_ready = alloc_ready[wr_alloc_port[PORT_W-1:0]];
+
+  // ==========================================================================
+  // Read admission
+  // ==========================================================================
+  wire                   hdr_valid;
+  wire                   hdr_ready;
+  wire [            1:0] hdr_port;
+  wire [          127:0] hdr_data;
+  wire [            3:0] hdr_last_dw;
+  wire                   rd_cfg_valid;
+  wire                   rd_cfg_ready;
+  wire [            1:0] rd_cfg_dev;
+  wire [            9:0] rd_cfg_reg;
+  wire [            3:0] rd_cfg_be;
+  wire                   rd_local_valid;
+  wire [`TRV_S_ID_W-1:0] rd_local_id;
+  wire [            1:0] rd_local_resp;
+  wire [           31:0] rd_local_fill;
+  wire [            8:0] rd_local_nbeats;
+  wire                   rd_local_pop;
+
+  trv_obreq_rdissue #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_rdissue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .port_running (port_running),
+      .err_mode     (err_mode),
+      .cmd_valid    (ar_cmd_valid),
+      .cmd_ready    (ar_cmd_ready),
+      .cmd          (ar_cmd),
+      .alloc_valid  (rd_alloc_valid),
+      .alloc_port   (rd_alloc_port),
+      .alloc_ready  (rd_alloc_ready),
+      .alloc_config (rd_alloc_config),
+      .alloc_nblocks(rd_alloc_nblocks),
+      .alloc_nbeats (rd_alloc_nbeats),
+      .alloc_tag    (alloc_tag[rd_alloc_port*`TRV_TAG_W+:`TRV_TAG_W]),
+      .hdr_valid    (hdr_valid),
+      .hdr_ready    (hdr_ready),
+      .hdr_port     (hdr_port),
+      .hdr_data     (hdr_data),
+      .hdr_last_dw  (hdr_last_dw),
+      .cfg_valid    (rd_cfg_valid),
+      .cfg_ready    (rd_cfg_ready),
+      .cfg_dev      (rd_cfg_dev),
+      .cfg_reg      (rd_cfg_reg),
+      .cfg_be       (rd_cfg_be),
+      .cfg_rsp_data (cfg_rsp_data),
+      .local_valid  (rd_local_valid),
+      .local_id     (rd_local_id),
+      .local_resp   (rd_local_resp),
+      .local_fill   (rd_local_fill),
+      .local_nbeats (rd_local_nbeats),
+      .local_pop    (rd_local_pop),
+      .r_done       (s_axi_rvalid && s_axi_rready && s_axi_rlast),
+      .r_done_bucket(s_axi_rid[3:0])
+  );
+
+  // ==========================================================================
+  // Write path
+  // ==========================================================================
+  wire [     NUM_PORTS-1:0] posted_push;
+  wire [   `TRV_S_ID_W-1:0] posted_id;
+  wire [     NUM_PORTS-1:0] posted_space;
+  wire [     NUM_PORTS-1:0] direct_done;
+  wire                      wr_cfg_valid;
+  wire                      wr_cfg_ready;
+  wire [               1:0] wr_cfg_dev;
+  wire [               9:0] wr_cfg_reg;
+  wire [               3:0] wr_cfg_be;
+  wire [              31:0] wr_cfg_data;
+  wire                      wr_local_valid;
+  wire [   `TRV_S_ID_W-1:0] wr_local_id;
+  wire [               1:0] wr_local_resp;
+  wire                      wr_local_pop;
+  wire                      wr_out_valid;
+  wire                      wr_out_ready;
+  wire [               1:0] wr_out_port;
+  wire                      wr_out_np;
+  wire                      wr_out_sop;
+  wire                      wr_out_eop;
+  wire [   `TRV_DATA_W-1:0] wr_out_data;
+  wire [`TRV_LAST_DW_W-1:0] wr_out_last_dw;
+  wire                      wr_out_burst_end;
+  wire                      tx_idle;
+
+  trv_obreq_wr #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .port_running (port_running),
+      .err_mode     (err_mode),
+      .cmd_valid    (aw_cmd_valid),
+      .cmd_ready    (aw_cmd_ready),
+      .cmd          (aw_cmd),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .alloc_valid  (wr_alloc_valid),
+      .alloc_port   (wr_alloc_port),
+      .alloc_ready  (wr_alloc_ready),
+      .alloc_tag    (alloc_tag[wr_alloc_port*`TRV_TAG_W+:`TRV_TAG_W]),
+      .posted_push  (posted_push),
+      .posted_id    (posted_id),
+      .posted_space (posted_space),
+      .direct_done  (direct_done),
+      .cfg_valid    (wr_cfg_valid),
+      .cfg_ready    (wr_cfg_ready),
+      .cfg_dev      (wr_cfg_dev),
+      .cfg_reg      (wr_cfg_reg),
+      .cfg_be       (wr_cfg_be),
+      .cfg_data     (wr_cfg_data),
+      .local_valid  (wr_local_valid),
+      .local_id     (wr_local_id),
+      .local_resp   (wr_local_resp),
+      .local_pop    (wr_local_pop),
+      .b_done       (s_axi_bvalid && s_axi_bready),
+      .b_done_bucket(s_axi_bid[3:0]),
+      .tx_idle      (tx_idle),
+      .out_valid    (wr_out_valid),
+      .out_ready    (wr_out_ready),
+      .out_port     (wr_out_port),
+      .out_np       (wr_out_np),
+      .out_sop      (wr_out_sop),
+      .out_eop      (wr_out_eop),
+      .out_data     (wr_out_data),
+      .out_last_dw  (wr_out_last_dw),
+      .out_burst_end(wr_out_burst_end)
+  );
+
+  // ==========================================================================
+  // Root port header access
+  // ==========================================================================
+  reg  cfg_locked_reg;
+  reg  cfg_owner_write_reg;
+  wire cfg_pick_write;
+
+  // A request shown to trv_regs stays until it is taken
+  assign cfg_pick_write = cfg_locked_reg ? cfg_owner_write_reg : wr_cfg_valid;
+  assign cfg_req_valid  = cfg_pick_write ? wr_cfg_valid : rd_cfg_valid;
+  assign cfg_req_write  = cfg_pick_write;
+  assign cfg_req_dev    = cfg_pick_write ? wr_cfg_dev : rd_cfg_dev;
+  assign cfg_req_reg    = cfg_pick_write ? wr_cfg_reg : rd_cfg_reg;
+  assign cfg_req_be     = cfg_pick_write ? wr_cfg_be : rd_cfg_be;
+  assign cfg_req_data   = cfg_pick_write ? wr_cfg_data : 32'h0000_0000;
+  assign wr_cfg_ready   = cfg_req_ready && cfg_pick_write;
+  assign rd_cfg_ready   = cfg_req_ready && !cfg_pick_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_locked_reg      <= 1'b0;
+      cfg_owner_write_reg <= 1'b0;
+    end else begin
+      cfg_locked_reg      <= cfg_req_valid && !cfg_req_ready;
+      cfg_owner_write_reg <= cfg_pick_write;
+    end
+  end
+
+  // ==========================================================================
+  // Request stream
+  // ==========================================================================
+  reg                       txr_valid_reg;
+  reg  [               1:0] txr_port_reg;
+  reg                       txr_np_reg;
+  reg                       txr_sop_reg;
+  reg                       txr_eop_reg;
+  reg  [   `TRV_DATA_W-1:0] txr_data_reg;
+  reg  [`TRV_LAST_DW_W-1:0] txr_last_dw_reg;
+  reg                       txr_end_reg;
+  reg                       wr_in_tlp_reg;
+  wire                      pick_wr;
+  wire                      txr_load;
+  wire                      txr_done;
+
+  // Read headers go first between TLPs for MMIO latency
+  assign pick_wr      = wr_in_tlp_reg || !hdr_valid;
+  assign txr_load     = (!txr_valid_reg || txr_ready) && (pick_wr ? wr_out_valid : hdr_valid);
+  assign hdr_ready    = txr_load && !pick_wr;
+  assign wr_out_ready = txr_load && pick_wr;
+  assign txr_done     = txr_valid_reg && txr_ready;
+  assign tx_idle      = !txr_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      txr_valid_reg <= 1'b0;
+      wr_in_tlp_reg <= 1'b0;
+    end else begin
+      if (txr_load) begin
+        txr_valid_reg <= 1'b1;
+      end else if (txr_ready) begin
+        txr_valid_reg <= 1'b0;
+      end
+      if (wr_out_ready && wr_out_valid) begin
+        wr_in_tlp_reg <= !wr_out_eop;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (txr_load) begin
+      if (pick_wr) begin
+        txr_port_reg    <= wr_out_port;
+        txr_np_reg      <= wr_out_np;
+        txr_sop_reg     <= wr_out_sop;
+        txr_eop_reg     <= wr_out_eop;
+        txr_data_reg    <= wr_out_data;
+        txr_last_dw_reg <= wr_out_last_dw;
+        txr_end_reg     <= wr_out_burst_end;
+      end else begin
+        txr_port_reg    <= hdr_port;
+        txr_np_reg      <= 1'b1;
+        txr_sop_reg     <= 1'b1;
+        txr_eop_reg     <= 1'b1;
+        txr_data_reg    <= {{(`TRV_DATA_W - 128) {1'b0}}, hdr_data};
+        txr_last_dw_reg <= hdr_last_dw;
+        txr_end_reg     <= 1'b0;
+      end
+    end
+  end
+
+  assign txr_valid   = txr_valid_reg;
+  assign txr_port    = txr_port_reg;
+  assign txr_np      = txr_np_reg;
+  assign txr_sop     = txr_sop_reg;
+  assign txr_eop     = txr_eop_reg;
+  assign txr_data    = txr_data_reg;
+  assign txr_last_dw = txr_last_dw_reg;
+
+  // ==========================================================================
+  // Per-port tags and completion pools
+  // ==========================================================================
+  wire [               NUM_PORTS-1:0] rel_ready_port;
+  wire [               NUM_PORTS-1:0] rq_valid;
+  wire [   NUM_PORTS*`TRV_S_ID_W-1:0] rq_id;
+  wire [             NUM_PORTS*2-1:0] rq_resp;
+  wire [NUM_PORTS*`TRV_OB_MODE_W-1:0] rq_mode;
+  wire [               NUM_PORTS-1:0] rq_ones;
+  wire [        NUM_PORTS*LINE_W-1:0] rq_head;
+  wire [        NUM_PORTS*LINE_W-1:0] rq_tail;
+  wire [             NUM_PORTS*7-1:0] rq_nlines;
+  wire [             NUM_PORTS*7-1:0] rq_nbeats;
+  wire [             NUM_PORTS*3-1:0] rq_size;
+  wire [             NUM_PORTS*6-1:0] rq_offset;
+  wire [               NUM_PORTS-1:0] rq_pop;
+  wire [               NUM_PORTS-1:0] bq_valid;
+  wire [   NUM_PORTS*`TRV_S_ID_W-1:0] bq_id;
+  wire [             NUM_PORTS*2-1:0] bq_resp;
+  wire [               NUM_PORTS-1:0] bq_pop;
+  wire [               NUM_PORTS-1:0] pool_rd_en;
+  wire [                  LINE_W-1:0] pool_rd_line;
+  wire [   NUM_PORTS*`TRV_DATA_W-1:0] pool_rd_data;
+  wire [        NUM_PORTS*LINE_W-1:0] pool_next;
+  wire [               NUM_PORTS-1:0] done_free_valid;
+  wire [                  LINE_W-1:0] done_free_head;
+  wire [                  LINE_W-1:0] done_free_tail;
+  wire [                         6:0] done_free_nlines;
+  wire [               NUM_PORTS-1:0] owes;
+  wire [               NUM_PORTS-1:0] pool_idle;
+  wire [               NUM_PORTS-1:0] posted_done;
+
+  assign rel_ready = rel_ready_port[rel_port[PORT_W-1:0]];
+
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      wire              chain_valid;
+      wire              chain_pop;
+      wire [LINE_W-1:0] chain_head;
+      wire [LINE_W-1:0] chain_tail;
+      wire [       6:0] chain_nlines;
+      wire              chain_bad;
+      wire              link_valid;
+      wire [LINE_W-1:0] link_from;
+      wire [LINE_W-1:0] link_to;
+      wire              dead_free_valid;
+      wire [LINE_W-1:0] dead_free_head;
+      wire [LINE_W-1:0] dead_free_tail;
+      wire [       6:0] dead_free_nlines;
+      wire              write_selected;
+
+      assign write_selected = wr_alloc_valid && (wr_alloc_port == port);
+      assign alloc_valid[port] = write_selected || (rd_alloc_valid && (rd_alloc_port == port));
+      assign alloc_write[port] = write_selected;
+      assign posted_done[port]  = direct_done[port] ||
+          (txr_done && txr_end_reg && (txr_port_reg == port));
+
+      trv_obreq_tags u_tags (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .cfg             (cfg_all[port*`TRV_CFG_W+:`TRV_CFG_W]),
+          .flush           (flush[port]),
+          .alloc_valid     (alloc_valid[port]),
+          .alloc_ready     (alloc_ready[port]),
+          .alloc_write     (alloc_write[port]),
+          .alloc_config    (write_selected || rd_alloc_config),
+          .alloc_id        (write_selected ? aw_cmd[`TRV_OB_CMD_ID] : ar_cmd[`TRV_OB_CMD_ID]),
+          .alloc_nblocks   (write_selected ? 4'd0 : rd_alloc_nblocks),
+          .alloc_nbeats    (write_selected ? 7'd0 : rd_alloc_nbeats),
+          .alloc_size      (ar_cmd[`TRV_OB_CMD_SIZE]),
+          .alloc_offset    (ar_offset),
+          .alloc_tag       (alloc_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
+          .posted_push     (posted_push[port]),
+          .posted_id       (posted_id),
+          .posted_space    (posted_space[port]),
+          .posted_done     (posted_done[port]),
+          .cpl_end_valid   (cpl_end_valid[port]),
+          .cpl_end_ok      (cpl_end_ok[port]),
+          .cpl_end_tag     (cpl_end_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
+          .rel_valid       (rel_valid && (rel_port == port)),
+          .rel_ready       (rel_ready_port[port]),
+          .rel_desc        (rel_desc),
+          .chain_valid     (chain_valid),
+          .chain_pop       (chain_pop),
+          .chain_head      (chain_head),
+          .chain_tail      (chain_tail),
+          .chain_nlines    (chain_nlines),
+          .chain_bad       (chain_bad),
+          .link_valid      (link_valid),
+          .link_from       (link_from),
+          .link_to         (link_to),
+          .dead_free_valid (dead_free_valid),
+          .dead_free_head  (dead_free_head),
+          .dead_free_tail  (dead_free_tail),
+          .dead_free_nlines(dead_free_nlines),
+          .rq_valid        (rq_valid[port]),
+          .rq_id           (rq_id[port*`TRV_S_ID_W+:`TRV_S_ID_W]),
+          .rq_resp         (rq_resp[port*2+:2]),
+          .rq_mode         (rq_mode[port*`TRV_OB_MODE_W+:`TRV_OB_MODE_W]),
+          .rq_ones         (rq_ones[port]),
+          .rq_head         (rq_head[port*LINE_W+:LINE_W]),
+          .rq_tail         (rq_tail[port*LINE_W+:LINE_W]),
+          .rq_nlines       (rq_nlines[port*7+:7]),
+          .rq_nbeats       (rq_nbeats[port*7+:7]),
+          .rq_size         (rq_size[port*3+:3]),
+          .rq_offset       (rq_offset[port*6+:6]),
+          .rq_pop          (rq_pop[port]),
+          .bq_valid        (bq_valid[port]),
+          .bq_id           (bq_id[port*`TRV_S_ID_W+:`TRV_S_ID_W]),
+          .bq_resp         (bq_resp[port*2+:2]),
+          .bq_pop          (bq_pop[port]),
+          .tag_pending     (tag_pending[port*TAGS+:TAGS]),
+          .tag_gen         (tag_gen[port*TAGS*`TRV_TAG_GEN_W+:TAGS*`TRV_TAG_GEN_W]),
+          .owes            (owes[port]),
+          .trig_cto        (trig_cto[port]),
+          .ev_cpl_err      (ev_cpl_err[port])
+      );
+
+      trv_obreq_pool u_pool (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .cpl_wr_valid    (cpl_wr_valid[port]),
+          .cpl_wr_data     (cpl_wr_data[port*`TRV_DATA_W+:`TRV_DATA_W]),
+          .cpl_end_valid   (cpl_end_valid[port]),
+          .cpl_end_ok      (cpl_end_ok[port]),
+          .chain_valid     (chain_valid),
+          .chain_pop       (chain_pop),
+          .chain_head      (chain_head),
+          .chain_tail      (chain_tail),
+          .chain_nlines    (chain_nlines),
+          .chain_bad       (chain_bad),
+          .link_valid      (link_valid),
+          .link_from       (link_from),
+          .link_to         (link_to),
+          .dead_free_valid (dead_free_valid),
+          .dead_free_head  (dead_free_head),
+          .dead_free_tail  (dead_free_tail),
+          .dead_free_nlines(dead_free_nlines),
+          .done_free_valid (done_free_valid[port]),
+          .done_free_head  (done_free_head),
+          .done_free_tail  (done_free_tail),
+          .done_free_nlines(done_free_nlines),
+          .rd_en           (pool_rd_en[port]),
+          .rd_line         (pool_rd_line),
+          .rd_data         (pool_rd_data[port*`TRV_DATA_W+:`TRV_DATA_W]),
+          .next_query      (pool_rd_line),
+          .next_answer     (pool_next[port*LINE_W+:LINE_W]),
+          .idle            (pool_idle[port])
+      );
+
+      assign idle[port] = rst_n && !owes[port] && pool_idle[port];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+  trv_obreq_rresp #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_rresp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .rq_valid        (rq_valid),
+      .rq_id           (rq_id),
+      .rq_resp         (rq_resp),
+      .rq_mode         (rq_mode),
+      .rq_ones         (rq_ones),
+      .rq_head         (rq_head),
+      .rq_tail         (rq_tail),
+      .rq_nlines       (rq_nlines),
+      .rq_nbeats       (rq_nbeats),
+      .rq_size         (rq_size),
+      .rq_offset       (rq_offset),
+      .rq_pop          (rq_pop),
+      .local_valid     (rd_local_valid),
+      .local_id        (rd_local_id),
+      .local_resp      (rd_local_resp),
+      .local_fill      (rd_local_fill),
+      .local_nbeats    (rd_local_nbeats),
+      .local_pop       (rd_local_pop),
+      .pool_rd_en      (pool_rd_en),
+      .pool_rd_line    (pool_rd_line),
+      .pool_rd_data    (pool_rd_data),
+      .pool_next       (pool_next),
+      .done_free_valid (done_free_valid),
+      .done_free_head  (done_free_head),
+      .done_free_tail  (done_free_tail),
+      .done_free_nlines(done_free_nlines),
+      .s_axi_rid       (s_axi_rid),
+      .s_axi_rdata     (s_axi_rdata),
+      .s_axi_rresp     (s_axi_rresp),
+      .s_axi_rlast     (s_axi_rlast),
+      .s_axi_rvalid    (s_axi_rvalid),
+      .s_axi_rready    (s_axi_rready)
+  );
+
+  trv_obreq_bresp #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_bresp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .bq_valid    (bq_valid),
+      .bq_id       (bq_id),
+      .bq_resp     (bq_resp),
+      .bq_pop      (bq_pop),
+      .local_valid (wr_local_valid),
+      .local_id    (wr_local_id),
+      .local_resp  (wr_local_resp),
+      .local_pop   (wr_local_pop),
+      .s_axi_bid   (s_axi_bid),
+      .s_axi_bresp (s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready)
+  );
 
 endmodule

@@ -19,6 +19,16 @@ ${TRV_RTL}/trv_dmar_issue.v
 ${TRV_RTL}/trv_dmar_walk.v
 ${TRV_RTL}/trv_dmar_cpl.v
 ${TRV_RTL}/trv_dmar.v
+${TRV_RTL}/trv_obreq_decode.v
+${TRV_RTL}/trv_obreq_rdissue.v
+${TRV_RTL}/trv_obreq_wr.v
+${TRV_RTL}/trv_obreq_wscan.v
+${TRV_RTL}/trv_obreq_wemit.v
+${TRV_RTL}/trv_obreq_tags.v
+${TRV_RTL}/trv_obreq_pool.v
+${TRV_RTL}/trv_obreq_rresp.v
+${TRV_RTL}/trv_obreq_bresp.v
+${TRV_RTL}/trv_obreq_idord.v
 ${TRV_RTL}/trv_obreq.v
 ${TRV_RTL}/trv_regs_port.v
 ${TRV_RTL}/trv_regs.v

@@ -1,0 +1,391 @@
+// ============================================================================
+// trv_obreq_chk.sv : outbound request unit assertions
+// ============================================================================
+
+`include "trv_defs.vh"
+
+// The checker takes every port of its unit through .*, so some go unused.
+/* verilator lint_off UNUSEDSIGNAL */
+module trv_obreq_chk #(
+    parameter NUM_PORTS = 4
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire [NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
+    input wire [                    19:0] ecam_base,
+    input wire [           NUM_PORTS-1:0] port_running,
+    input wire                            commit_pending,
+    input wire                            quiesce,
+
+    // CPU slave write channels
+    input wire [  `TRV_S_ID_W-1:0] s_axi_awid,
+    input wire [`TRV_S_ADDR_W-1:0] s_axi_awaddr,
+    input wire [              7:0] s_axi_awlen,
+    input wire [              2:0] s_axi_awsize,
+    input wire [              1:0] s_axi_awburst,
+    input wire                     s_axi_awlock,
+    input wire [              3:0] s_axi_awcache,
+    input wire [              2:0] s_axi_awprot,
+    input wire                     s_axi_awvalid,
+    input wire                     s_axi_awready,
+    input wire [  `TRV_DATA_W-1:0] s_axi_wdata,
+    input wire [  `TRV_STRB_W-1:0] s_axi_wstrb,
+    input wire                     s_axi_wlast,
+    input wire                     s_axi_wvalid,
+    input wire                     s_axi_wready,
+    input wire [  `TRV_S_ID_W-1:0] s_axi_bid,
+    input wire [              1:0] s_axi_bresp,
+    input wire                     s_axi_bvalid,
+    input wire                     s_axi_bready,
+
+    // CPU slave read channels
+    input wire [  `TRV_S_ID_W-1:0] s_axi_arid,
+    input wire [`TRV_S_ADDR_W-1:0] s_axi_araddr,
+    input wire [              7:0] s_axi_arlen,
+    input wire [              2:0] s_axi_arsize,
+    input wire [              1:0] s_axi_arburst,
+    input wire                     s_axi_arlock,
+    input wire [              3:0] s_axi_arcache,
+    input wire [              2:0] s_axi_arprot,
+    input wire                     s_axi_arvalid,
+    input wire                     s_axi_arready,
+    input wire [  `TRV_S_ID_W-1:0] s_axi_rid,
+    input wire [  `TRV_DATA_W-1:0] s_axi_rdata,
+    input wire [              1:0] s_axi_rresp,
+    input wire                     s_axi_rlast,
+    input wire                     s_axi_rvalid,
+    input wire                     s_axi_rready,
+
+    // Outbound requests toward the transmit queues
+    input wire                      txr_valid,
+    input wire                      txr_ready,
+    input wire [               1:0] txr_port,
+    input wire                      txr_np,
+    input wire                      txr_sop,
+    input wire                      txr_eop,
+    input wire [   `TRV_DATA_W-1:0] txr_data,
+    input wire [`TRV_LAST_DW_W-1:0] txr_last_dw,
+
+    // Completion data from each port
+    input wire [                                   NUM_PORTS-1:0] cpl_wr_valid,
+    input wire [                       NUM_PORTS*`TRV_DATA_W-1:0] cpl_wr_data,
+    input wire [                                   NUM_PORTS-1:0] cpl_end_valid,
+    input wire [                                   NUM_PORTS-1:0] cpl_end_ok,
+    input wire [                        NUM_PORTS*`TRV_TAG_W-1:0] cpl_end_tag,
+    input wire [               NUM_PORTS*(1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
+    input wire [NUM_PORTS*(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
+
+    // Completion release
+    input wire                  rel_valid,
+    input wire                  rel_ready,
+    input wire [           1:0] rel_port,
+    input wire [`TRV_IBD_W-1:0] rel_desc,
+
+    // Root port configuration headers
+    input wire        cfg_req_valid,
+    input wire        cfg_req_ready,
+    input wire        cfg_req_write,
+    input wire [ 1:0] cfg_req_dev,
+    input wire [ 9:0] cfg_req_reg,
+    input wire [ 3:0] cfg_req_be,
+    input wire [31:0] cfg_req_data,
+    input wire        cfg_rsp_valid,
+    input wire [31:0] cfg_rsp_data,
+
+    // Containment and events
+    input wire [NUM_PORTS-1:0] flush,
+    input wire [NUM_PORTS-1:0] idle,
+    input wire [NUM_PORTS-1:0] trig_cto,
+    input wire [NUM_PORTS-1:0] ev_cpl_err
+);
+
+
+  localparam TAGS = 1 << `TRV_TAG_IDX_W;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
+                   && !rel_ready);
+
+  a_reset_valid :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !s_axi_bvalid && !s_axi_rvalid && !txr_valid && !cfg_req_valid && (trig_cto == 0) &&
+      (ev_cpl_err == 0));
+
+  // ==========================================================================
+  // Output handshakes hold until taken
+  // ==========================================================================
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bid
+  ) && $stable(
+      s_axi_bresp
+  ));
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      s_axi_rid
+  ) && $stable(
+      s_axi_rresp
+  ) && $stable(
+      s_axi_rlast
+  ) && $stable(
+      s_axi_rdata
+  ));
+
+  a_txr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   txr_valid && !txr_ready |=> txr_valid && $stable(
+      txr_port
+  ) && $stable(
+      txr_np
+  ) && $stable(
+      txr_sop
+  ) && $stable(
+      txr_eop
+  ) && $stable(
+      txr_data
+  ) && $stable(
+      txr_last_dw
+  ));
+
+  a_cfg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_req_valid && !cfg_req_ready |=> cfg_req_valid && $stable(
+      cfg_req_write
+  ) && $stable(
+      cfg_req_dev
+  ) && $stable(
+      cfg_req_reg
+  ) && $stable(
+      cfg_req_be
+  ) && $stable(
+      cfg_req_data
+  ));
+
+  // ==========================================================================
+  // Input handshakes hold until taken
+  // ==========================================================================
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
+      s_axi_awid
+  ) && $stable(
+      s_axi_awaddr
+  ) && $stable(
+      s_axi_awlen
+  ) && $stable(
+      s_axi_awsize
+  ) && $stable(
+      s_axi_awburst
+  ));
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
+      s_axi_arid
+  ) && $stable(
+      s_axi_araddr
+  ) && $stable(
+      s_axi_arlen
+  ) && $stable(
+      s_axi_arsize
+  ) && $stable(
+      s_axi_arburst
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+      s_axi_wdata
+  ) && $stable(
+      s_axi_wstrb
+  ) && $stable(
+      s_axi_wlast
+  ));
+
+  a_rel_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_valid && !rel_ready |=> rel_valid && $stable(
+      rel_port
+  ) && $stable(
+      rel_desc
+  ));
+
+  a_cfg_rsp_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_req_valid && cfg_req_ready |=> cfg_rsp_valid);
+
+  // ==========================================================================
+  // Request stream framing
+  // ==========================================================================
+  reg       in_tlp_reg;
+  reg [1:0] tlp_port_reg;
+  reg       tlp_np_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_tlp_reg <= 1'b0;
+    end else if (txr_valid && txr_ready) begin
+      in_tlp_reg   <= !txr_eop;
+      tlp_port_reg <= txr_port;
+      tlp_np_reg   <= txr_np;
+    end
+  end
+
+  a_txr_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) txr_valid |-> (txr_sop == !in_tlp_reg));
+
+  a_txr_same_tlp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   txr_valid && in_tlp_reg |-> (txr_port == tlp_port_reg) && (txr_np == tlp_np_reg));
+
+  a_txr_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n) txr_valid |-> {30'd0, txr_port} < NUM_PORTS);
+
+  // Non-posted requests are one beat (MRd, CfgRd, CfgWr)
+  a_txr_np_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   txr_valid && txr_np |-> txr_sop && txr_eop && (txr_last_dw <= 4'd3));
+
+  // No MWr carries a tag
+  a_txr_posted_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   txr_valid && txr_sop && !txr_np |-> txr_data[40+:`TRV_TAG_W] == 8'h00);
+
+  // A request TLP uses a tag the port expects a completion for
+  a_txr_np_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   txr_valid && txr_np |-> tag_pending[txr_port*TAGS+txr_data[40+:`TRV_TAG_IDX_W]]
+                   || !port_running[txr_port]);
+
+  // ==========================================================================
+  // Commit and responses
+  // ==========================================================================
+  a_commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_pending |-> !s_axi_arready && !s_axi_awready);
+
+  a_r_resp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_rvalid |-> s_axi_rresp != `TRV_AXI_RESP_EXOKAY);
+
+  a_b_resp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_bvalid |-> s_axi_bresp != `TRV_AXI_RESP_EXOKAY);
+
+  // ==========================================================================
+  // Per-port invariants
+  // ==========================================================================
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port_check
+      a_idle_no_tags :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       idle[port] |-> tag_pending[port*TAGS+:TAGS] == {TAGS{1'b0}});
+
+      a_cto_needs_tag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       trig_cto[port] |-> tag_pending[port*TAGS+:TAGS] != {TAGS{1'b0}});
+
+      a_cto_not_flushing :
+      assert property (@(posedge clk) disable iff (!rst_n) flush[port] |-> !trig_cto[port]);
+
+      a_flush_clears_pending :
+      assert property (@(posedge clk) disable iff (!rst_n) flush[port] && $past(
+          flush[port]
+      ) && !port_running[port] |-> tag_pending[port*TAGS+:TAGS] == {TAGS{1'b0}});
+
+      // Internal queues and counters of the port
+      a_chain_push_not_full :
+      assert property (@(posedge clk) disable iff (!rst_n) !g_port[port].u_pool.chain_push_lost);
+
+      a_chain_pop_not_empty :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_pool.chain_pop |-> g_port[port].u_pool.chain_valid);
+
+      a_read_order_pop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.rq_pop |-> g_port[port].u_tags.rq_has);
+
+      a_write_order_push :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.posted_push |-> g_port[port].u_tags.bq_in_ready);
+
+      a_write_order_pop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.bq_pop |-> g_port[port].u_tags.bq_valid);
+
+      a_pool_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_pool.free_count_reg <= `TRV_CP_LINES);
+
+      a_pool_reserve :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.pool_avail_reg <= `TRV_CP_LINES);
+
+      a_beat_budget :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.budget_reg <= `TRV_R_BEAT_BUDGET);
+
+      // Every tag is answered once: its answer leaves only after it was
+      // decided, and only once per allocation
+      a_answer_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.rq_pop |->
+                       g_port[port].u_tags.answered_reg[g_port[port].u_tags.rq_index]
+                       && !g_port[port].u_tags.issued_reg[g_port[port].u_tags.rq_index]);
+
+      a_queued_no_wrap :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.arrival_known |->
+                       g_port[port].u_tags.queued_reg[g_port[port].u_tags.arrival_index] != 4'hf);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Shared queues
+  // ==========================================================================
+  a_header_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_headers.in_valid |-> u_rdissue.u_headers.in_ready);
+
+  a_read_local_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_local.in_valid |-> u_rdissue.u_local.in_ready);
+
+  a_read_local_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_local.out_ready |-> u_rdissue.u_local.out_valid);
+
+  a_write_local_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_local.in_valid |-> u_wr.u_local.in_ready);
+
+  a_write_local_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_local.out_ready |-> u_wr.u_local.out_valid);
+
+  a_segment_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_segments.in_valid && !u_wr.u_segments.in_ready
+                   |=> u_wr.u_segments.in_valid && $stable(
+      u_wr.u_segments.in_data
+  ));
+
+  a_segment_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_segments.out_ready |-> u_wr.u_segments.out_valid);
+
+  // The write buffer never holds more than its 16 slots
+  a_write_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (u_wr.u_scan.wr_ptr_reg - u_wr.u_emit.free_ptr_reg) <= 5'd16);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

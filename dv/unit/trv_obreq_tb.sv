@@ -1,0 +1,1421 @@
+// ============================================================================
+// trv_obreq_tb.sv : self-checking unit testbench for trv_obreq
+// ============================================================================
+
+`include "trv_defs.vh"
+
+// Monitors use blocking updates and the models mix integer widths freely.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+module trv_obreq_tb;
+
+  localparam int P = 4;
+  localparam int TAGS = 1 << `TRV_TAG_IDX_W;
+  localparam int SEED = 20261220;
+  localparam logic [19:0] ECAM_BASE = 20'h00e00;
+  localparam int TIMEOUT = 400;
+  localparam int RANDOM_OPS = 300;
+
+  // ==========================================================================
+  // Clock, reset and DUT signals
+  // ==========================================================================
+  logic                             clk = 1'b0;
+  logic                             rst_n = 1'b0;
+  logic [         P*`TRV_CFG_W-1:0] cfg_all = '0;
+  logic [                     19:0] ecam_base = ECAM_BASE;
+  logic [                    P-1:0] port_running = '1;
+  logic                             commit_pending = 1'b0;
+  logic                             quiesce;
+
+  logic [          `TRV_S_ID_W-1:0] s_axi_awid = '0;
+  logic [        `TRV_S_ADDR_W-1:0] s_axi_awaddr = '0;
+  logic [                      7:0] s_axi_awlen = '0;
+  logic [                      2:0] s_axi_awsize = '0;
+  logic [                      1:0] s_axi_awburst = `TRV_AXI_BURST_INCR;
+  logic                             s_axi_awlock = 1'b0;
+  logic [                      3:0] s_axi_awcache = '0;
+  logic [                      2:0] s_axi_awprot = '0;
+  logic                             s_axi_awvalid = 1'b0;
+  logic                             s_axi_awready;
+  logic [          `TRV_DATA_W-1:0] s_axi_wdata = '0;
+  logic [          `TRV_STRB_W-1:0] s_axi_wstrb = '0;
+  logic                             s_axi_wlast = 1'b0;
+  logic                             s_axi_wvalid = 1'b0;
+  logic                             s_axi_wready;
+  logic [          `TRV_S_ID_W-1:0] s_axi_bid;
+  logic [                      1:0] s_axi_bresp;
+  logic                             s_axi_bvalid;
+  logic                             s_axi_bready = 1'b0;
+  logic [          `TRV_S_ID_W-1:0] s_axi_arid = '0;
+  logic [        `TRV_S_ADDR_W-1:0] s_axi_araddr = '0;
+  logic [                      7:0] s_axi_arlen = '0;
+  logic [                      2:0] s_axi_arsize = '0;
+  logic [                      1:0] s_axi_arburst = `TRV_AXI_BURST_INCR;
+  logic                             s_axi_arlock = 1'b0;
+  logic [                      3:0] s_axi_arcache = '0;
+  logic [                      2:0] s_axi_arprot = '0;
+  logic                             s_axi_arvalid = 1'b0;
+  logic                             s_axi_arready;
+  logic [          `TRV_S_ID_W-1:0] s_axi_rid;
+  logic [          `TRV_DATA_W-1:0] s_axi_rdata;
+  logic [                      1:0] s_axi_rresp;
+  logic                             s_axi_rlast;
+  logic                             s_axi_rvalid;
+  logic                             s_axi_rready = 1'b0;
+
+  logic                             txr_valid;
+  logic                             txr_ready = 1'b0;
+  logic [                      1:0] txr_port;
+  logic                             txr_np;
+  logic                             txr_sop;
+  logic                             txr_eop;
+  logic [          `TRV_DATA_W-1:0] txr_data;
+  logic [       `TRV_LAST_DW_W-1:0] txr_last_dw;
+
+  logic [                    P-1:0] cpl_wr_valid = '0;
+  logic [        P*`TRV_DATA_W-1:0] cpl_wr_data = '0;
+  logic [                    P-1:0] cpl_end_valid = '0;
+  logic [                    P-1:0] cpl_end_ok = '0;
+  logic [         P*`TRV_TAG_W-1:0] cpl_end_tag = '0;
+  logic [               P*TAGS-1:0] tag_pending;
+  logic [P*TAGS*`TRV_TAG_GEN_W-1:0] tag_gen;
+
+  logic                             rel_valid = 1'b0;
+  logic                             rel_ready;
+  logic [                      1:0] rel_port = '0;
+  logic [           `TRV_IBD_W-1:0] rel_desc = '0;
+
+  logic                             cfg_req_valid;
+  logic                             cfg_req_ready = 1'b0;
+  logic                             cfg_req_write;
+  logic [                      1:0] cfg_req_dev;
+  logic [                      9:0] cfg_req_reg;
+  logic [                      3:0] cfg_req_be;
+  logic [                     31:0] cfg_req_data;
+  logic                             cfg_rsp_valid = 1'b0;
+  logic [                     31:0] cfg_rsp_data = '0;
+
+  logic [                    P-1:0] flush = '0;
+  logic [                    P-1:0] idle;
+  logic [                    P-1:0] trig_cto;
+  logic [                    P-1:0] ev_cpl_err;
+
+  always #5 clk = ~clk;
+
+  trv_obreq #(.NUM_PORTS(P)) dut (.*);
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  int errors = 0;
+  int cpl_err_events[P];
+
+  always @(posedge clk) for (int p = 0; p < P; p++) if (rst_n && ev_cpl_err[p]) cpl_err_events[p]++;
+  int checks = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, what);
+  endtask
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) fail(what);
+  endtask
+
+  // ==========================================================================
+  // Address map
+  // ==========================================================================
+  function automatic logic [47:0] mem_base(input int port);
+    return 48'h0000_1000_0000 + 48'(port) * 48'h0100_0000;
+  endfunction
+
+  function automatic logic [47:0] pref_base(input int port);
+    return 48'h0010_0000_0000 + 48'(port) * 48'h0010_0000;
+  endfunction
+
+  function automatic logic [7:0] sec_bus(input int port);
+    return 8'(8'h10 * (port + 1));
+  endfunction
+
+  function automatic logic [47:0] ecam_addr(input logic [7:0] bus, input logic [4:0] dev,
+                                            input logic [2:0] fn, input logic [9:0] dw);
+    return {ECAM_BASE, bus, dev, fn, dw, 2'b00};
+  endfunction
+
+  // Contents of the devices and of the root port headers
+  function automatic logic [7:0] mem_byte(input logic [63:0] a);
+    return a[7:0] ^ a[15:8] ^ a[23:16] ^ a[39:32] ^ 8'ha5;
+  endfunction
+
+  function automatic logic [31:0] device_cfg(input logic [7:0] bus, input logic [4:0] dev,
+                                             input logic [2:0] fn, input logic [9:0] dw);
+    return {bus, dev, fn, 6'h2a, dw};
+  endfunction
+
+  function automatic logic [31:0] header_word(input logic [1:0] dev, input logic [9:0] dw);
+    return {8'hb0, 6'd0, dev, 6'd0, dw};
+  endfunction
+
+  task automatic program_config(input int mode, input int timeout);
+    logic [`TRV_CFG_W-1:0] one;
+    for (int p = 0; p < P; p++) begin
+      one = '0;
+      one[`TRV_CFG_SEC_BUS] = sec_bus(p);
+      one[`TRV_CFG_SUB_BUS] = sec_bus(p) + 8'h0f;
+      one[`TRV_CFG_MEM_BASE] = 12'(mem_base(p) >> 20);
+      one[`TRV_CFG_MEM_LIMIT] = 12'(mem_base(p) >> 20) + 12'h00f;
+      one[`TRV_CFG_PREF_BASE] = 44'(pref_base(p) >> 20);
+      one[`TRV_CFG_PREF_LIMIT] = 44'(pref_base(p) >> 20);
+      one[`TRV_CFG_CPL_TIMEOUT] = 32'(timeout);
+      one[`TRV_CFG_MPS] = `TRV_MPS_256;
+      one[`TRV_CFG_ERR_MODE] = 1'(mode);
+      cfg_all[p*`TRV_CFG_W+:`TRV_CFG_W] = one;
+    end
+  endtask
+
+  // ==========================================================================
+  // Expected outbound writes, computed from the byte enables
+  // ==========================================================================
+  typedef struct {
+    int          port;
+    logic [63:0] addr;
+    int          len;
+    logic [3:0]  fbe;
+    logic [3:0]  lbe;
+    logic [31:0] payload[$];
+  } write_tlp_t;
+
+  function automatic bit be_upper(input logic [3:0] be);
+    return (be == 4'h8) || (be == 4'hc) || (be == 4'he) || (be == 4'hf);
+  endfunction
+
+  function automatic bit be_lower(input logic [3:0] be);
+    return (be == 4'h1) || (be == 4'h3) || (be == 4'h7) || (be == 4'hf);
+  endfunction
+
+  // Walks the DWs of every beat in address order and cuts a TLP at every
+  // disabled DW, every partial DW that cannot sit inside a TLP, and every
+  // maximum payload boundary. Narrow beats are never joined.
+  function automatic void expect_writes(input int port, input logic [47:0] addr, input int size,
+                                        input logic [511:0] data[$], input logic [63:0] strb[$],
+                                        input int mps_bytes, ref write_tlp_t out[$]);
+    logic [63:0] dw_addr[$];
+    logic [3:0] dw_be[$];
+    logic [31:0] dw_data[$];
+    bit dw_break[$];
+    logic [47:0] beat_addr;
+    int i;
+    beat_addr = addr;
+    for (int b = 0; b < data.size(); b++) begin
+      logic [47:0] block;
+      block = {beat_addr[47:6], 6'd0};
+      for (int d = 0; d < 16; d++) begin
+        dw_addr.push_back(64'(block) + 64'(4 * d));
+        dw_be.push_back(strb[b][4*d+:4]);
+        dw_data.push_back(data[b][32*d+:32]);
+        dw_break.push_back((d == 0) && ((size < 6) || ((block % mps_bytes) == 0)));
+      end
+      beat_addr = (beat_addr & ~((48'd1 << size) - 48'd1)) + (48'd1 << size);
+    end
+    i = 0;
+    while (i < dw_addr.size()) begin
+      write_tlp_t t;
+      int j;
+      if (dw_be[i] == 4'h0) begin
+        i++;
+        continue;
+      end
+      t.port = port;
+      t.addr = dw_addr[i];
+      t.fbe = dw_be[i];
+      t.payload = {};
+      t.payload.push_back(dw_data[i]);
+      j = i + 1;
+      if (be_upper(dw_be[i])) begin
+        while ((j < dw_addr.size()) && !dw_break[j] && (dw_be[j] == 4'hf)) begin
+          t.payload.push_back(dw_data[j]);
+          j++;
+        end
+        if ((j < dw_addr.size()) && !dw_break[j] && (dw_be[j] != 4'h0) && be_lower(dw_be[j])) begin
+          t.payload.push_back(dw_data[j]);
+          j++;
+        end
+      end
+      t.len = t.payload.size();
+      t.lbe = (t.len == 1) ? 4'h0 : dw_be[j-1];
+      out.push_back(t);
+      i = j;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Request stream capture
+  // ==========================================================================
+  typedef struct {
+    int          port;
+    bit          np;
+    logic [31:0] dw[$];
+    longint      first_cycle;
+  } tlp_t;
+
+  tlp_t   posted_tlps         [$];
+  longint np_first_cycle      [P];
+  tlp_t   np_tlps             [P] [$];
+  tlp_t   building;
+  bit     in_tlp = 0;
+  int     txr_ready_pct = 100;
+
+  always @(posedge clk) begin
+    if (rst_n && txr_valid && txr_ready) begin
+      int last;
+      if (txr_sop) begin
+        check(!in_tlp, "txr sop inside a TLP");
+        building.port = int'(txr_port);
+        building.np = txr_np;
+        building.dw = {};
+        building.first_cycle = cycle;
+        in_tlp = 1;
+      end else begin
+        check(in_tlp, "txr beat outside a TLP");
+        check(int'(txr_port) == building.port, "txr_port changed inside a TLP");
+        check(txr_np == building.np, "txr_np changed inside a TLP");
+      end
+      last = txr_eop ? int'(txr_last_dw) : 15;
+      for (int d = 0; d <= last; d++) building.dw.push_back(txr_data[32*d+:32]);
+      if (txr_eop) begin
+        in_tlp = 0;
+        if (building.np) begin
+          np_tlps[building.port].push_back(building);
+          np_first_cycle[building.port] = building.first_cycle;
+        end else posted_tlps.push_back(building);
+      end
+    end
+  end
+
+  always @(negedge clk) txr_ready <= ($urandom_range(99) < txr_ready_pct);
+
+  // ==========================================================================
+  // Root port header model
+  // ==========================================================================
+  int cfg_writes = 0;
+  logic [31:0] cfg_last_write;
+  logic [3:0] cfg_last_be;
+  logic [9:0] cfg_last_reg;
+  logic [1:0] cfg_last_dev;
+
+  always @(negedge clk) cfg_req_ready <= ($urandom_range(3) != 0);
+
+  always @(posedge clk) begin
+    cfg_rsp_valid <= 1'b0;
+    if (rst_n && cfg_req_valid && cfg_req_ready) begin
+      cfg_rsp_valid <= 1'b1;
+      cfg_rsp_data  <= header_word(cfg_req_dev, cfg_req_reg);
+      if (cfg_req_write) begin
+        cfg_writes++;
+        cfg_last_write = cfg_req_data;
+        cfg_last_be = cfg_req_be;
+        cfg_last_reg = cfg_req_reg;
+        cfg_last_dev = cfg_req_dev;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Completer model: one process per port answers its non-posted TLPs
+  // ==========================================================================
+  typedef enum int {
+    CPL_NORMAL,
+    CPL_UR,
+    CPL_CA,
+    CPL_POISON,
+    CPL_DROP,
+    CPL_LATE_FAIL
+  } cpl_kind_t;
+
+  typedef struct {
+    logic [`TRV_IBD_W-1:0] desc;
+    longint                ready_cycle;
+  } rel_item_t;
+
+  rel_item_t rel_queue           [P] [$];
+  int        reset_epoch = 0;
+  int        unexpected_cpls = 0;
+  int        extra_delay         [P];
+  cpl_kind_t next_kind           [P];
+  int        rel_delay_max = 6;
+  int        answered_tlps = 0;
+
+  function automatic int lead_bytes(input logic [3:0] be);
+    if (be[0]) return 0;
+    if (be[1]) return 1;
+    if (be[2]) return 2;
+    return 3;
+  endfunction
+
+  function automatic int trail_bytes(input logic [3:0] be);
+    if (be[3]) return 0;
+    if (be[2]) return 1;
+    if (be[1]) return 2;
+    return 3;
+  endfunction
+
+  task automatic drive_completion(input int p, input logic [7:0] tag, input logic [2:0] status,
+                                  input bit poisoned, input bit with_data, input bit ok,
+                                  input logic [63:0] lo_addr, input int bytes, input int bytecnt,
+                                  input logic [31:0] cfg_word, input bit is_cfg);
+    logic [`TRV_IBD_W-1:0] d;
+    int first_block;
+    int last_block;
+    int len_dw;
+    int epoch;
+    d = '0;
+    epoch = reset_epoch;
+
+    // The receive side drops a completion that is not expected
+    if (!tag_pending[p*TAGS+int'(tag[4:0])] ||
+        (tag_gen[(p*TAGS+int'(tag[4:0]))*`TRV_TAG_GEN_W+:`TRV_TAG_GEN_W] != tag[7:5])) begin
+      unexpected_cpls++;
+      return;
+    end
+    if (with_data) begin
+      if (is_cfg) begin
+        first_block = 0;
+        last_block  = 0;
+      end else begin
+        first_block = int'(lo_addr >> 6);
+        last_block  = int'((lo_addr + 64'(bytes) - 1) >> 6);
+      end
+      for (int b = first_block; b <= last_block; b++) begin
+        logic [511:0] line;
+        line = '0;
+        if (is_cfg) line[31:0] = cfg_word;
+        else
+          for (int k = 0; k < 64; k++) begin
+            logic [63:0] a;
+            a = 64'(b) * 64 + 64'(k);
+            if ((a >= lo_addr) && (a < lo_addr + 64'(bytes))) line[8*k+:8] = mem_byte(a);
+          end
+        @(negedge clk);
+        if (epoch != reset_epoch) return;
+        cpl_wr_valid[p] = 1'b1;
+        cpl_wr_data[p*512+:512] = line;
+        @(negedge clk);
+        cpl_wr_valid[p] = 1'b0;
+        if ($urandom_range(3) == 0) @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    if (epoch != reset_epoch) return;
+    cpl_end_valid[p] = 1'b1;
+    cpl_end_ok[p] = ok;
+    cpl_end_tag[p*8+:8] = tag;
+    @(negedge clk);
+    cpl_end_valid[p] = 1'b0;
+    cpl_end_ok[p] = 1'b0;
+    if (!ok) return;
+    len_dw = with_data ? (int'(lo_addr[1:0]) + bytes + 3) / 4 : 0;
+    d[`TRV_IBD_CLASS] = `TRV_CLASS_CPL;
+    d[`TRV_IBD_TAG] = tag;
+    d[`TRV_IBD_STATUS] = status;
+    d[`TRV_IBD_EP] = poisoned;
+    d[`TRV_IBD_LEN] = 10'(len_dw);
+    d[`TRV_IBD_BYTECNT] = 13'(bytecnt);
+    d[`TRV_IBD_LOWADDR] = is_cfg ? 7'd0 : lo_addr[6:0];
+    d[`TRV_IBD_DATA] = with_data;
+    rel_queue[p].push_back('{desc: d, ready_cycle: cycle + $urandom_range(rel_delay_max)});
+  endtask
+
+  task automatic completer(input int p);
+    forever begin
+      tlp_t t;
+      logic [7:0] fmt_type;
+      logic [7:0] tag;
+      cpl_kind_t kind;
+      while (np_tlps[p].size() == 0) @(posedge clk);
+      t = np_tlps[p].pop_front();
+      repeat ($urandom_range(8, 2) + ((p == slow_port) ? 60 : 0) + extra_delay[p]) @(posedge clk);
+      fmt_type = t.dw[0][31:24];
+      tag = t.dw[1][15:8];
+      kind = next_kind[p];
+      next_kind[p] = CPL_NORMAL;
+      answered_tlps++;
+      if (kind == CPL_DROP) continue;
+      if (fmt_type[4:0] == `TRV_TYPE_MEM) begin
+        logic [63:0] a;
+        int len;
+        int bytes;
+        logic [63:0] cursor;
+        int remaining;
+        len = (t.dw[0][9:0] == 0) ? 1024 : int'(t.dw[0][9:0]);
+        a = (fmt_type[7:5] == `TRV_FMT_4DW) ? {t.dw[2], t.dw[3][31:2], 2'b00} :
+            {32'd0, t.dw[2][31:2], 2'b00};
+        if (len == 1) bytes = 4 - lead_bytes(t.dw[1][3:0]) - trail_bytes(t.dw[1][3:0]);
+        else bytes = 4 * len - lead_bytes(t.dw[1][3:0]) - trail_bytes(t.dw[1][7:4]);
+        cursor = a + 64'(lead_bytes(t.dw[1][3:0]));
+        remaining = bytes;
+        if (kind == CPL_UR || kind == CPL_CA) begin
+          drive_completion(p, tag, (kind == CPL_UR) ? `TRV_CPL_UR : `TRV_CPL_CA, 0, 0, 1, cursor, 0,
+                           remaining, 0, 0);
+          continue;
+        end
+        // Split on 128-byte boundaries
+        while (remaining > 0) begin
+          int chunk;
+          chunk = int'(64'd128 - (cursor % 64'd128));
+          if (chunk > remaining) chunk = remaining;
+          drive_completion(p, tag, `TRV_CPL_SC, (kind == CPL_POISON), 1, !(kind == CPL_LATE_FAIL),
+                           cursor, chunk, remaining, 0, 0);
+          if (kind == CPL_LATE_FAIL) break;
+          cursor += 64'(chunk);
+          remaining -= chunk;
+        end
+      end else if (fmt_type[7:5] == `TRV_FMT_3DW) begin
+        logic [31:0] word;
+        word = device_cfg(t.dw[2][31:24], t.dw[2][23:19], t.dw[2][18:16], t.dw[2][11:2]);
+        if (kind == CPL_UR) drive_completion(p, tag, `TRV_CPL_UR, 0, 0, 1, 0, 0, 4, 0, 1);
+        else drive_completion(p, tag, `TRV_CPL_SC, 0, 1, 1, 0, 4, 4, word, 1);
+      end else begin
+        drive_completion(p, tag, (kind == CPL_UR) ? `TRV_CPL_UR : `TRV_CPL_SC, 0, 0, 1, 0, 0, 4, 0,
+                         1);
+      end
+    end
+  endtask
+
+  // Release in per-port arrival order, ports interleaved at random
+  longint rel_fire_cycle;
+
+  initial begin
+    forever begin
+      int candidates[$];
+      @(posedge clk);
+      candidates = {};
+      for (int p = 0; p < P; p++)
+      if ((rel_queue[p].size() != 0) && (rel_queue[p][0].ready_cycle <= cycle))
+        candidates.push_back(p);
+      if (candidates.size() != 0) begin
+        int p;
+        p = candidates[$urandom_range(candidates.size()-1)];
+        @(negedge clk);
+        rel_valid = 1'b1;
+        rel_port  = 2'(p);
+        rel_desc  = rel_queue[p][0].desc;
+        #1;
+        while (!rel_ready && rst_n) begin
+          @(negedge clk);
+          #1;
+        end
+        rel_fire_cycle = cycle;
+        @(negedge clk);
+        rel_valid = 1'b0;
+        if (rel_queue[p].size() != 0) void'(rel_queue[p].pop_front());
+      end
+    end
+  end
+
+  // ==========================================================================
+  // s_axi master
+  // ==========================================================================
+  typedef struct {
+    logic [1:0]   resp;
+    logic [511:0] data[$];
+    logic [1:0]   beat_resp[$];
+    longint       last_cycle;
+    longint       first_cycle;
+  } read_result_t;
+
+  read_result_t       read_results     [256] [$];
+  logic         [1:0] write_results    [256] [$];
+  longint             ar_cycle;
+  int                 rready_pct = 100;
+  int                 bready_pct = 100;
+  read_result_t       collecting       [256];
+
+  always @(negedge clk) begin
+    s_axi_rready <= ($urandom_range(99) < rready_pct);
+    s_axi_bready <= ($urandom_range(99) < bready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && s_axi_rvalid && s_axi_rready) begin
+      if (collecting[s_axi_rid].data.size() == 0) collecting[s_axi_rid].first_cycle = cycle;
+      collecting[s_axi_rid].data.push_back(s_axi_rdata);
+      collecting[s_axi_rid].beat_resp.push_back(s_axi_rresp);
+      if (s_axi_rlast) begin
+        collecting[s_axi_rid].resp = s_axi_rresp;
+        collecting[s_axi_rid].last_cycle = cycle;
+        read_results[s_axi_rid].push_back(collecting[s_axi_rid]);
+        collecting[s_axi_rid].data = {};
+        collecting[s_axi_rid].beat_resp = {};
+      end
+    end
+    if (rst_n && s_axi_bvalid && s_axi_bready) write_results[s_axi_bid].push_back(s_axi_bresp);
+  end
+
+  task automatic send_ar(input logic [7:0] id, input logic [47:0] addr, input int size,
+                         input int len, input logic [1:0] burst = `TRV_AXI_BURST_INCR);
+    @(negedge clk);
+    s_axi_arid = id;
+    s_axi_araddr = addr;
+    s_axi_arsize = 3'(size);
+    s_axi_arlen = 8'(len);
+    s_axi_arburst = burst;
+    s_axi_arvalid = 1'b1;
+    #1;
+    while (!s_axi_arready) begin
+      @(negedge clk);
+      #1;
+    end
+    ar_cycle = cycle;
+    @(negedge clk);
+    s_axi_arvalid = 1'b0;
+  endtask
+
+  task automatic send_aw(input logic [7:0] id, input logic [47:0] addr, input int size,
+                         input int len, input logic [1:0] burst = `TRV_AXI_BURST_INCR);
+    @(negedge clk);
+    s_axi_awid = id;
+    s_axi_awaddr = addr;
+    s_axi_awsize = 3'(size);
+    s_axi_awlen = 8'(len);
+    s_axi_awburst = burst;
+    s_axi_awvalid = 1'b1;
+    #1;
+    while (!s_axi_awready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_axi_awvalid = 1'b0;
+  endtask
+
+  task automatic send_w(input logic [511:0] data[$], input logic [63:0] strb[$]);
+    @(negedge clk);
+    for (int b = 0; b < data.size(); b++) begin
+      s_axi_wdata  = data[b];
+      s_axi_wstrb  = strb[b];
+      s_axi_wlast  = (b == data.size() - 1);
+      s_axi_wvalid = 1'b1;
+      #1;
+      while (!s_axi_wready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      s_axi_wvalid = 1'b0;
+      if ($urandom_range(4) == 0) @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_read(input logic [7:0] id, output read_result_t r, input int limit = 5000);
+    int n;
+    n = 0;
+    while ((read_results[id].size() == 0) && (n < limit)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (read_results[id].size() == 0) begin
+      fail($sformatf("no R for id %0d", id));
+      r.resp = 2'bxx;
+      r.data = {};
+      return;
+    end
+    r = read_results[id].pop_front();
+  endtask
+
+  task automatic wait_write(input logic [7:0] id, output logic [1:0] resp, input int limit = 5000);
+    int n;
+    n = 0;
+    while ((write_results[id].size() == 0) && (n < limit)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (write_results[id].size() == 0) begin
+      fail($sformatf("no B for id %0d", id));
+      resp = 2'bxx;
+      return;
+    end
+    resp = write_results[id].pop_front();
+  endtask
+
+  // ==========================================================================
+  // Checks of one transaction
+  // ==========================================================================
+  // Expected R data bytes for a memory read, checked only inside the range
+  task automatic check_mem_read(input read_result_t r, input logic [47:0] addr, input int size,
+                                input int len, input string what);
+    logic [47:0] beat_addr;
+    check(r.data.size() == len + 1, $sformatf(
+          "%s: %0d R beats, expected %0d", what, r.data.size(), len + 1));
+    beat_addr = addr;
+    for (int b = 0; b < r.data.size(); b++) begin
+      logic [47:0] lo;
+      logic [47:0] hi;
+      lo = beat_addr;
+      hi = (beat_addr & ~((48'd1 << size) - 48'd1)) + (48'd1 << size);
+      for (logic [47:0] a = lo; a < hi; a++) begin
+        if (r.data[b][8*a[5:0]+:8] !== mem_byte(64'(a))) begin
+          fail($sformatf(
+               "%s: beat %0d byte %h is %h, expected %h",
+               what,
+               b,
+               a,
+               r.data[b][8*a[5:0]+:8],
+               mem_byte(
+                   64'(a)
+               )
+               ));
+          return;
+        end
+      end
+      check(r.beat_resp[b] == `TRV_AXI_RESP_OKAY, {what, ": RRESP"});
+      beat_addr = hi;
+    end
+  endtask
+
+  task automatic check_fill(input read_result_t r, input int beats, input logic [1:0] resp,
+                            input logic [31:0] word, input string what);
+    check(r.data.size() == beats, $sformatf(
+          "%s: %0d beats, expected %0d", what, r.data.size(), beats));
+    for (int b = 0; b < r.data.size(); b++) begin
+      check(r.beat_resp[b] == resp, $sformatf(
+            "%s: beat %0d RRESP %0d, expected %0d", what, b, r.beat_resp[b], resp));
+      if (resp == `TRV_AXI_RESP_OKAY)
+        check(r.data[b] == {16{word}}, $sformatf("%s: beat %0d data %h", what, b, r.data[b][31:0]));
+    end
+  endtask
+
+  // Header of a memory read TLP
+  task automatic check_mrd(input tlp_t t, input int port, input logic [47:0] addr, input int bytes,
+                           input string what);
+    bit is64;
+    int len;
+    logic [3:0] fbe;
+    logic [3:0] lbe;
+    int last;
+    logic [63:0] a;
+    is64 = (addr[47:32] != 0);
+    last = int'(addr[1:0]) + bytes - 1;
+    len  = last / 4 + 1;
+    fbe  = 4'hf << addr[1:0];
+    lbe  = 4'hf >> (3 - (last % 4));
+    if (len == 1) begin
+      fbe = fbe & lbe;
+      lbe = 4'h0;
+    end
+    check(t.port == port, {what, ": port"});
+    check(t.np, {what, ": np"});
+    check(t.dw.size() == (is64 ? 4 : 3), $sformatf("%s: %0d DWs", what, t.dw.size()));
+    check(t.dw[0][31:29] == (is64 ? `TRV_FMT_4DW : `TRV_FMT_3DW), {what, ": fmt"});
+    check(t.dw[0][28:24] == `TRV_TYPE_MEM, {what, ": type"});
+    check(t.dw[0][23:10] == 0, {what, ": TC, attributes"});
+    check(int'(t.dw[0][9:0]) == len, $sformatf(
+          "%s: length %0d, expected %0d", what, t.dw[0][9:0], len));
+    check(t.dw[1][31:16] == {8'h00, 5'(port), 3'b000}, {what, ": requester ID"});
+    check(t.dw[1][3:0] == fbe && t.dw[1][7:4] == lbe, $sformatf(
+          "%s: BE %h/%h, expected %h/%h", what, t.dw[1][3:0], t.dw[1][7:4], fbe, lbe));
+    a = is64 ? {t.dw[2], t.dw[3]} : {32'd0, t.dw[2]};
+    check(a == {16'd0, addr[47:2], 2'b00}, $sformatf("%s: address %h", what, a));
+  endtask
+
+  task automatic check_writes(input write_tlp_t exp[$], input string what);
+    int n;
+    n = 0;
+    while ((posted_tlps.size() < exp.size()) && (n < 2000)) begin
+      @(posedge clk);
+      n++;
+    end
+    check(posted_tlps.size() == exp.size(), $sformatf(
+          "%s: %0d MWr TLPs, expected %0d", what, posted_tlps.size(), exp.size()));
+    foreach (exp[i]) begin
+      tlp_t t;
+      bit   is64;
+      int   hdr;
+      if (posted_tlps.size() == 0) return;
+      t = posted_tlps.pop_front();
+      is64 = (exp[i].addr[63:32] != 0);
+      hdr = is64 ? 4 : 3;
+      check(t.port == exp[i].port, $sformatf(
+            "%s: TLP %0d port %0d, expected %0d, address %h",
+            what,
+            i,
+            t.port,
+            exp[i].port,
+            exp[i].addr
+            ));
+      check(t.dw[0][31:29] == (is64 ? `TRV_FMT_4DW_DATA : `TRV_FMT_3DW_DATA), $sformatf(
+            "%s: TLP %0d fmt", what, i));
+      check(t.dw[0][28:24] == `TRV_TYPE_MEM, {what, ": type"});
+      check(int'(t.dw[0][9:0]) == exp[i].len, $sformatf(
+            "%s: TLP %0d length %0d, expected %0d", what, i, t.dw[0][9:0], exp[i].len));
+      check(t.dw[1] == {8'h00, 5'(exp[i].port), 3'b000, 8'h00, exp[i].lbe, exp[i].fbe}, $sformatf(
+            "%s: TLP %0d DW1 %h", what, i, t.dw[1]));
+      if (is64) check({t.dw[2], t.dw[3]} == exp[i].addr, $sformatf("%s: TLP %0d address", what, i));
+      else
+        check(t.dw[2] == exp[i].addr[31:0], $sformatf(
+              "%s: TLP %0d address %h, expected %h", what, i, t.dw[2], exp[i].addr[31:0]));
+      check(t.dw.size() == hdr + exp[i].len, $sformatf("%s: TLP %0d size %0d", what, i, t.dw.size()
+            ));
+      for (int d = 0; d < exp[i].len && hdr + d < t.dw.size(); d++)
+      check(t.dw[hdr+d] == exp[i].payload[d], $sformatf("%s: TLP %0d payload DW %0d", what, i, d));
+    end
+  endtask
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+  function automatic logic [511:0] random_line();
+    logic [511:0] v;
+    for (int k = 0; k < 16; k++) v[32*k+:32] = $urandom();
+    return v;
+  endfunction
+
+  task automatic write_case(input string what, input int port, input logic [47:0] addr,
+                            input int size, input int len, input logic [63:0] strb_in[$] = {});
+    logic [511:0] data[$];
+    logic [63:0] strb[$];
+    write_tlp_t exp[$];
+    logic [1:0] resp;
+    logic [47:0] beat_addr;
+    logic [7:0] id;
+    id = 8'($urandom_range(255));
+    beat_addr = addr;
+    for (int b = 0; b <= len; b++) begin
+      logic [63:0] s;
+      logic [47:0] hi;
+      data.push_back(random_line());
+      hi = (beat_addr & ~((48'd1 << size) - 48'd1)) + (48'd1 << size);
+      s  = '0;
+      for (logic [47:0] a = beat_addr; a < hi; a++) s[a[5:0]] = 1'b1;
+      if (strb_in.size() > b) s = s & strb_in[b];
+      strb.push_back(s);
+      beat_addr = hi;
+    end
+    expect_writes(port, addr, size, data, strb, 256, exp);
+    fork
+      send_aw(id, addr, size, len);
+      send_w(data, strb);
+    join
+    wait_write(id, resp);
+    check(resp == `TRV_AXI_RESP_OKAY, {what, ": BRESP"});
+    check_writes(exp, what);
+  endtask
+
+  task automatic read_case(input string what, input int port, input logic [47:0] addr,
+                           input int size, input int len, input bit report = 1);
+    read_result_t r;
+    logic [7:0] id;
+    longint ar_at;
+    id = 8'($urandom_range(255));
+    send_ar(id, addr, size, len);
+    ar_at = ar_cycle;
+    wait_read(id, r);
+    check_mem_read(r, addr, size, len, what);
+    if (report)
+      $display(
+          "  %s: AR to R last %0d cycles, last release to first R %0d cycles",
+          what,
+          r.last_cycle - ar_at,
+          r.first_cycle - rel_fire_cycle
+      );
+  endtask
+
+  // Waits for the request TLP answered_at_start the completer takes it
+  task automatic mmio_latency(input int port, input logic [47:0] addr);
+    read_result_t r;
+    longint ar_at;
+    longint tlp_at;
+    int n;
+    int answered_at_start;
+    answered_at_start = answered_tlps;
+    send_ar(8'h42, addr, 2, 0);
+    ar_at = ar_cycle;
+    n = 0;
+    while ((np_tlps[port].size() == 0) && (answered_tlps == answered_at_start) && (n < 100)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (np_tlps[port].size() != 0) check_mrd(np_tlps[port][0], port, addr, 4, "mmio read TLP");
+    tlp_at = np_first_cycle[port];
+    wait_read(8'h42, r);
+    check_mem_read(r, addr, 2, 0, "mmio read");
+    $display(
+        "  mmio read port %0d: AR handshake to txr first beat %0d cycles, release to R valid %0d cycles",
+        port, tlp_at - ar_at, r.first_cycle - rel_fire_cycle);
+    check(tlp_at - ar_at <= 6, "AR to txr over 6 cycles");
+    check(r.first_cycle - rel_fire_cycle <= 4, "release to R over 4 cycles");
+  endtask
+
+  task automatic local_read_case(input string what, input logic [47:0] addr, input int size,
+                                 input int len, input logic [1:0] resp, input logic [31:0] word,
+                                 input logic [1:0] burst = `TRV_AXI_BURST_INCR);
+    read_result_t r;
+    send_ar(8'h11, addr, size, len, burst);
+    wait_read(8'h11, r);
+    check_fill(r, len + 1, resp, word, what);
+  endtask
+
+  task automatic local_write_case(input string what, input logic [47:0] addr, input int len,
+                                  input logic [1:0] expect_resp);
+    logic [511:0] data [$];
+    logic [ 63:0] strb [$];
+    logic [  1:0] resp;
+    for (int b = 0; b <= len; b++) begin
+      data.push_back(random_line());
+      strb.push_back('1);
+    end
+    fork
+      send_aw(8'h21, addr, 6, len);
+      send_w(data, strb);
+    join
+    wait_write(8'h21, resp);
+    check(resp == expect_resp, $sformatf("%s: BRESP %0d, expected %0d", what, resp, expect_resp));
+  endtask
+
+  task automatic config_read_case(input string what, input int port, input logic [7:0] bus,
+                                  input logic [4:0] dev, input logic [9:0] dw, input bit type1,
+                                  input cpl_kind_t kind = CPL_NORMAL);
+    read_result_t r;
+    tlp_t t;
+    int n;
+    next_kind[port] = kind;
+    send_ar(8'h33, ecam_addr(bus, dev, 3'd0, dw), 2, 0);
+    n = 0;
+    while ((np_tlps[port].size() == 0) && (n < 50)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (np_tlps[port].size() != 0) begin
+      t = np_tlps[port][0];
+      check(t.dw.size() == 3, {what, ": CfgRd size"});
+      check(
+          t.dw[0][31:24] == {`TRV_FMT_3DW, type1 ? `TRV_TYPE_CFG1 : `TRV_TYPE_CFG0} &&
+            t.dw[0][9:0] == 1,
+          $sformatf("%s: CfgRd DW0 %h", what, t.dw[0]));
+      check(t.dw[1][31:16] == {8'h00, 5'(port), 3'b000} && t.dw[1][7:0] == 8'h0f, $sformatf(
+            "%s: CfgRd DW1 %h", what, t.dw[1]));
+      check(t.dw[2] == {bus, dev, 3'd0, 4'd0, dw, 2'b00}, $sformatf(
+            "%s: CfgRd DW2 %h", what, t.dw[2]));
+    end
+    wait_read(8'h33, r);
+    check_fill(r, 1, `TRV_AXI_RESP_OKAY, (kind == CPL_NORMAL) ? device_cfg(bus, dev, 3'd0, dw
+               ) : 32'hffff_ffff, what);
+  endtask
+
+  task automatic config_write_case(input string what, input int port, input logic [7:0] bus,
+                                   input logic [4:0] dev, input logic [9:0] dw, input bit type1);
+    logic [511:0] data[$];
+    logic [63:0] strb[$];
+    logic [1:0] resp;
+    tlp_t t;
+    int n;
+    logic [47:0] addr;
+    addr = ecam_addr(bus, dev, 3'd0, dw);
+    data.push_back(random_line());
+    strb.push_back(64'h0000_0000_0000_000c << (4 * addr[5:2]));
+    fork
+      send_aw(8'h44, addr, 2, 0);
+      send_w(data, strb);
+    join
+    n = 0;
+    while ((np_tlps[port].size() == 0) && (n < 50)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (np_tlps[port].size() != 0) begin
+      t = np_tlps[port][0];
+      check(t.dw.size() == 4, {what, ": CfgWr size"});
+      check(t.dw[0][31:24] == {`TRV_FMT_3DW_DATA, type1 ? `TRV_TYPE_CFG1 : `TRV_TYPE_CFG0},
+            $sformatf("%s: CfgWr DW0 %h", what, t.dw[0]));
+      check(t.dw[1][3:0] == 4'hc && t.dw[1][7:4] == 4'h0, {what, ": CfgWr BE"});
+      check(t.dw[2] == {bus, dev, 3'd0, 4'd0, dw, 2'b00}, {what, ": CfgWr DW2"});
+      check(t.dw[3] == data[0][32*addr[5:2]+:32], {what, ": CfgWr data"});
+    end
+    wait_write(8'h44, resp);
+    check(resp == `TRV_AXI_RESP_OKAY, {what, ": BRESP"});
+  endtask
+
+
+  // ==========================================================================
+  // Concurrent traffic with shared IDs
+  // ==========================================================================
+  typedef struct {
+    logic [47:0] addr;
+    int          size;
+    int          len;
+  } read_expect_t;
+
+  semaphore     ar_lock = new(1);
+  semaphore     aw_lock = new(1);
+  read_expect_t read_expect      [256] [$];
+  int           write_expect     [256];
+  write_tlp_t   posted_expect    [  $];
+  int           slow_port = -1;
+  int           threads_done;
+
+  // Everything happens under the channel lock, so concurrent callers never
+  // share a half-built request
+  task automatic concurrent_read();
+    read_expect_t e;
+    logic [7:0] id;
+    int port;
+    ar_lock.get(1);
+    id = 8'($urandom_range(5));
+    port = $urandom_range(P - 1);
+    e.size = ($urandom_range(3) == 0) ? 2 : 6;
+    e.len = (e.size == 6) ? $urandom_range(7) : $urandom_range(3);
+    e.addr = mem_base(port) + 48'($urandom_range(255)) * 4096 + 48'($urandom_range(56)) * 64;
+    if (e.size == 2) e.addr = e.addr + 48'(4 * $urandom_range(15));
+    read_expect[id].push_back(e);
+    send_ar(id, e.addr, e.size, e.len);
+    ar_lock.put(1);
+  endtask
+
+  task automatic concurrent_write();
+    logic [511:0] data[$];
+    logic [63:0] strb[$];
+    logic [47:0] addr;
+    logic [7:0] id;
+    int port;
+    int len;
+    aw_lock.get(1);
+    data = {};
+    strb = {};
+    id   = 8'($urandom_range(5));
+    port = $urandom_range(P - 1);
+    len  = $urandom_range(5);
+    addr = mem_base(port) + 48'($urandom_range(255)) * 4096 + 48'($urandom_range(56)) * 64;
+    for (int b = 0; b <= len; b++) begin
+      data.push_back(random_line());
+      strb.push_back(($urandom_range(3) == 0) ? {$urandom(), $urandom()} : 64'hffff_ffff_ffff_ffff);
+    end
+    expect_writes(port, addr, 6, data, strb, 256, posted_expect);
+    write_expect[id]++;
+    fork
+      send_aw(id, addr, 6, len);
+      send_w(data, strb);
+    join
+    aw_lock.put(1);
+  endtask
+
+  // R results of one ID must come back in AR order
+  task automatic drain_concurrent(input int limit);
+    int n;
+    int pending;
+    n = 0;
+    do begin
+      pending = 0;
+      for (int id = 0; id < 256; id++) begin
+        while ((read_results[id].size() != 0) && (read_expect[id].size() != 0)) begin
+          read_result_t r;
+          read_expect_t e;
+          r = read_results[id].pop_front();
+          e = read_expect[id].pop_front();
+          check_mem_read(r, e.addr, e.size, e.len, $sformatf("concurrent read id %0d", id));
+        end
+        while ((write_results[id].size() != 0) && (write_expect[id] != 0)) begin
+          logic [1:0] resp;
+          resp = write_results[id].pop_front();
+          write_expect[id]--;
+          check(resp == `TRV_AXI_RESP_OKAY, $sformatf("concurrent write id %0d BRESP", id));
+        end
+        pending += read_expect[id].size() + write_expect[id];
+      end
+      @(posedge clk);
+      n++;
+    end while ((pending != 0) && (n < limit));
+    check(pending == 0, $sformatf("%0d concurrent answers missing", pending));
+    check_writes(posted_expect, "concurrent writes");
+    posted_expect = {};
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    read_result_t r;
+    logic [1:0] resp;
+    int seed;
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    for (int p = 0; p < P; p++) next_kind[p] = CPL_NORMAL;
+    program_config(0, TIMEOUT);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int p = 0; p < P; p++)
+    fork
+      automatic int port = p;
+      completer(port);
+    join_none
+    repeat (5) @(posedge clk);
+    check(quiesce && (idle == '1), "quiet after reset");
+
+    $display("main path: posted writes");
+    write_case("MWr 256 aligned port 0", 0, mem_base(0) + 48'h1000, 6, 3);
+    write_case("MWr 4 bytes port 1", 1, mem_base(1) + 48'h24, 2, 0);
+    write_case("MWr 128 unaligned 64-bit port 2", 2, pref_base(2) + 48'h48, 6, 2);
+    write_case("MWr 512 at MPS 256 port 3", 3, mem_base(3) + 48'h200, 6, 7);
+    write_case("MWr strobe holes port 0", 0, mem_base(0) + 48'h2000, 6, 1,
+               '{64'hffff_0fff_ffff_fff0, 64'h0000_ffff_00ff_ff0f});
+    write_case("MWr narrow port 1", 1, mem_base(1) + 48'h300, 3, 5);
+
+    $display("main path: reads");
+    for (int p = 0; p < P; p++) mmio_latency(p, mem_base(p) + 48'h40 + 48'(4 * p));
+    read_case("MRd 512 aligned port 0", 0, mem_base(0) + 48'h400, 6, 7);
+    read_case("MRd 288 unaligned port 1", 1, mem_base(1) + 48'h820, 6, 4);
+    read_case("MRd 64-bit port 2", 2, pref_base(2) + 48'h1c4, 6, 0);
+    read_case("MRd narrow port 3", 3, mem_base(3) + 48'h10, 2, 9);
+
+    $display("main path: configuration");
+    begin
+      read_result_t h;
+      send_ar(8'h55, ecam_addr(8'd0, 5'd1, 3'd0, 10'd2), 2, 0);
+      wait_read(8'h55, h);
+      check_fill(h, 1, `TRV_AXI_RESP_OKAY, header_word(2'd1, 10'd2), "ECAM root port header");
+    end
+    local_read_case("ECAM absent device", ecam_addr(8'd0, 5'd9, 3'd0, 10'd0), 2, 0,
+                    `TRV_AXI_RESP_OKAY, 32'hffff_ffff);
+    local_read_case("ECAM secondary device 1", ecam_addr(sec_bus(1), 5'd1, 3'd0, 10'd0), 2, 0,
+                    `TRV_AXI_RESP_OKAY, 32'hffff_ffff);
+    local_read_case("ECAM unclaimed bus", ecam_addr(8'hf0, 5'd0, 3'd0, 10'd0), 2, 0,
+                    `TRV_AXI_RESP_OKAY, 32'hffff_ffff);
+    config_read_case("CfgRd type 0 port 2", 2, sec_bus(2), 5'd0, 10'h010, 0);
+    config_read_case("CfgRd type 1 port 3", 3, sec_bus(3) + 8'd2, 5'd7, 10'h041, 1);
+    config_write_case("CfgWr type 0 port 1", 1, sec_bus(1), 5'd0, 10'h004, 0);
+    config_write_case("CfgWr type 1 port 0", 0, sec_bus(0) + 8'd1, 5'd3, 10'h100, 1);
+    begin
+      logic [511:0] data [$];
+      logic [ 63:0] strb [$];
+      logic [ 47:0] addr;
+      addr = ecam_addr(8'd0, 5'd2, 3'd0, 10'd6);
+      data.push_back(random_line());
+      strb.push_back(64'h3 << (4 * addr[5:2]));
+      fork
+        send_aw(8'h66, addr, 2, 0);
+        send_w(data, strb);
+      join
+      wait_write(8'h66, resp);
+      check(resp == `TRV_AXI_RESP_OKAY, "ECAM header write BRESP");
+      check(
+          cfg_last_dev == 2 && cfg_last_reg == 6 && cfg_last_be == 4'h3 &&
+            cfg_last_write == data[0][32*addr[5:2]+:32],
+          "ECAM header write fields");
+    end
+
+    $display("local answers");
+    local_read_case("read miss", 48'h0000_0800_0000, 6, 0, `TRV_AXI_RESP_DECERR, 0);
+    local_read_case("read over 512 bytes", mem_base(0), 6, 8, `TRV_AXI_RESP_SLVERR, 0);
+    local_read_case("WRAP read", mem_base(0), 6, 3, `TRV_AXI_RESP_SLVERR, 0, `TRV_AXI_BURST_WRAP);
+    local_write_case("write miss", 48'h0000_0800_0000, 1, `TRV_AXI_RESP_DECERR);
+    local_read_case("read of 65 beats", mem_base(1), 2, 64, `TRV_AXI_RESP_SLVERR, 0);
+    begin
+      logic [511:0] data[$];
+      logic [ 63:0] strb[$];
+      data = {random_line(), random_line()};
+      strb = {'1, '1};
+      fork
+        send_aw(8'h22, mem_base(1), 6, 1, `TRV_AXI_BURST_FIXED);
+        send_w(data, strb);
+      join
+      wait_write(8'h22, resp);
+      check(resp == `TRV_AXI_RESP_SLVERR, "FIXED write BRESP");
+    end
+
+    $display("error completions");
+    for (int mode = 0; mode < 2; mode++) begin
+      logic [1:0] eresp;
+      logic [31:0] eword;
+      int events;
+      program_config(mode, TIMEOUT);
+      eresp = (mode != 0) ? `TRV_AXI_RESP_OKAY : `TRV_AXI_RESP_SLVERR;
+      eword = (mode != 0) ? 32'hffff_ffff : 32'h0;
+      next_kind[1] = CPL_UR;
+      events = cpl_err_events[1];
+      send_ar(8'h71, mem_base(1) + 48'h80, 6, 1);
+      wait_read(8'h71, r);
+      check_fill(r, 2, eresp, eword, $sformatf("UR completion mode %0d", mode));
+      check(cpl_err_events[1] == events + 1, "ev_cpl_err for a UR completion");
+      next_kind[2] = CPL_CA;
+      send_ar(8'h72, mem_base(2) + 48'h80, 2, 0);
+      wait_read(8'h72, r);
+      check_fill(r, 1, eresp, eword, $sformatf("CA completion mode %0d", mode));
+      next_kind[3] = CPL_POISON;
+      send_ar(8'h73, mem_base(3) + 48'h100, 6, 3);
+      wait_read(8'h73, r);
+      check_fill(r, 4, eresp, eword, $sformatf("poisoned completion mode %0d", mode));
+    end
+    program_config(0, TIMEOUT);
+    config_read_case("CfgRd UR", 2, sec_bus(2), 5'd0, 10'h000, 0, CPL_UR);
+
+    $display("completion timeout");
+    begin
+      int cto_before;
+      cto_before   = 0;
+      next_kind[0] = CPL_DROP;
+      fork
+        begin
+          repeat (3000) begin
+            @(posedge clk);
+            if (trig_cto[0]) cto_before++;
+          end
+        end
+        begin
+          send_ar(8'h81, mem_base(0) + 48'h40, 6, 0);
+          wait_read(8'h81, r);
+          check_fill(r, 1, `TRV_AXI_RESP_SLVERR, 0, "timeout answer");
+          check(r.last_cycle - ar_cycle >= TIMEOUT, "timeout fired early");
+          check(r.last_cycle - ar_cycle <= TIMEOUT + TIMEOUT / 4 + 20, "timeout fired late");
+        end
+      join
+      check(cto_before == 1, $sformatf("trig_cto pulses %0d", cto_before));
+      read_case("read after timeout", 0, mem_base(0) + 48'hc0, 6, 0);
+    end
+
+    $display("port not running and flush");
+    port_running[2] = 1'b0;
+    local_read_case("read to stopped port", mem_base(2), 6, 1, `TRV_AXI_RESP_SLVERR, 0);
+    local_read_case("CfgRd to stopped port", ecam_addr(sec_bus(2), 5'd0, 3'd0, 10'd0), 2, 0,
+                    `TRV_AXI_RESP_OKAY, 32'hffff_ffff);
+    local_write_case("write to stopped port", mem_base(2), 0, `TRV_AXI_RESP_SLVERR);
+    begin
+      logic [511:0] data[$];
+      logic [ 63:0] strb[$];
+      data = {random_line()};
+      strb = {'1};
+      fork
+        send_aw(8'h23, ecam_addr(sec_bus(2), 5'd0, 3'd0, 10'd4), 2, 0);
+        send_w(data, strb);
+      join
+      wait_write(8'h23, resp);
+      check(resp == `TRV_AXI_RESP_OKAY, "CfgWr to stopped port BRESP");
+      check(np_tlps[2].size() == 0, "CfgWr to stopped port sent a TLP");
+    end
+    port_running[2] = 1'b1;
+    begin
+      next_kind[1] = CPL_DROP;
+      send_ar(8'h91, mem_base(1) + 48'h100, 6, 1);
+      repeat (20) @(posedge clk);
+      check(idle[1] == 1'b0, "idle while a read is owed");
+      flush[1] = 1'b1;
+      port_running[1] = 1'b0;
+      wait_read(8'h91, r);
+      check_fill(r, 2, `TRV_AXI_RESP_SLVERR, 0, "flush answer");
+      repeat (10) @(posedge clk);
+      check(idle[1] == 1'b1, "idle after the flush");
+      flush[1] = 1'b0;
+      port_running[1] = 1'b1;
+    end
+
+    $display("failed completion");
+    begin
+      next_kind[2] = CPL_LATE_FAIL;
+      send_ar(8'he1, mem_base(2) + 48'h40, 6, 3);
+      wait_read(8'he1, r);
+      check_fill(r, 4, `TRV_AXI_RESP_SLVERR, 0, "read whose completion failed its checks");
+      repeat (20) @(posedge clk);
+      check(idle[2] == 1'b1, "lines of a failed completion freed");
+    end
+
+    $display("dead completions and tag reuse");
+    begin
+      // Completion released after a flush frees its lines without an answer
+      rel_delay_max = 60;
+      send_ar(8'ha1, mem_base(3) + 48'h40, 6, 3);
+      wait (np_tlps[3].size() == 0 && answered_tlps > 0);
+      repeat (30) @(posedge clk);
+      flush[3] = 1'b1;
+      port_running[3] = 1'b0;
+      wait_read(8'ha1, r);
+      check(r.data.size() == 4 && r.resp == `TRV_AXI_RESP_SLVERR,
+            "flushed read with completions queued");
+      repeat (100) @(posedge clk);
+      check(idle[3] == 1'b1, "dead completions freed their lines");
+      flush[3] = 1'b0;
+      port_running[3] = 1'b1;
+      rel_delay_max = 6;
+      for (int k = 0; k < 40; k++) read_case("tag reuse", 3, mem_base(3) + 48'(64 * k), 6, 0, 0);
+    end
+
+
+    $display("zero strobes and commit hold");
+    begin
+      logic [511:0] data[$];
+      logic [ 63:0] strb[$];
+      data = {random_line(), random_line()};
+      strb = {64'h0, 64'h0};
+      fork
+        send_aw(8'hb1, mem_base(2) + 48'h3000, 6, 1);
+        send_w(data, strb);
+      join
+      wait_write(8'hb1, resp);
+      check(resp == `TRV_AXI_RESP_OKAY, "zero-strobe write BRESP");
+      repeat (10) @(posedge clk);
+      check(posted_tlps.size() == 0, "zero-strobe write sent a TLP");
+    end
+    begin
+      longint pending_at;
+      commit_pending = 1'b1;
+      pending_at = cycle;
+      fork
+        send_ar(8'hb2, mem_base(1) + 48'h40, 2, 0);
+        begin
+          repeat (3) @(posedge clk);
+          check(quiesce == 1'b1, "quiesce while a commit is pending");
+          repeat (20) @(posedge clk);
+          check(s_axi_arready == 1'b0 && s_axi_awready == 1'b0, "address channels held for commit");
+          commit_pending = 1'b0;
+        end
+      join
+      check(ar_cycle >= pending_at + 23, "read accepted while a commit was pending");
+      wait_read(8'hb2, r);
+      check_mem_read(r, mem_base(1) + 48'h40, 2, 0, "read after commit");
+    end
+
+    $display("timeout racing the completion");
+    begin
+      int timeouts;
+      int answers;
+      timeouts = 0;
+      answers  = 0;
+      program_config(0, 40);
+      rel_delay_max = 0;
+      for (int k = 0; k < 40; k++) begin
+        extra_delay[0] = 20 + k;
+        send_ar(8'hc1, mem_base(0) + 48'h80, 6, 0);
+        wait_read(8'hc1, r);
+        answers++;
+        if (r.resp == `TRV_AXI_RESP_SLVERR) timeouts++;
+        else check_mem_read(r, mem_base(0) + 48'h80, 6, 0, "race read");
+        repeat (60) @(posedge clk);
+        check(read_results[8'hc1].size() == 0, "race read answered twice");
+      end
+      extra_delay[0] = 0;
+      rel_delay_max  = 6;
+      program_config(0, TIMEOUT);
+      repeat (200) @(posedge clk);
+      check(idle == '1, "idle after the race reads");
+      check((timeouts > 0) && (timeouts < answers), $sformatf(
+            "race reads: %0d of %0d timed out", timeouts, answers));
+      $display("  race reads: %0d of %0d timed out, %0d late completions dropped", timeouts,
+               answers, unexpected_cpls);
+      read_case("read after the race", 0, mem_base(0) + 48'h100, 6, 1);
+    end
+
+    $display("reset under traffic");
+    begin
+      fork
+        send_ar(8'hd1, mem_base(0) + 48'h200, 6, 3);
+        send_ar(8'hd2, mem_base(3) + 48'h200, 6, 7);
+      join_none
+      begin
+        logic [511:0] data[$];
+        logic [ 63:0] strb[$];
+        data = {random_line(), random_line(), random_line()};
+        strb = {'1, '1, '1};
+        fork
+          send_aw(8'hd3, mem_base(1) + 48'h400, 6, 2);
+          send_w(data, strb);
+        join
+      end
+      repeat (8) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      reset_epoch++;
+      repeat (4) @(negedge clk);
+      for (int p = 0; p < P; p++) begin
+        np_tlps[p]   = {};
+        rel_queue[p] = {};
+      end
+      posted_tlps = {};
+      in_tlp = 0;
+      for (int id = 0; id < 256; id++) begin
+        read_results[id] = {};
+        write_results[id] = {};
+        collecting[id].data = {};
+        collecting[id].beat_resp = {};
+      end
+      cpl_wr_valid = '0;
+      cpl_end_valid = '0;
+      s_axi_arvalid = 1'b0;
+      s_axi_awvalid = 1'b0;
+      s_axi_wvalid = 1'b0;
+      rel_valid = 1'b0;
+      check(
+          !s_axi_arready && !s_axi_awready && !s_axi_wready && !s_axi_rvalid && !s_axi_bvalid
+            && !txr_valid && !rel_ready && !cfg_req_valid,
+          "quiet in reset");
+      rst_n = 1'b1;
+      fork
+        read_case("read right after reset", 2, mem_base(2) + 48'h600, 6, 1);
+        write_case("write right after reset", 3, mem_base(3) + 48'h800, 6, 1);
+      join
+      repeat (40) @(posedge clk);
+      check(idle == '1, "idle after reset traffic");
+    end
+
+    $display("concurrent traffic, shared IDs");
+    txr_ready_pct = 70;
+    rready_pct = 60;
+    bready_pct = 60;
+    slow_port = 0;
+    threads_done = 0;
+    for (int thread = 0; thread < 6; thread++)
+    fork
+      begin
+        for (int k = 0; k < 40; k++) begin
+          if ($urandom_range(2) == 0) concurrent_write();
+          else concurrent_read();
+        end
+        threads_done++;
+      end
+    join_none
+    while (threads_done != 6) @(posedge clk);
+    drain_concurrent(40000);
+    slow_port = -1;
+
+    $display("random mix");
+    txr_ready_pct = 60;
+    rready_pct = 70;
+    bready_pct = 70;
+    for (int k = 0; k < RANDOM_OPS; k++) begin
+      int port;
+      int kind;
+      logic [47:0] addr;
+      port = $urandom_range(P - 1);
+      kind = $urandom_range(3);
+      addr = mem_base(port) + 48'($urandom_range(255)) * 4096 + 48'($urandom_range(56)) * 64 +
+          48'($urandom_range(63));
+      case (kind)
+        0: write_case("random write", port, addr & ~48'h3f, 6, $urandom_range(7));
+        1: write_case("random narrow write", port, addr, 2, 0);
+        2: read_case("random read", port, addr & ~48'h3f, 6, $urandom_range(7), 0);
+        default: read_case("random short read", port, addr, 2, 0, 0);
+      endcase
+    end
+    repeat (50) @(posedge clk);
+    check(idle == '1, "idle at the end");
+
+    if (errors == 0) $display("PASS trv_obreq_tb: %0d checks", checks);
+    else $display("FAIL trv_obreq_tb: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL trv_obreq_tb: watchdog");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on PROCASSINIT */
+/* verilator lint_on BLKSEQ */

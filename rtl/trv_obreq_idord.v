@@ -1,0 +1,59 @@
+// ============================================================================
+// trv_obreq_idord.v : per-ID destination tracking for response order
+// ============================================================================
+
+`include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
+
+module trv_obreq_idord (
+    input wire clk,
+    input wire rst_n,
+
+    // Check a request against its ID bucket
+    input  wire [               3:0] check_bucket,
+    input  wire [`TRV_OB_DEST_W-1:0] check_dest,
+    output wire                      check_ok,
+
+    // Request admitted
+    input wire                      add_valid,
+    input wire [               3:0] add_bucket,
+    input wire [`TRV_OB_DEST_W-1:0] add_dest,
+
+    // Last response beat accepted
+    input wire       remove_valid,
+    input wire [3:0] remove_bucket
+);
+
+  // IDs share 16 buckets by their low four bits. Two IDs of one bucket are
+  // kept in order as if they were one ID, which costs only throughput.
+  localparam BUCKETS = 16;
+
+  reg     [               7:0] count_reg[0:BUCKETS-1];
+  reg     [`TRV_OB_DEST_W-1:0] dest_reg [0:BUCKETS-1];
+
+  integer                      bucket;
+
+  assign check_ok = (count_reg[check_bucket] == 8'd0) || (dest_reg[check_bucket] == check_dest);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
+        count_reg[bucket] <= 8'd0;
+        dest_reg[bucket]  <= {`TRV_OB_DEST_W{1'b0}};
+      end
+    end else begin
+      if (remove_valid) begin
+        count_reg[remove_bucket] <= count_reg[remove_bucket] - 8'd1;
+      end
+      if (add_valid) begin
+        dest_reg[add_bucket] <= add_dest;
+        if (remove_valid && (remove_bucket == add_bucket)) begin
+          count_reg[add_bucket] <= count_reg[add_bucket];
+        end else begin
+          count_reg[add_bucket] <= count_reg[add_bucket] + 8'd1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,276 @@
+// ============================================================================
+// trv_obreq_rdissue.v : read admission, request headers, local answers
+// ============================================================================
+
+`include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
+
+module trv_obreq_rdissue #(
+    parameter NUM_PORTS = 4
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_PORTS-1:0] port_running,
+    input wire [NUM_PORTS-1:0] err_mode,
+
+    // Decoded read
+    input  wire                     cmd_valid,
+    output wire                     cmd_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // Write-only fields of the shared request layout
+    input  wire [`TRV_OB_CMD_W-1:0] cmd,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Tag allocation at the target port
+    output wire                  alloc_valid,
+    output wire [           1:0] alloc_port,
+    input  wire                  alloc_ready,
+    output wire                  alloc_config,
+    output wire [           3:0] alloc_nblocks,
+    output wire [           6:0] alloc_nbeats,
+    input  wire [`TRV_TAG_W-1:0] alloc_tag,
+
+    // Request headers toward the transmit queues
+    output wire         hdr_valid,
+    input  wire         hdr_ready,
+    output wire [  1:0] hdr_port,
+    output wire [127:0] hdr_data,
+    output wire [  3:0] hdr_last_dw,
+
+    // Root port header reads
+    output wire        cfg_valid,
+    input  wire        cfg_ready,
+    output wire [ 1:0] cfg_dev,
+    output wire [ 9:0] cfg_reg,
+    output wire [ 3:0] cfg_be,
+    input  wire [31:0] cfg_rsp_data,
+
+    // Local answers
+    output wire                   local_valid,
+    output wire [`TRV_S_ID_W-1:0] local_id,
+    output wire [            1:0] local_resp,
+    output wire [           31:0] local_fill,
+    output wire [            8:0] local_nbeats,
+    input  wire                   local_pop,
+
+    // R handshakes for the order check
+    input wire       r_done,
+    input wire [3:0] r_done_bucket
+);
+
+  localparam PORT_W = (NUM_PORTS > 2) ? 2 : 1;
+  localparam LOCAL_W = `TRV_S_ID_W + 2 + 32 + 9;
+  localparam HDR_W = 2 + 128 + 4;
+
+  // ==========================================================================
+  // Request fields
+  // ==========================================================================
+  wire [   `TRV_S_ID_W-1:0] id;
+  wire [`TRV_OB_KIND_W-1:0] kind;
+  wire [               1:0] port;
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits 1:0 are carried by the byte enables
+  wire [ `TRV_S_ADDR_W-1:0] addr;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [               8:0] nbeats;
+  wire                      to_tag;
+  wire                      is_config;
+  wire                      is_regs;
+  wire                      running;
+  wire                      is64;
+
+  assign id        = cmd[`TRV_OB_CMD_ID];
+  assign kind      = cmd[`TRV_OB_CMD_KIND];
+  assign port      = cmd[`TRV_OB_CMD_PORT];
+  assign addr      = cmd[`TRV_OB_CMD_ADDR];
+  assign nbeats    = cmd[`TRV_OB_CMD_NBEATS];
+  assign running   = port_running[port[PORT_W-1:0]];
+  assign is_config = (kind == `TRV_OB_KIND_CFG0) || (kind == `TRV_OB_KIND_CFG1);
+  assign to_tag    = running && ((kind == `TRV_OB_KIND_MEM) || is_config);
+  assign is_regs   = (kind == `TRV_OB_KIND_REGS);
+  assign is64      = (addr[47:32] != 16'h0000);
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+  wire                      order_ok;
+  wire [`TRV_OB_DEST_W-1:0] dest;
+  wire                      hdr_in_ready;
+  wire                      local_in_ready;
+  reg                       regs_pending_reg;
+  reg  [   `TRV_S_ID_W-1:0] regs_id_reg;
+  wire                      fire;
+  wire                      local_push;
+
+  assign dest = to_tag ? {1'b0, port} : NUM_PORTS[`TRV_OB_DEST_W-1:0];
+
+  trv_obreq_idord u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check_bucket (id[3:0]),
+      .check_dest   (dest),
+      .check_ok     (order_ok),
+      .add_valid    (fire),
+      .add_bucket   (id[3:0]),
+      .add_dest     (dest),
+      .remove_valid (r_done),
+      .remove_bucket(r_done_bucket)
+  );
+
+  assign alloc_valid = cmd_valid && to_tag && order_ok && hdr_in_ready;
+  assign alloc_port = port;
+  assign alloc_config = is_config;
+  assign alloc_nblocks = is_config ? 4'd1 : cmd[`TRV_OB_CMD_NBLOCKS];
+  assign alloc_nbeats = nbeats[6:0];
+  assign cfg_valid = cmd_valid && is_regs && order_ok && local_in_ready && !regs_pending_reg;
+  assign cfg_dev = addr[16:15];
+  assign cfg_reg = addr[11:2];
+  assign cfg_be = cmd[`TRV_OB_CMD_FBE];
+
+  assign fire = to_tag ? (alloc_valid && alloc_ready) :
+      is_regs ? (cfg_valid && cfg_ready) :
+      (cmd_valid && order_ok && local_in_ready && !regs_pending_reg);
+  assign cmd_ready = fire;
+  assign local_push = regs_pending_reg || (fire && !to_tag && !is_regs);
+
+  // Header data arrives one cycle after the request is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      regs_pending_reg <= 1'b0;
+    end else begin
+      regs_pending_reg <= fire && is_regs;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire && is_regs) begin
+      regs_id_reg <= id;
+    end
+  end
+
+  // ==========================================================================
+  // Local answers
+  // ==========================================================================
+  reg  [        1:0] answer_resp;
+  reg  [       31:0] answer_fill;
+  wire [LOCAL_W-1:0] local_entry;
+  wire [LOCAL_W-1:0] local_out;
+  // verilator lint_off UNUSEDSIGNAL
+  // Occupancy is not needed, the ready covers it
+  wire [        2:0] local_count;
+  wire [        1:0] hdr_count;
+  // verilator lint_on UNUSEDSIGNAL
+  reg  [        8:0] regs_nbeats_reg;
+
+  always @* begin
+    answer_resp = `TRV_AXI_RESP_OKAY;
+    answer_fill = 32'hffff_ffff;
+    if (kind == `TRV_OB_KIND_ERR) begin
+      answer_resp = cmd[`TRV_OB_CMD_RESP];
+      answer_fill = 32'h0000_0000;
+    end else if ((kind == `TRV_OB_KIND_MEM) && !err_mode[port[PORT_W-1:0]]) begin
+      answer_resp = `TRV_AXI_RESP_SLVERR;
+      answer_fill = 32'h0000_0000;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire && is_regs) begin
+      regs_nbeats_reg <= nbeats;
+    end
+  end
+
+  assign local_entry = regs_pending_reg ?
+      {regs_id_reg, `TRV_AXI_RESP_OKAY, cfg_rsp_data, regs_nbeats_reg} :
+      {id, answer_resp, answer_fill, nbeats};
+
+  trv_fifo #(
+      .WIDTH  (LOCAL_W),
+      .DEPTH  (4),
+      .ADDR_W (2),
+      .COUNT_W(3)
+  ) u_local (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (local_push),
+      .in_ready (local_in_ready),
+      .in_data  (local_entry),
+      .out_valid(local_valid),
+      .out_ready(local_pop),
+      .out_data (local_out),
+      .count    (local_count)
+  );
+
+  assign local_id     = local_out[LOCAL_W-1-:`TRV_S_ID_W];
+  assign local_resp   = local_out[41+:2];
+  assign local_fill   = local_out[9+:32];
+  assign local_nbeats = local_out[8:0];
+
+  // ==========================================================================
+  // Request header
+  // ==========================================================================
+  reg [31:0] dw0;
+  reg [31:0] dw1;
+  reg [31:0] dw2;
+  reg [31:0] dw3;
+  reg [3:0] last_dw;
+  wire [15:0] requester_id;
+  wire [HDR_W-1:0] hdr_out;
+
+  assign requester_id = {8'h00, 3'b000, port, 3'b000};
+
+  always @* begin
+    dw0              = 32'h0000_0000;
+    dw1              = 32'h0000_0000;
+    dw2              = 32'h0000_0000;
+    dw3              = 32'h0000_0000;
+    dw1[`TRV_H1_RID] = requester_id;
+    dw1[`TRV_H1_TAG] = alloc_tag;
+    dw1[`TRV_H1_FBE] = cmd[`TRV_OB_CMD_FBE];
+    if (is_config) begin
+      dw0[`TRV_H0_FMT]  = `TRV_FMT_3DW;
+      dw0[`TRV_H0_TYPE] = (kind == `TRV_OB_KIND_CFG0) ? `TRV_TYPE_CFG0 : `TRV_TYPE_CFG1;
+      dw0[`TRV_H0_LEN]  = 10'd1;
+      dw2[`TRV_H2_BUS]  = addr[27:20];
+      dw2[`TRV_H2_DEV]  = addr[19:15];
+      dw2[`TRV_H2_FUNC] = addr[14:12];
+      dw2[`TRV_H2_REG]  = addr[11:2];
+      last_dw           = 4'd2;
+    end else begin
+      dw0[`TRV_H0_FMT]  = is64 ? `TRV_FMT_4DW : `TRV_FMT_3DW;
+      dw0[`TRV_H0_TYPE] = `TRV_TYPE_MEM;
+      dw0[`TRV_H0_LEN]  = {2'b00, cmd[`TRV_OB_CMD_LENDW]};
+      dw1[`TRV_H1_LBE]  = cmd[`TRV_OB_CMD_LBE];
+      if (is64) begin
+        dw2     = {16'h0000, addr[47:32]};
+        dw3     = {addr[31:2], 2'b00};
+        last_dw = 4'd3;
+      end else begin
+        dw2     = {addr[31:2], 2'b00};
+        last_dw = 4'd2;
+      end
+    end
+  end
+
+  trv_fifo #(
+      .WIDTH  (HDR_W),
+      .DEPTH  (2),
+      .ADDR_W (1),
+      .COUNT_W(2)
+  ) u_headers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (alloc_valid && alloc_ready),
+      .in_ready (hdr_in_ready),
+      .in_data  ({port, last_dw, dw3, dw2, dw1, dw0}),
+      .out_valid(hdr_valid),
+      .out_ready(hdr_ready),
+      .out_data (hdr_out),
+      .count    (hdr_count)
+  );
+
+  assign hdr_data    = hdr_out[127:0];
+  assign hdr_last_dw = hdr_out[131:128];
+  assign hdr_port    = hdr_out[133:132];
+
+endmodule

@@ -1,0 +1,259 @@
+// ============================================================================
+// trv_obreq_rresp.v : s_axi R channel from tags and local answers
+// ============================================================================
+
+`include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
+
+module trv_obreq_rresp #(
+    parameter NUM_PORTS = 4
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_PORTS-1:0] flush,
+
+    // Answered tags at the head of each port
+    input  wire [               NUM_PORTS-1:0] rq_valid,
+    input  wire [   NUM_PORTS*`TRV_S_ID_W-1:0] rq_id,
+    input  wire [             NUM_PORTS*2-1:0] rq_resp,
+    input  wire [NUM_PORTS*`TRV_OB_MODE_W-1:0] rq_mode,
+    input  wire [               NUM_PORTS-1:0] rq_ones,
+    input  wire [NUM_PORTS*`TRV_CP_LINE_W-1:0] rq_head,
+    input  wire [NUM_PORTS*`TRV_CP_LINE_W-1:0] rq_tail,
+    input  wire [             NUM_PORTS*7-1:0] rq_nlines,
+    input  wire [             NUM_PORTS*7-1:0] rq_nbeats,
+    input  wire [             NUM_PORTS*3-1:0] rq_size,
+    input  wire [             NUM_PORTS*6-1:0] rq_offset,
+    output reg  [               NUM_PORTS-1:0] rq_pop,
+
+    // Local answers
+    input  wire                   local_valid,
+    input  wire [`TRV_S_ID_W-1:0] local_id,
+    input  wire [            1:0] local_resp,
+    input  wire [           31:0] local_fill,
+    input  wire [            8:0] local_nbeats,
+    output reg                    local_pop,
+
+    // Completion pools
+    output reg  [               NUM_PORTS-1:0] pool_rd_en,
+    output wire [          `TRV_CP_LINE_W-1:0] pool_rd_line,
+    input  wire [   NUM_PORTS*`TRV_DATA_W-1:0] pool_rd_data,
+    input  wire [NUM_PORTS*`TRV_CP_LINE_W-1:0] pool_next,
+    output reg  [               NUM_PORTS-1:0] done_free_valid,
+    output wire [          `TRV_CP_LINE_W-1:0] done_free_head,
+    output wire [          `TRV_CP_LINE_W-1:0] done_free_tail,
+    output wire [                         6:0] done_free_nlines,
+
+    // s_axi R
+    output wire [`TRV_S_ID_W-1:0] s_axi_rid,
+    output wire [`TRV_DATA_W-1:0] s_axi_rdata,
+    output wire [            1:0] s_axi_rresp,
+    output wire                   s_axi_rlast,
+    output wire                   s_axi_rvalid,
+    input  wire                   s_axi_rready
+);
+
+  localparam SOURCES = NUM_PORTS + 1;
+  localparam LOCAL = NUM_PORTS;
+  localparam LINE_W = `TRV_CP_LINE_W;
+
+  // ==========================================================================
+  // Answer being sent
+  // ==========================================================================
+  reg                       current_valid_reg;
+  reg  [               2:0] current_source_reg;
+  reg  [   `TRV_S_ID_W-1:0] current_id_reg;
+  reg  [               1:0] current_resp_reg;
+  reg  [`TRV_OB_MODE_W-1:0] current_mode_reg;
+  reg  [              31:0] current_fill_reg;
+  reg  [               8:0] current_beats_reg;
+  reg  [        LINE_W-1:0] current_line_reg;
+  reg  [        LINE_W-1:0] current_head_reg;
+  reg  [        LINE_W-1:0] current_tail_reg;
+  reg  [               6:0] current_nlines_reg;
+  reg  [               2:0] current_size_reg;
+  reg  [               5:0] current_offset_reg;
+
+  // Output beat
+  reg                       out_valid_reg;
+  reg  [   `TRV_S_ID_W-1:0] out_id_reg;
+  reg  [               1:0] out_resp_reg;
+  reg                       out_last_reg;
+  reg  [`TRV_OB_MODE_W-1:0] out_mode_reg;
+  reg  [               1:0] out_port_reg;
+  reg  [              31:0] out_fill_reg;
+
+  wire                      issue;
+  wire                      finishing;
+  wire                      load;
+
+  assign issue     = current_valid_reg && (!out_valid_reg || s_axi_rready);
+  assign finishing = issue && (current_beats_reg == 9'd1);
+
+  // ==========================================================================
+  // Source selection
+  // ==========================================================================
+  reg     [SOURCES-1:0] ready_sources;
+  reg     [SOURCES-1:0] flush_sources;
+  wire    [SOURCES-1:0] request;
+  wire    [SOURCES-1:0] grant;
+  reg     [        2:0] grant_index;
+  integer               source;
+
+  always @* begin
+    for (source = 0; source < NUM_PORTS; source = source + 1) begin
+      ready_sources[source] = rq_valid[source];
+      flush_sources[source] = rq_valid[source] && flush[source];
+    end
+    ready_sources[LOCAL] = local_valid;
+    flush_sources[LOCAL] = 1'b0;
+
+    // The answer being finished is still at the head of its queue
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      if (current_valid_reg && (current_source_reg == source[2:0])) begin
+        ready_sources[source] = 1'b0;
+        flush_sources[source] = 1'b0;
+      end
+    end
+  end
+
+  // Flush answers go first
+  assign request = (flush_sources != {SOURCES{1'b0}}) ? flush_sources : ready_sources;
+  assign load    = (!current_valid_reg || finishing) && (request != {SOURCES{1'b0}});
+
+  trv_rr_arb #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request),
+      .advance(load),
+      .grant  (grant)
+  );
+
+  always @* begin
+    grant_index = 3'd0;
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      if (grant[source]) begin
+        grant_index = source[2:0];
+      end
+    end
+  end
+
+  // Narrow beats stay on one line until the address leaves the 64-byte block
+  wire [6:0] size_bytes;
+  wire [6:0] aligned_offset;
+  wire [6:0] next_offset;
+
+  assign size_bytes     = 7'd1 << current_size_reg;
+  assign aligned_offset = {1'b0, current_offset_reg} & ~(size_bytes - 7'd1);
+  assign next_offset    = aligned_offset + size_bytes;
+
+  // ==========================================================================
+  // Load the granted answer
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      current_valid_reg <= 1'b0;
+    end else if (load) begin
+      current_valid_reg <= 1'b1;
+    end else if (finishing) begin
+      current_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      current_source_reg <= grant_index;
+      if (grant_index == LOCAL[2:0]) begin
+        current_id_reg     <= local_id;
+        current_resp_reg   <= local_resp;
+        current_mode_reg   <= `TRV_OB_MODE_FILL;
+        current_fill_reg   <= local_fill;
+        current_beats_reg  <= local_nbeats;
+        current_nlines_reg <= 7'd0;
+        current_size_reg   <= 3'd6;
+        current_offset_reg <= 6'd0;
+      end else begin
+        current_id_reg     <= rq_id[grant_index*`TRV_S_ID_W+:`TRV_S_ID_W];
+        current_resp_reg   <= rq_resp[grant_index*2+:2];
+        current_mode_reg   <= rq_mode[grant_index*`TRV_OB_MODE_W+:`TRV_OB_MODE_W];
+        current_fill_reg   <= (rq_ones[grant_index*1+:1] != 1'b0) ? 32'hffff_ffff : 32'h0000_0000;
+        current_beats_reg  <= {2'b00, rq_nbeats[grant_index*7+:7]};
+        current_line_reg   <= rq_head[grant_index*LINE_W+:LINE_W];
+        current_head_reg   <= rq_head[grant_index*LINE_W+:LINE_W];
+        current_tail_reg   <= rq_tail[grant_index*LINE_W+:LINE_W];
+        current_nlines_reg <= rq_nlines[grant_index*7+:7];
+        current_size_reg   <= rq_size[grant_index*3+:3];
+        current_offset_reg <= rq_offset[grant_index*6+:6];
+      end
+    end else if (issue) begin
+      current_beats_reg  <= current_beats_reg - 9'd1;
+      current_offset_reg <= next_offset[5:0];
+      if (next_offset[6]) begin
+        current_line_reg <= pool_next[current_source_reg*LINE_W+:LINE_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pool reads and release of the answered entry
+  // ==========================================================================
+  wire use_pool;
+
+  assign use_pool         = (current_mode_reg != `TRV_OB_MODE_FILL);
+  assign pool_rd_line     = current_line_reg;
+  assign done_free_head   = current_head_reg;
+  assign done_free_tail   = current_tail_reg;
+  assign done_free_nlines = current_nlines_reg;
+
+  always @* begin
+    pool_rd_en      = {NUM_PORTS{1'b0}};
+    rq_pop          = {NUM_PORTS{1'b0}};
+    done_free_valid = {NUM_PORTS{1'b0}};
+    local_pop       = finishing && (current_source_reg == LOCAL[2:0]);
+    for (source = 0; source < NUM_PORTS; source = source + 1) begin
+      if (current_source_reg == source[2:0]) begin
+        pool_rd_en[source]      = issue && use_pool;
+        rq_pop[source]          = finishing;
+        done_free_valid[source] = finishing && (current_nlines_reg != 7'd0);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else if (issue) begin
+      out_valid_reg <= 1'b1;
+    end else if (s_axi_rready) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      out_id_reg   <= current_id_reg;
+      out_resp_reg <= current_resp_reg;
+      out_last_reg <= (current_beats_reg == 9'd1);
+      out_mode_reg <= current_mode_reg;
+      out_port_reg <= current_source_reg[1:0];
+      out_fill_reg <= current_fill_reg;
+    end
+  end
+
+  wire [`TRV_DATA_W-1:0] line_data;
+
+  assign line_data = pool_rd_data[out_port_reg*`TRV_DATA_W+:`TRV_DATA_W];
+  assign s_axi_rdata  = (out_mode_reg == `TRV_OB_MODE_POOL) ? line_data :
+      (out_mode_reg == `TRV_OB_MODE_POOL_DW0) ? {`TRV_DW_PER_BEAT{line_data[31:0]}} :
+      {`TRV_DW_PER_BEAT{out_fill_reg}};
+  assign s_axi_rid = out_id_reg;
+  assign s_axi_rresp = out_resp_reg;
+  assign s_axi_rlast = out_last_reg;
+  assign s_axi_rvalid = out_valid_reg;
+
+endmodule
