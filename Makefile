@@ -15,11 +15,16 @@ VERILATOR  := verilator
 VFLAGS     := -Wno-fatal -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique
 TB_BIN     := $(BUILD)/tb/Vtb
 
+# Compiler cache shared by the testbench and mutant builds
+export OBJCACHE        := ccache
+export CCACHE_DIR      ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR  ?= $(CURDIR)
+
 # Top-level tests, each run on its fixed seed
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test elab model synth pnr clean golden-check FORCE
+.PHONY: ci all lint test elab model synth pnr clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
@@ -55,6 +60,36 @@ golden-check:
 elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing (outside CI)
+# ----------------------------------------------------------------------------
+FLOW_HOME  ?= /opt/orfs/flow
+SYN_BUILD  := $(abspath $(BUILD))/syn
+
+synth:
+	mkdir -p $(SYN_BUILD)
+	cd $(SYN_BUILD) && TMPDIR=/tmp TRV_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS) synth
+	cd $(SYN_BUILD) && TMPDIR=/tmp TRV_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS) floorplan
+	bash syn/report.sh $(SYN_BUILD)
+
+# ----------------------------------------------------------------------------
+# Mutants (deliberate test bugs applied to copies of the RTL)
+# ----------------------------------------------------------------------------
+ALL_UNITS    := trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_regs
+MUTANT_UNITS ?=
+
+mutants-ci:
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
+	  echo "mutants: no unit has passing tests of its own yet, none run"; \
+	else \
+	  BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_UNITS); \
+	fi
+
+mutants:
+	BUILD=$(BUILD) bash dv/mutants/run.sh $(ALL_UNITS)
 
 # ----------------------------------------------------------------------------
 # Protocol models

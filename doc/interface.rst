@@ -176,6 +176,8 @@ TLP                                           Outcome
 ============================================= ===============================================
 MWr to memory                                 Written through m_axi (address bit 12 picks the master)
 MWr inside the port's MSI window              Written through m_axi after every earlier write (section 8)
+MWr inside the receiving port's own memory    Dropped and logged (UNSUP_REQ)
+or prefetchable window
 MWr inside another port's memory or           Copied to that port's transmit stream when peer-to-peer
 prefetchable window                           is enabled on the receiving port and the target port is
                                               running, otherwise dropped and logged (P2P_DROP)
@@ -193,11 +195,16 @@ I/O, configuration, atomic, locked read,      Posted: dropped and logged (UNSUP_
 vendor and other request types                with a UR completion, no memory access
 ============================================= ===============================================
 
+A memory write is routed by the first rule that applies in this order:
+the checks of section 6.2, the MSI window, the receiving port's own windows,
+the other ports' windows, and memory. A read that hits any port's window is
+a peer-to-peer non-posted request and is answered with a UR completion.
+
 Windows are inclusive ranges. The memory window is
 ``[MEM_BASE << 20, (MEM_LIMIT << 20) | 0xFFFFF]`` in the 32-bit space, the
 prefetchable window is the same on 64-bit addresses, and the MSI window is
 ``[MSI_BASE << 12, (MSI_LIMIT << 12) | 0xFFF]``. A window whose base is above
-its limit is closed. The MSI window is checked before the peer windows.
+its limit is closed.
 
 6.2 Checks
 ----------

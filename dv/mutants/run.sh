@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply each listed mutant to a copy and run its test
+# ============================================================================
+set -u
+table=dv/mutants/mutants.tsv
+waived=dv/mutants/waived.txt
+out=${BUILD:-build}/mutants
+units="$*"
+export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
+mkdir -p "$out"
+
+if [ ! -f "$table" ]; then
+  echo "mutants: table $table missing"
+  exit 1
+fi
+
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 out=$7
+  local dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv Makefile "$dir/"
+  if ! python3 dv/mutants/apply.py "$dir/$file" "$line" "$old" "$new"; then
+    echo "GONE" >"$dir/result"
+    return
+  fi
+  if ! (cd "$dir" && make -s BUILD=build JOBS=2 CCACHE_DIR="$CCACHE_DIR" CCACHE_BASEDIR="$(pwd)" build/tb/Vtb >build.log 2>&1); then
+    echo "NOBUILD" >"$dir/result"
+    return
+  fi
+  local name=${test%%:*} seed=${test##*:}
+  (cd "$dir/build" && timeout 600 ./tb/Vtb +TEST="$name" +SEED="$seed" >test.log 2>&1)
+  if grep -q "^TEST $name PASSED" "$dir/build/test.log"; then
+    echo "SURVIVED" >"$dir/result"
+  else
+    echo "KILLED" >"$dir/result"
+  fi
+}
+export -f run_mutant
+
+grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line kind op old new test; do
+  case " $units " in *" $unit "*) ;; *) continue ;; esac
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+done >"$out/selected.tsv"
+
+if [ ! -s "$out/selected.tsv" ]; then
+  echo "mutants: no mutant selected for units: $units"
+  exit 1
+fi
+
+jobs=$(( $(nproc) / 2 ))
+[ "$jobs" -ge 1 ] || jobs=1
+while IFS=$'\t' read -r id file line old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
+done <"$out/selected.tsv" | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _
+
+killed=0
+survived=0
+while IFS=$'\t' read -r id file line old new test; do
+  result=$(cat "$out/$id/result" 2>/dev/null || echo MISSING)
+  if [ "$result" = SURVIVED ] && [ -f "$waived" ] && grep -q "^$id " "$waived"; then
+    result=WAIVED
+  fi
+  echo "$id $result $file:$line"
+  case $result in
+    KILLED | WAIVED) killed=$((killed + 1)) ;;
+    *) survived=$((survived + 1)) ;;
+  esac
+done <"$out/selected.tsv"
+echo "mutants: $killed killed or waived, $survived not killed"
+[ $survived = 0 ]
