@@ -45,8 +45,10 @@ lint:
 # ----------------------------------------------------------------------------
 $(TB_BIN): FORCE
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) --binary --timing --assert $(VFLAGS) -j $(JOBS) --Mdir $(BUILD)/tb/obj \
-	  --top-module trv_tb_top -f $(RTL_F) -f $(TB_F) $(CHECKERS) -o ../Vtb
+	@echo "verilator: building the testbench, log in $(BUILD)/tb/build.log"
+	@$(VERILATOR) --binary --timing --assert $(VFLAGS) -j $(JOBS) --Mdir $(BUILD)/tb/obj \
+	  --top-module trv_tb_top -f $(RTL_F) -f $(TB_F) $(CHECKERS) -o ../Vtb \
+	  >$(BUILD)/tb/build.log 2>&1 || { grep -E '%Error|error:' $(BUILD)/tb/build.log | head -40; exit 1; }
 
 test: $(TB_BIN) golden-check
 	@bash dv/scripts/run_tests.sh $(TB_BIN) $(BUILD)/tests $(TESTS)

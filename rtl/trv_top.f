@@ -12,6 +12,7 @@ ${TRV_RTL}/trv_ord_rx.v
 ${TRV_RTL}/trv_ord_tx.v
 ${TRV_RTL}/trv_ord_peer.v
 ${TRV_RTL}/trv_ord.v
+${TRV_RTL}/trv_dmaw_master.v
 ${TRV_RTL}/trv_dmaw.v
 ${TRV_RTL}/trv_dmar_freelist.v
 ${TRV_RTL}/trv_dmar_rob.v

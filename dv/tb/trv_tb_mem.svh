@@ -1,0 +1,310 @@
+// ============================================================================
+// trv_tb_mem.svh : out-of-order AXI4 memory behind one master
+// ============================================================================
+
+typedef struct {
+  bit [`TRV_M_ID_W-1:0]   id;
+  bit [`TRV_M_ADDR_W-1:0] addr;
+  bit [7:0]               len;
+  bit [2:0]               size;
+  bit [1:0]               burst;
+  bit [3:0]               cache;
+  bit [2:0]               prot;
+  bit [`TRV_M_USER_W-1:0] user;
+} trv_axi_addr_t;
+
+class trv_mem_write;
+  int                     master;
+  trv_axi_addr_t          aw;
+  bit [`TRV_DATA_W-1:0]   data[$];
+  bit [`TRV_STRB_W-1:0]   strb[$];
+  longint                 aw_cycle;
+  longint                 w_cycle;
+  longint                 due;
+  longint                 b_cycle;
+  bit                     matched;
+endclass
+
+class trv_mem_read;
+  int                     master;
+  trv_axi_addr_t          ar;
+  longint                 ar_cycle;
+  longint                 due;
+  int                     beat;
+  bit [`TRV_DATA_W-1:0]   beats[$];
+  longint                 last_cycle;
+endclass
+
+class trv_axi_mem;
+  virtual trv_mem_if vif;
+  int                master;
+
+  // Latency and backpressure
+  int     b_latency = 300;
+  int     r_latency = 400;
+  int     jitter = 60;
+  int     aw_ready_pct = 85;
+  int     w_ready_pct = 90;
+  int     ar_ready_pct = 85;
+  int     b_valid_pct = 90;
+  int     r_valid_pct = 90;
+  bit [1:0] bresp = `TRV_AXI_RESP_OKAY;
+
+  // Storage and state
+  bit [7:0]       mem[bit [63:0]];
+  trv_axi_addr_t  aw_queue[$];
+  longint         aw_cycles[$];
+  bit [`TRV_DATA_W-1:0] w_data[$];
+  bit [`TRV_STRB_W-1:0] w_strb[$];
+  bit             w_last[$];
+  longint         w_cycles[$];
+  trv_mem_write   b_pending[64][$];
+  trv_mem_write   b_current;
+  trv_mem_read    r_pending[64][$];
+  trv_mem_read    r_current;
+  int             writes_out;
+  int             reads_out;
+  int             max_writes_out;
+  int             max_reads_out;
+
+  // Logs read by the scoreboard
+  trv_mem_write   write_log[$];
+  trv_mem_write   visible_log[$];
+  trv_mem_read    read_log[$];
+  longint         w_beats;
+  longint         r_beats;
+  longint         first_w_cycle;
+  longint         last_w_cycle;
+
+  function new(virtual trv_mem_if vif_handle, int index);
+    vif = vif_handle;
+    master = index;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Backdoor
+  // --------------------------------------------------------------------------
+  function bit [7:0] peek(bit [63:0] addr);
+    return mem.exists(addr) ? mem[addr] : mem_init_byte(addr);
+  endfunction
+
+  function void poke(bit [63:0] addr, bit [7:0] value);
+    mem[addr] = value;
+  endfunction
+
+  function bit idle();
+    return writes_out == 0 && reads_out == 0 && w_data.size() == 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Clocked behaviour
+  // --------------------------------------------------------------------------
+  task run();
+    drive_reset();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) drive_reset();
+      else step();
+    end
+  endtask
+
+  function void drive_reset();
+    b_current = null;
+    r_current = null;
+    vif.bvalid <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.bid <= 6'($urandom);
+    vif.bresp <= 2'($urandom);
+    vif.rid <= 6'($urandom);
+    vif.rlast <= 1'($urandom);
+    vif.rresp <= 2'($urandom);
+    vif.awready <= 1'($urandom);
+    vif.wready <= 1'($urandom);
+    vif.arready <= 1'($urandom);
+  endfunction
+
+  function void check_addr(string channel, trv_axi_addr_t ax);
+    longint span;
+    span = (longint'(ax.len) + 1) * 64;
+    tb_check(ax.size == 3'd6, $sformatf("m_axi%0d %s size %0d", master, channel, ax.size));
+    tb_check(ax.burst == `TRV_AXI_BURST_INCR, $sformatf("m_axi%0d %s burst %0d", master, channel,
+                                                        ax.burst));
+    tb_check(ax.cache == 4'b0011 && ax.prot == 3'b000,
+             $sformatf("m_axi%0d %s cache %h prot %h", master, channel, ax.cache, ax.prot));
+    tb_check(ax.addr[5:0] == 0, $sformatf("m_axi%0d %s address %h not aligned", master, channel,
+                                          ax.addr));
+    tb_check(longint'(ax.addr[11:0]) + span <= 4096,
+             $sformatf("m_axi%0d %s at %h len %0d crosses 4 KB", master, channel, ax.addr, ax.len));
+    tb_check(ax.addr[12] == 1'(master), $sformatf("m_axi%0d %s at %h on the wrong master", master,
+                                                  channel, ax.addr));
+  endfunction
+
+  function void step();
+    // Address and data channels
+    if (vif.awvalid && vif.awready) begin
+      trv_axi_addr_t aw;
+      aw.id = vif.awid;
+      aw.addr = vif.awaddr;
+      aw.len = vif.awlen;
+      aw.size = vif.awsize;
+      aw.burst = vif.awburst;
+      aw.cache = vif.awcache;
+      aw.prot = vif.awprot;
+      aw.user = vif.awuser;
+      check_addr("AW", aw);
+      aw_queue.push_back(aw);
+      aw_cycles.push_back(cycle);
+      writes_out++;
+      if (writes_out > max_writes_out) max_writes_out = writes_out;
+      if (writes_out > `TRV_WR_OUTSTANDING)
+        tb_error($sformatf("m_axi%0d has %0d writes outstanding", master, writes_out));
+    end
+    if (vif.wvalid && vif.wready) begin
+      w_data.push_back(vif.wdata);
+      w_strb.push_back(vif.wstrb);
+      w_last.push_back(vif.wlast);
+      w_cycles.push_back(cycle);
+      w_beats++;
+      if (first_w_cycle == 0) first_w_cycle = cycle;
+      last_w_cycle = cycle;
+    end
+    if (vif.arvalid && vif.arready) begin
+      trv_mem_read read = new();
+      read.master = master;
+      read.ar.id = vif.arid;
+      read.ar.addr = vif.araddr;
+      read.ar.len = vif.arlen;
+      read.ar.size = vif.arsize;
+      read.ar.burst = vif.arburst;
+      read.ar.cache = vif.arcache;
+      read.ar.prot = vif.arprot;
+      read.ar.user = vif.aruser;
+      read.ar_cycle = cycle;
+      read.due = cycle + longint'(r_latency) + longint'(rand_range(0, jitter));
+      check_addr("AR", read.ar);
+      tb_check(read.ar.len <= 8, $sformatf("m_axi%0d AR len %0d above 512 bytes", master,
+                                           read.ar.len));
+      if (r_pending[read.ar.id].size() > 0 && r_pending[read.ar.id][$].due >= read.due)
+        read.due = r_pending[read.ar.id][$].due + 1;
+      r_pending[read.ar.id].push_back(read);
+      read_log.push_back(read);
+      reads_out++;
+      if (reads_out > max_reads_out) max_reads_out = reads_out;
+      if (reads_out > `TRV_AR_SLOTS)
+        tb_error($sformatf("m_axi%0d has %0d reads outstanding", master, reads_out));
+    end
+    pair_writes();
+
+    // Responses
+    step_b();
+    step_r();
+
+    vif.awready <= chance(aw_ready_pct);
+    vif.wready <= chance(w_ready_pct);
+    vif.arready <= chance(ar_ready_pct);
+  endfunction
+
+  function void pair_writes();
+    while (aw_queue.size() > 0 && w_data.size() > int'(aw_queue[0].len)) begin
+      trv_mem_write write = new();
+      write.master = master;
+      write.aw = aw_queue.pop_front();
+      write.aw_cycle = aw_cycles.pop_front();
+      for (int i = 0; i <= int'(write.aw.len); i++) begin
+        bit last;
+        write.data.push_back(w_data.pop_front());
+        write.strb.push_back(w_strb.pop_front());
+        write.w_cycle = w_cycles.pop_front();
+        last = w_last.pop_front();
+        tb_check(last == (i == int'(write.aw.len)),
+                 $sformatf("m_axi%0d WLAST wrong on beat %0d of %0d", master, i, write.aw.len + 1));
+      end
+      write.due = cycle + longint'(b_latency) + longint'(rand_range(0, jitter));
+      b_pending[write.aw.id].push_back(write);
+      write_log.push_back(write);
+    end
+  endfunction
+
+  function void step_b();
+    if (b_current != null && vif.bready) begin
+      apply(b_current);
+      b_current.b_cycle = cycle;
+      visible_log.push_back(b_current);
+      writes_out--;
+      b_current = null;
+    end
+    if (b_current == null && chance(b_valid_pct)) begin
+      longint best;
+      int best_id;
+      best_id = -1;
+      foreach (b_pending[id]) begin
+        if (b_pending[id].size() > 0 && b_pending[id][0].due <= cycle &&
+            (best_id < 0 || b_pending[id][0].due < best)) begin
+          best = b_pending[id][0].due;
+          best_id = id;
+        end
+      end
+      if (best_id >= 0) b_current = b_pending[best_id].pop_front();
+    end
+    if (b_current != null) begin
+      vif.bvalid <= 1'b1;
+      vif.bid <= b_current.aw.id;
+      vif.bresp <= bresp;
+    end else vif.bvalid <= 1'b0;
+  endfunction
+
+  function void apply(trv_mem_write write);
+    for (int beat = 0; beat <= int'(write.aw.len); beat++) begin
+      for (int lane = 0; lane < `TRV_BEAT_BYTES; lane++) begin
+        if (write.strb[beat][lane])
+          mem[write.aw.addr+64'(beat*64+lane)] = write.data[beat][8*lane+:8];
+      end
+    end
+  endfunction
+
+  // The data of a burst is read when its first beat is presented, so a beat
+  // held by RREADY never changes under a later write.
+  function void snapshot(trv_mem_read read);
+    for (int beat = 0; beat <= int'(read.ar.len); beat++) begin
+      bit [`TRV_DATA_W-1:0] data;
+      for (int lane = 0; lane < `TRV_BEAT_BYTES; lane++)
+        data[8*lane+:8] = peek(read.ar.addr + 64'(beat * 64 + lane));
+      read.beats.push_back(data);
+    end
+  endfunction
+
+  function void step_r();
+    if (r_current != null && vif.rvalid && vif.rready) begin
+      r_beats++;
+      r_current.beat++;
+      if (r_current.beat > int'(r_current.ar.len)) begin
+        r_current.last_cycle = cycle;
+        reads_out--;
+        r_current = null;
+      end
+    end
+    if (r_current == null) begin
+      longint best;
+      int best_id;
+      best_id = -1;
+      foreach (r_pending[id]) begin
+        if (r_pending[id].size() > 0 && r_pending[id][0].due <= cycle &&
+            (best_id < 0 || r_pending[id][0].due < best)) begin
+          best = r_pending[id][0].due;
+          best_id = id;
+        end
+      end
+      if (best_id >= 0) begin
+        r_current = r_pending[best_id].pop_front();
+        snapshot(r_current);
+      end
+    end
+    if (r_current != null && (vif.rvalid && !vif.rready || chance(r_valid_pct))) begin
+      vif.rvalid <= 1'b1;
+      vif.rid <= r_current.ar.id;
+      vif.rdata <= r_current.beats[r_current.beat];
+      vif.rresp <= `TRV_AXI_RESP_OKAY;
+      vif.rlast <= (r_current.beat == int'(r_current.ar.len));
+    end else vif.rvalid <= 1'b0;
+  endfunction
+endclass

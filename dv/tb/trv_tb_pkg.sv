@@ -1,0 +1,18 @@
+// ============================================================================
+// trv_tb_pkg.sv : testbench classes
+// ============================================================================
+
+`timescale 1ps / 1ps
+`include "trv_defs.vh"
+
+package trv_tb_pkg;
+  `include "trv_tb_cfg.svh"
+  `include "trv_tb_tlp.svh"
+  `include "trv_tb_dll.svh"
+  `include "trv_tb_mem.svh"
+  `include "trv_tb_cpu.svh"
+  `include "trv_tb_model.svh"
+  `include "trv_tb_sb.svh"
+  `include "trv_tb_env.svh"
+  `include "trv_tb_tests.svh"
+endpackage
