@@ -95,7 +95,8 @@ module trv_dmaw_master #(
 
   // Beat queue record: last, strobe, data
   localparam BEAT_W = 1 + `TRV_STRB_W + `TRV_DATA_W;
-  localparam [2:0] BEAT_DEPTH = 3'd3;
+  localparam integer BEAT_SLOTS = 3;
+  localparam [2:0] BEAT_DEPTH = BEAT_SLOTS[2:0];
 
   genvar p;
 
@@ -510,7 +511,7 @@ module trv_dmaw_master #(
 
   trv_fifo #(
       .WIDTH  (BEAT_W),
-      .DEPTH  (BEAT_DEPTH),
+      .DEPTH  (BEAT_SLOTS),
       .ADDR_W (2),
       .COUNT_W(2)
   ) u_beatq (
