@@ -12,7 +12,7 @@ RTL_F      := rtl/trv_top.f
 TB_F       := dv/tb/trv_tb.f
 CHECKERS   := $(sort $(wildcard dv/checkers/*_chk.sv)) $(sort $(wildcard dv/checkers/*_bind.sv))
 VERILATOR  := verilator
-VFLAGS     := -Wno-fatal -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique
+VFLAGS     := -Wno-fatal -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
 TB_BIN     := $(BUILD)/tb/Vtb
 
 # Compiler cache shared by the testbench and mutant builds
@@ -41,7 +41,23 @@ lint:
 	slang --quiet -Irtl -f $(RTL_F) --top trv_top -G NUM_PORTS=2
 
 # ----------------------------------------------------------------------------
-# Simulation
+# Unit testbenches of the hardest units
+# ----------------------------------------------------------------------------
+UNIT_TESTS := unit:trv_ord_tb:1 unit:trv_obreq_tb:1
+UNIT_BINS  := $(BUILD)/unit/trv_ord_tb/Vsim $(BUILD)/unit/trv_obreq_tb/Vsim
+UNIT_CHK   := dv/checkers/trv_fifo_chk.sv dv/checkers/trv_fifo_bind.sv \
+              dv/checkers/trv_ram_1r1w_chk.sv dv/checkers/trv_ram_1r1w_bind.sv
+BLOCKS     := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v
+
+ORD_SRC    := $(BLOCKS) rtl/trv_ord_epoch.v rtl/trv_ord_tx.v rtl/trv_ord_peer.v rtl/trv_ord_rx.v \
+              rtl/trv_ord.v dv/checkers/trv_ord_chk.sv dv/checkers/trv_ord_tx_chk.sv \
+              dv/checkers/trv_ord_rx_chk.sv dv/checkers/trv_ord_peer_chk.sv dv/checkers/trv_ord_bind.sv \
+              $(UNIT_CHK) dv/unit/trv_ord_tb.sv
+OBREQ_SRC  := $(BLOCKS) $(sort $(wildcard rtl/trv_obreq_*.v)) rtl/trv_obreq.v \
+              dv/checkers/trv_obreq_chk.sv dv/checkers/trv_obreq_bind.sv $(UNIT_CHK) dv/unit/trv_obreq_tb.sv
+
+# ----------------------------------------------------------------------------
+# Top-level testbench
 # ----------------------------------------------------------------------------
 $(TB_BIN): FORCE
 	mkdir -p $(BUILD)/tb
@@ -50,8 +66,20 @@ $(TB_BIN): FORCE
 	  --top-module trv_tb_top -f $(RTL_F) -f $(TB_F) $(CHECKERS) -o ../Vtb \
 	  >$(BUILD)/tb/build.log 2>&1 || { grep -E '%Error|error:' $(BUILD)/tb/build.log | head -40; exit 1; }
 
-test: $(TB_BIN) golden-check
-	@bash dv/scripts/run_tests.sh $(TB_BIN) $(BUILD)/tests $(TESTS)
+test: $(TB_BIN) $(UNIT_BINS) golden-check
+	@bash dv/scripts/run_tests.sh $(BUILD) $(UNIT_TESTS) $(TESTS)
+
+$(BUILD)/unit/trv_ord_tb/Vsim: FORCE
+	@mkdir -p $(@D)
+	@echo "verilator: building trv_ord_tb, log in $(@D)/build.log"
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_ord_tb \
+	  --Mdir $(@D)/obj -o ../Vsim $(ORD_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
+
+$(BUILD)/unit/trv_obreq_tb/Vsim: FORCE
+	@mkdir -p $(@D)
+	@echo "verilator: building trv_obreq_tb, log in $(@D)/build.log"
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_obreq_tb \
+	  --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 golden-check:
 	@bash dv/scripts/golden_check.sh $(BUILD)/golden

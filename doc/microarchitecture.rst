@@ -150,7 +150,9 @@ pool in trv_obreq as it arrives (``cpl_wr_valid``, one address-lane line per
 pulse, in order) and the TLP ends with ``cpl_end_valid``. ``cpl_end_ok`` is high
 only in the cycle in which trv_ord takes the completion's descriptor
 (``ibd_valid && ibd_ready``). A completion that fails a check ends with
-``cpl_end_ok`` low and no descriptor, and trv_obreq frees its lines. A
+``cpl_end_ok`` low and no descriptor, and trv_obreq frees its lines.
+``cpl_end_valid`` never shares a cycle with ``cpl_wr_valid``, and trv_ord
+releases a completion no earlier than the cycle after its ``cpl_end``. A
 completion is expected only when ``tag_pending`` has its tag index set, its
 tag generation (``TAG[7:5]``) equals ``tag_gen`` of that index, and its
 Requester ID is the port's own ID (bus 0, device equal to the port number,
@@ -200,15 +202,18 @@ the ``txr`` stream (one TLP at a time, ``txr_port`` and ``txr_np`` constant over
 the TLP). It owns each port's completion pool (64 lines, linked free list
 like the posted buffer), the tag tables and the timers. Released completions
 arrive on ``rel``. Configuration accesses to ECAM bus 0 go to trv_regs on
-``cfg_req`` (valid and ready), and the response comes on ``cfg_rsp_valid`` one
-cycle after the request is taken.
+``cfg_req`` (valid and ready), and ``cfg_rsp_data`` is valid, with
+``cfg_rsp_valid``, exactly one cycle after the request is taken. Outbound
+configuration requests use the 3-DW header, and a non-posted TLP on ``txr`` is
+always one beat.
 
 5.2 Transmit queues and trv_fc
 ------------------------------
 
 trv_ord holds three class queues per port. A class is eligible when its head
 TLP is fully buffered and trv_fc raises ``tx_ok`` for it. trv_ord shows the head
-of each class on ``tx_head_valid`` and its data credits on ``tx_need_*``, and
+of each class on ``tx_head_valid`` (bit 0 posted, bit 1 non-posted, bit 2
+completion) and its data credits on ``tx_need_*``, and
 consumes credits with ``tx_consume_valid`` in the cycle a TLP is started (one
 header credit and ``tx_consume_data`` data credits of ``tx_consume_class``).
 

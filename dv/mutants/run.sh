@@ -25,13 +25,24 @@ run_mutant() {
     echo "GONE" >"$dir/result"
     return
   fi
-  if ! (cd "$dir" && make -s BUILD=build JOBS=2 CCACHE_DIR="$CCACHE_DIR" CCACHE_BASEDIR="$(pwd)" build/tb/Vtb >build.log 2>&1); then
+  local target=build/tb/Vtb bin=./tb/Vtb name seed pass_line
+  if [ "${test%%:*}" = unit ]; then
+    name=${test#unit:}
+    name=${name%%:*}
+    target=build/unit/$name/Vsim
+    bin=./unit/$name/Vsim
+    pass_line="^PASS $name"
+  else
+    name=${test%%:*}
+    pass_line="^TEST $name PASSED"
+  fi
+  seed=${test##*:}
+  if ! (cd "$dir" && make -s BUILD=build JOBS=2 CCACHE_DIR="$CCACHE_DIR" CCACHE_BASEDIR="$(pwd)" "$target" >build.log 2>&1); then
     echo "NOBUILD" >"$dir/result"
     return
   fi
-  local name=${test%%:*} seed=${test##*:}
-  (cd "$dir/build" && timeout 600 ./tb/Vtb +TEST="$name" +SEED="$seed" >test.log 2>&1)
-  if grep -q "^TEST $name PASSED" "$dir/build/test.log"; then
+  (cd "$dir/build" && timeout 600 "$bin" +TEST="$name" +SEED="$seed" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" >test.log 2>&1)
+  if grep -q "$pass_line" "$dir/build/test.log"; then
     echo "SURVIVED" >"$dir/result"
   else
     echo "KILLED" >"$dir/result"
