@@ -14,5 +14,8 @@ package trv_tb_pkg;
   `include "trv_tb_model.svh"
   `include "trv_tb_sb.svh"
   `include "trv_tb_env.svh"
+  `include "trv_tb_tests_ord.svh"
+  `include "trv_tb_tests_out.svh"
+  `include "trv_tb_tests_ctn.svh"
   `include "trv_tb_tests.svh"
 endpackage

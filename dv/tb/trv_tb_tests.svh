@@ -20,9 +20,32 @@ class trv_tests;
       "ob_read":  return 80000;
       "ecam_hdr": return 60000;
       "main_mix": return 600000;
-      default:    return 1000;
+      default:    return area_budget(name);
     endcase
   endfunction
+
+  // Tests kept in the area files
+  static function int area_budget(string name);
+    int cycles;
+    cycles = trv_tests_ord::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_out::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_ctn::budget_of(name);
+    return (cycles == 0) ? 1000 : cycles;
+  endfunction
+
+  task run_area(string name);
+    trv_tests_ord ord_tests;
+    trv_tests_out out_tests;
+    trv_tests_ctn ctn_tests;
+    bit handled;
+    ord_tests = new(env);
+    out_tests = new(env);
+    ctn_tests = new(env);
+    ord_tests.run(name, handled);
+    if (!handled) out_tests.run(name, handled);
+    if (!handled) ctn_tests.run(name, handled);
+    if (!handled) tb_error($sformatf("no test named %s", name));
+  endtask
 
   task run(string name);
     case (name)
@@ -33,7 +56,7 @@ class trv_tests;
       "ob_read":  ob_read();
       "ecam_hdr": ecam_hdr();
       "main_mix": main_mix();
-      default:    tb_error($sformatf("no test named %s", name));
+      default:    run_area(name);
     endcase
   endtask
 
