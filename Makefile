@@ -109,7 +109,8 @@ synth:
 # Mutants (deliberate test bugs applied to copies of the RTL)
 # ----------------------------------------------------------------------------
 ALL_UNITS    := trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_regs
-MUTANT_UNITS ?=
+# Units whose own testbench passes; their mutants run in CI
+MUTANT_UNITS ?= trv_ord trv_obreq
 
 mutants-ci:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \

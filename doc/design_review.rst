@@ -6,7 +6,7 @@ Torrevieja-RC Design Review Record
 ==========
 
 The architecture was reviewed before any RTL by reviewers who had only the
-requirements and the plan. Each finding below was shown with a failing case
+requirements and the architecture. Each finding below was shown with a failing case
 and led to the fix now in the specification. The covering column names the
 test, model or proof that exercises the case, and says plainly where that
 coverage is still partial or not yet written.
@@ -59,7 +59,7 @@ No.  Failing case                               Severity Fix                    
 2 Second Review
 ===============
 
-A second reading of the plan gave four more cases, given in the following
+A second reading of the architecture gave four more cases, given in the following
 table.
 
 ==== ========================================== ======== ============================================ ============================================

@@ -1,17 +1,10 @@
-=====================================
-Torrevieja-RC inbound ordering engine
-=====================================
+==========================================
+Torrevieja-RC Ordering Engine
+==========================================
 
-This document specifies how trv_ord orders the inbound TLPs of each root port:
-the ordering rules as built, the epoch pipeline that keeps them, and the Murphi
-models that checked both before the RTL was written. The trv_ord designer
-builds the epoch logic from sections 2 to 5. Sections 6 to 9 record what the
-models check, what they leave out, what had to be decided, and the
-counterexamples, each of which is a directed test.
-
-.. contents::
-   :local:
-   :depth: 1
+trv_ord orders the inbound TLPs of each root port with epoch counters. The
+rules below were model-checked in Murphi before the RTL was written, and the
+RTL builds its epoch logic from sections 2 to 5.
 
 1 Terms
 =======
@@ -71,7 +64,7 @@ hold at enqueue is the full-ring hold of section 3.4.
 The waits of each later TLP are given in the following table. Only the later
 TLP's attributes relax the order; every earlier write counts, whatever its own
 RO bit. The row "write without RO" is the adopted rule (section 9.1 shows the
-counterexample against the plan's rule).
+counterexample against the original rule).
 
 ==============================  =========  ====================================
 Later TLP                       Barrier    Waits for
@@ -445,10 +438,10 @@ Test                           Stimulus (one port, default mode)    Expected
                                without RO; master 0 B slow
 =============================  ===================================  ================
 
-All three are failures of the plan's rule "a write without RO to the same
+All three are failures of the original architecture rule "a write without RO to the same
 destination as the port's previous write waits for nothing": the previous
 write went to the same master but itself did not wait, so the later write
-passes a write to the other master. The first two are the second review's
+passes a write to the other master. The first two are the second design review's
 cases, checked with ``SCENARIO : 1`` and ``SCENARIO : 2``; the third is the
 shortest trace the free-stimulus message model found (the pipeline model
 finds the same shape with the masters exchanged and the second MSI carrying
@@ -465,7 +458,7 @@ several threads; all of them show this shape.
 
 The models found no other counterexample against the rules and pipeline of
 sections 2 to 5. The following tests cover the cases that the models reach
-and that the plan's reviews named, so that the RTL is held to the same
+and that the design reviews named, so that the RTL is held to the same
 behaviour.
 
 ==============================  ===============================================
@@ -493,14 +486,14 @@ Test                            Stimulus and check
 9.2 Decisions
 -------------
 
-The modeller had to decide the points in the following table; the plan left
-them open.
+The points in the following table were left open by the architecture and
+were settled as shown.
 
 ===  ===========================================================================
 No   Decision
 ===  ===========================================================================
 1    A write without RO is a barrier when any other destination of its port
-     has an unfinished write (``dcnt``), whatever the streams; the plan's
+     has an unfinished write (``dcnt``), whatever the streams; the original
      "previous write" rule is wrong (section 9.1).
 2    A barrier closes the open epoch when it holds a write of any stream, also
      for an IDO barrier (one OR per slot instead of a per-stream test; costs

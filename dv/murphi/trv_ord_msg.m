@@ -20,7 +20,7 @@ const
                       -- writes (master 0, then master 1) and offers K - 2 more
   NE    : 2;          -- epochs in the ring (32 in RTL)
   NS    : 2;          -- Requester ID streams (4 in RTL)
-  -- true: the plan's rule "a write without RO to the same destination as the
+  -- true: the original architecture rule "a write without RO to the same destination as the
   -- port's previous write waits for nothing" (fails: ord_cex_dest_return).
   -- false: the adopted rule (per-destination unfinished counts).
   PLAN_RULE : false;

@@ -19,7 +19,7 @@ const
   NE    : 2;          -- epoch slots (32 in RTL), power of two
   SEQM  : 8;          -- sequence modulus (256 in RTL), multiple of NE
   NS    : 2;          -- streams (4 in RTL)
-  -- true: the plan's same-destination rule (fails, ord_cex_dest_return)
+  -- true: the original same-destination rule (fails, ord_cex_dest_return)
   PLAN_RULE : false;
 
 type

@@ -10,6 +10,7 @@ import argparse
 import os
 import re
 import subprocess
+import tempfile
 
 UNITS = ["trv_tlrx", "trv_ord", "trv_dmaw", "trv_dmar", "trv_obreq", "trv_fc", "trv_ctn", "trv_regs"]
 
@@ -29,6 +30,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|else|case)\b|valid|ready|state|grant|pending|stall|flush|_en\b|full|empty")
+GENERATE_LOOP = re.compile(r"\bfor\b.*\bbegin\s*:")
 SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|localparam|parameter|module|endmodule|assign\s+\w+\s*=\s*\d)")
 
 
@@ -49,7 +51,8 @@ def candidates(rtl):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 text = text.rstrip("\n")
-                if SKIP.match(text) or "$" in text:
+                # Generate loops past their bound never build, so they are not drawn
+                if SKIP.match(text) or "$" in text or GENERATE_LOOP.search(text):
                     continue
                 code = text.split("//")[0]
                 for op_name, pattern, replacement in OPERATORS:
@@ -64,10 +67,11 @@ def candidates(rtl):
 
 def shuf(items, seed):
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 100000"], capture_output=True).stdout
-    with open("/tmp/trv_mutant_seed", "wb") as handle:
+    with tempfile.NamedTemporaryFile() as handle:
         handle.write(source)
-    text = "\n".join(items) + "\n"
-    out = subprocess.run(["shuf", "--random-source=/tmp/trv_mutant_seed"], input=text.encode(), capture_output=True, check=True)
+        handle.flush()
+        text = "\n".join(items) + "\n"
+        out = subprocess.run(["shuf", f"--random-source={handle.name}"], input=text.encode(), capture_output=True, check=True)
     return out.stdout.decode().split("\n")[:-1]
 
 
@@ -104,7 +108,7 @@ def main():
         if not existing:
             handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.\n")
             handle.write("# id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
-        start = len(existing) + 1
+        start = max([int(row.split("\t")[0][1:]) for row in existing] + [0]) + 1
         for offset, (path, number, kind, op_name, old, new) in enumerate(picked):
             unit = unit_of(path)
             handle.write(f"M{start + offset:02d}\t{unit}\t{path}\t{number}\t{kind}\t{op_name}\t{old.strip()}\t{new.strip()}\t{args.test}\n")

@@ -49,6 +49,10 @@ class trv_dll_model;
   longint    tx_hdr_used[3];
   longint    tx_data_used[3];
   int        credit_return_delay = 60;
+
+  // A pulled link leaves the transmit TLP in progress open, so that its
+  // nullified end is still checked
+  bit        tx_across_down;
   longint    return_due[$];
   int        return_class[$];
   int        return_data[$];
@@ -181,8 +185,10 @@ class trv_dll_model;
     end
     if (!up_next && link_up) begin
       rx_queue_abort();
-      tx_in_tlp = 0;
-      tx_dws.delete();
+      if (!tx_across_down) begin
+        tx_in_tlp = 0;
+        tx_dws.delete();
+      end
     end
     link_up = up_next;
     vif.link_up <= up_next;
@@ -318,7 +324,8 @@ class trv_dll_model;
         tx_dws.delete();
         tx_in_tlp = 1;
         tx_first_cycle = cycle;
-        if (!link_up) tb_error($sformatf("port %0d TLP sent while link_up is low", port));
+        if (!link_up && !tx_across_down)
+          tb_error($sformatf("port %0d TLP sent while link_up is low", port));
         check_tx_credits(vif.tx_data[31:0]);
       end else if (!tx_in_tlp) tb_error($sformatf("port %0d beat without sop", port));
       dws = vif.tx_eop ? int'(vif.tx_last_dw) + 1 : `TRV_DW_PER_BEAT;

@@ -32,6 +32,10 @@ module trv_tb_top;
     end
   end
 
+  // A test holds the block in reset in mid-run through reset_request
+  always @(posedge reset_request) rst_n <= 1'b0;
+  always @(negedge reset_request) rst_n <= 1'b1;
+
   // --------------------------------------------------------------------------
   // Interfaces
   // --------------------------------------------------------------------------
