@@ -24,7 +24,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test elab model synth pnr clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test elab model formal synth pnr clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
@@ -126,6 +126,11 @@ mutants:
 # Protocol models
 # ----------------------------------------------------------------------------
 -include dv/murphi/model.mk
+
+# ----------------------------------------------------------------------------
+# Formal proofs at reduced sizes
+# ----------------------------------------------------------------------------
+-include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,121 @@
+// ============================================================================
+// trv_obreq_fv_chk.sv : tag answers exactly once, simulation twin
+// ============================================================================
+
+`include "trv_defs.vh"
+
+// The shadow below is updated in place inside one clocked process
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module trv_obreq_fv_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+
+    input wire [(1<<`TRV_TAG_IDX_W)-1:0] alloc_reg,
+    input wire [(1<<`TRV_TAG_IDX_W)-1:0] answered_reg,
+    input wire                           alloc_fire,
+    input wire [    `TRV_TAG_IDX_W-1:0] free_index,
+
+    input wire                      cpl_end_valid,
+    input wire                      cpl_end_ok,
+    input wire [    `TRV_TAG_W-1:0] cpl_end_tag,
+    input wire                      rel_fire,
+    input wire [`TRV_TAG_IDX_W-1:0] rel_index,
+
+    input wire                      rq_pop,
+    input wire [`TRV_TAG_IDX_W-1:0] rq_index,
+    input wire                      bq_pop,
+    input wire                      bq_config,
+    input wire [`TRV_TAG_IDX_W-1:0] bq_index,
+
+    input wire                      retire_found,
+    input wire [`TRV_TAG_IDX_W-1:0] retire_index,
+    input wire                      timeout_fire,
+    input wire [`TRV_TAG_IDX_W-1:0] expired_index
+);
+
+  localparam int TAGS = 1 << `TRV_TAG_IDX_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ==========================================================================
+  // Shadow per tag index
+  // ==========================================================================
+  // Answers delivered since allocation, and completions taken by the
+  // ordering engine and not yet released
+  int unsigned answers[TAGS];
+  int unsigned pending[TAGS];
+  bit          rq_first;
+  bit          bq_first;
+  bit          retire_clean;
+
+  wire [`TRV_TAG_IDX_W-1:0] arrival_index = cpl_end_tag[`TRV_TAG_IDX_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TAGS; t++) begin
+        answers[t] = 0;
+        pending[t] = 0;
+      end
+    end else begin
+      if (cpl_end_valid && cpl_end_ok) pending[arrival_index] = pending[arrival_index] + 1;
+      if (rel_fire && pending[rel_index] != 0) pending[rel_index] = pending[rel_index] - 1;
+      if (rq_pop) answers[rq_index] = answers[rq_index] + 1;
+      if (bq_pop && bq_config) answers[bq_index] = answers[bq_index] + 1;
+      if (alloc_fire) answers[free_index] = 0;
+    end
+  end
+
+  always_comb begin
+    rq_first     = (answers[rq_index] == 0);
+    bq_first     = (answers[bq_index] == 0);
+    retire_clean = (answers[retire_index] == 1) && (pending[retire_index] == 0);
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  // Answered once, freed once answered and nothing more is due
+  a_read_answer_once :
+  assert property (disable iff (!rst_n) rq_pop |-> rq_first);
+  a_config_answer_once :
+  assert property (disable iff (!rst_n) (bq_pop && bq_config) |-> bq_first);
+  a_retire_clean :
+  assert property (disable iff (!rst_n) retire_found |-> retire_clean);
+
+  // State and causes one cycle back
+  logic [TAGS-1:0] open_prev;
+  logic [TAGS-1:0] answered_prev;
+  logic [TAGS-1:0] alloc_prev;
+  logic [TAGS-1:0] cause_prev;
+  logic            flush_prev;
+  logic [TAGS-1:0] cause;
+
+  always @(posedge clk) begin
+    open_prev     <= alloc_reg & ~answered_reg;
+    answered_prev <= answered_reg;
+    alloc_prev    <= alloc_reg;
+    cause_prev    <= cause;
+    flush_prev    <= flush;
+  end
+
+  // The flush answers every open tag at once
+  a_flush_answers :
+  assert property (disable iff (!rst_n) flush_prev |-> ((open_prev & ~answered_reg) == '0));
+
+  // The answer comes from a release, a timeout or the flush
+  genvar tag;
+  generate
+    for (tag = 0; tag < TAGS; tag++) begin : g_tag
+      assign cause[tag] = flush || (timeout_fire && (expired_index == tag)) || (rel_fire && (rel_index == tag));
+
+      a_answer_cause :
+      assert property (disable iff (!rst_n)
+                       (answered_reg[tag] && !answered_prev[tag] && alloc_prev[tag]) |-> cause_prev[tag]);
+    end
+  endgenerate
+
+endmodule

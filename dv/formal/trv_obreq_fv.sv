@@ -1,0 +1,301 @@
+// ============================================================================
+// trv_obreq_fv.sv : formal harness for tag answers and release
+// ============================================================================
+
+`include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
+
+module trv_obreq_fv #(
+    parameter CPL_DEPTH = 4
+) (
+    input wire clk,
+
+    input wire [`TRV_CFG_W-1:0] cfg,
+    input wire                  flush,
+
+    // Allocation
+    input wire                   alloc_valid,
+    input wire                   alloc_write,
+    input wire                   alloc_config,
+    input wire [`TRV_S_ID_W-1:0] alloc_id,
+    input wire [            3:0] alloc_nblocks,
+    input wire [            6:0] alloc_nbeats,
+    input wire [            2:0] alloc_size,
+    input wire [            5:0] alloc_offset,
+    input wire                   posted_offer,
+    input wire [`TRV_S_ID_W-1:0] posted_id,
+    input wire                   posted_done_offer,
+
+    // Completions from the link and their release by the ordering engine
+    input wire                  cpl_end_valid,
+    input wire                  cpl_end_ok,
+    input wire [`TRV_TAG_W-1:0] cpl_end_tag,
+    input wire                  rel_offer,
+    input wire [`TRV_IBD_W-1:0] rel_fields,
+    input wire                  chain_valid,
+    input wire [           6:0] chain_nlines,
+    input wire                  chain_bad,
+
+    // Answer consumers
+    input wire rq_take,
+    input wire bq_take,
+
+    input wire watch_pick
+);
+
+  localparam TAGS = 1 << `TRV_TAG_IDX_W;
+  localparam IDX_W = `TRV_TAG_IDX_W;
+  localparam GEN_W = `TRV_TAG_GEN_W;
+
+  // ==========================================================================
+  // Reset for the first cycle only
+  // ==========================================================================
+  reg  started_reg = 1'b0;
+  wire rst_n = started_reg;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  wire                         alloc_ready;
+  wire [       `TRV_TAG_W-1:0] alloc_tag;
+  wire                         posted_push;
+  wire                         posted_space;
+  wire                         posted_done;
+  wire                         rel_valid;
+  wire                         rel_ready;
+  reg  [       `TRV_IBD_W-1:0] rel_desc;
+  wire                         rq_valid;
+  wire                         rq_pop;
+  wire                         bq_valid;
+  wire                         bq_pop;
+  wire [             TAGS-1:0] tag_pending;
+  wire [       TAGS*GEN_W-1:0] tag_gen;
+
+  trv_obreq_tags u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .flush           (flush),
+      .alloc_valid     (alloc_valid),
+      .alloc_ready     (alloc_ready),
+      .alloc_write     (alloc_write),
+      .alloc_config    (alloc_config),
+      .alloc_id        (alloc_id),
+      .alloc_nblocks   (alloc_nblocks),
+      .alloc_nbeats    (alloc_nbeats),
+      .alloc_size      (alloc_size),
+      .alloc_offset    (alloc_offset),
+      .alloc_tag       (alloc_tag),
+      .posted_push     (posted_push),
+      .posted_id       (posted_id),
+      .posted_space    (posted_space),
+      .posted_done     (posted_done),
+      .cpl_end_valid   (cpl_end_valid),
+      .cpl_end_ok      (cpl_end_ok),
+      .cpl_end_tag     (cpl_end_tag),
+      .rel_valid       (rel_valid),
+      .rel_ready       (rel_ready),
+      .rel_desc        (rel_desc),
+      .chain_valid     (chain_valid),
+      .chain_pop       (),
+      .chain_head      ({`TRV_CP_LINE_W{1'b0}}),
+      .chain_tail      ({`TRV_CP_LINE_W{1'b0}}),
+      .chain_nlines    (chain_nlines),
+      .chain_bad       (chain_bad),
+      .link_valid      (),
+      .link_from       (),
+      .link_to         (),
+      .dead_free_valid (),
+      .dead_free_head  (),
+      .dead_free_tail  (),
+      .dead_free_nlines(),
+      .rq_valid        (rq_valid),
+      .rq_id           (),
+      .rq_resp         (),
+      .rq_mode         (),
+      .rq_ones         (),
+      .rq_head         (),
+      .rq_tail         (),
+      .rq_nlines       (),
+      .rq_nbeats       (),
+      .rq_size         (),
+      .rq_offset       (),
+      .rq_pop          (rq_pop),
+      .bq_valid        (bq_valid),
+      .bq_id           (),
+      .bq_resp         (),
+      .bq_pop          (bq_pop),
+      .tag_pending     (tag_pending),
+      .tag_gen         (tag_gen),
+      .owes            (),
+      .trig_cto        (),
+      .ev_cpl_err      ()
+  );
+
+  // Internal state read by the properties
+  wire [TAGS-1:0] alloc_state = u_dut.alloc_reg;
+  wire [TAGS-1:0] answered_state = u_dut.answered_reg;
+  wire [IDX_W-1:0] rq_index = u_dut.rq_index;
+  wire [IDX_W-1:0] bq_index = u_dut.bq_index;
+  wire             bq_config = u_dut.bq_config;
+  wire             retire = u_dut.retire_found;
+  wire [IDX_W-1:0] retire_index = u_dut.retire_index;
+  wire             timeout = u_dut.timeout_fire;
+  wire [IDX_W-1:0] expired_index = u_dut.expired_index;
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  wire             alloc_fire = alloc_valid && alloc_ready;
+  wire [IDX_W-1:0] arrival_index = cpl_end_tag[IDX_W-1:0];
+  wire [GEN_W-1:0] arrival_gen = cpl_end_tag[`TRV_TAG_W-1:IDX_W];
+  wire             arrival = rst_n && cpl_end_valid && cpl_end_ok;
+
+  // The parser passes only completions for a pending tag of the right
+  // generation, and the ordering engine has room for every one of them
+  reg  [      2:0] cpl_count_reg;
+  reg  [       3:0] posted_open_reg;
+
+  always @(*) begin
+    if (arrival) begin
+      assume (tag_pending[arrival_index]);
+      assume (tag_gen[arrival_index*GEN_W+:GEN_W] == arrival_gen);
+      assume (cpl_count_reg < CPL_DEPTH);
+    end
+    assume (!(posted_offer && alloc_valid && alloc_write));
+  end
+
+  // Completions leave the ordering engine in arrival order
+  reg  [`TRV_TAG_W-1:0] cpl_tag_reg[0:CPL_DEPTH-1];
+  wire                  rel_fire = rel_valid && rel_ready;
+  wire [           2:0] cpl_slot = cpl_count_reg - rel_fire;
+
+  assign rel_valid = rst_n && rel_offer && (cpl_count_reg != 3'd0);
+
+  always @(*) begin
+    rel_desc = rel_fields;
+    rel_desc[`TRV_IBD_TAG] = cpl_tag_reg[0];
+  end
+
+  integer k;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_count_reg <= 3'd0;
+    end else begin
+      cpl_count_reg <= cpl_count_reg + arrival - rel_fire;
+      if (rel_fire) begin
+        for (k = 0; k < CPL_DEPTH - 1; k = k + 1) begin
+          cpl_tag_reg[k] <= cpl_tag_reg[k+1];
+        end
+      end
+      if (arrival) begin
+        cpl_tag_reg[cpl_slot] <= cpl_end_tag;
+      end
+    end
+  end
+
+  // Answers are taken only when offered, posted writes only when there is room
+  assign rq_pop      = rq_take && rq_valid;
+  assign bq_pop      = bq_take && bq_valid;
+  assign posted_push = posted_offer && posted_space;
+  assign posted_done = posted_done_offer && (posted_open_reg != 4'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      posted_open_reg <= 4'd0;
+    end else begin
+      posted_open_reg <= posted_open_reg + posted_push - posted_done;
+    end
+  end
+
+  // ==========================================================================
+  // Watched allocation
+  // ==========================================================================
+  reg             watch_reg;
+  reg [IDX_W-1:0] watch_index_reg;
+  reg             watch_read_reg;
+  reg [      1:0] answers_reg;
+  reg [      2:0] pending_reg;
+  reg             flushed_reg;
+  reg             answered_prev_reg;
+  reg             cause_prev_reg;
+  reg             dead_reg;
+
+  wire watch_start = watch_pick && !watch_reg && alloc_fire;
+  wire [IDX_W-1:0] alloc_index = alloc_tag[IDX_W-1:0];
+  wire rel_index_hit = rel_fire && (cpl_tag_reg[0][IDX_W-1:0] == watch_index_reg);
+  wire arrival_hit = arrival && (arrival_index == watch_index_reg);
+  wire delivered = (rq_pop && (rq_index == watch_index_reg) && watch_read_reg)
+                   || (bq_pop && bq_config && (bq_index == watch_index_reg) && !watch_read_reg);
+  wire retired = retire && (retire_index == watch_index_reg);
+  wire cause = flush || (timeout && (expired_index == watch_index_reg)) || rel_index_hit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watch_reg <= 1'b0;
+    end else if (watch_start) begin
+      watch_reg         <= 1'b1;
+      watch_index_reg   <= alloc_index;
+      watch_read_reg    <= !alloc_write;
+      answers_reg       <= 2'd0;
+      pending_reg       <= 3'd0;
+      flushed_reg       <= 1'b0;
+      answered_prev_reg <= 1'b0;
+      cause_prev_reg    <= 1'b0;
+      dead_reg          <= 1'b0;
+    end else if (watch_reg) begin
+      dead_reg          <= dead_reg || (flush && (pending_reg != 3'd0));
+      if (retired) begin
+        watch_reg <= 1'b0;
+      end
+      answers_reg       <= answers_reg + delivered;
+      pending_reg       <= pending_reg + arrival_hit - rel_index_hit;
+      flushed_reg       <= flush && !answered_state[watch_index_reg];
+      answered_prev_reg <= answered_state[watch_index_reg];
+      cause_prev_reg    <= cause;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n && watch_reg) begin
+      // Answered once, freed once answered and nothing more is due
+      if (delivered) begin
+        assert (answers_reg == 2'd0);
+      end
+      if (retired) begin
+        assert (answers_reg == 2'd1);
+        assert (pending_reg == 3'd0);
+      end
+
+      // The answer comes from a release, a timeout or the flush
+      if (answered_state[watch_index_reg] && !answered_prev_reg) begin
+        assert (cause_prev_reg);
+      end
+
+      // The flush answers at once
+      if (flushed_reg) begin
+        assert (answered_state[watch_index_reg]);
+      end
+
+      // The tag stays allocated while it is watched
+      assert (alloc_state[watch_index_reg]);
+    end
+  end
+
+  // Reachability of the flush of a completion still queued, and of the
+  // release of that tag afterwards
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (watch_reg && flush && (pending_reg != 3'd0));
+      cover (watch_reg && retired && dead_reg);
+    end
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+[tasks]
+commit
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I. --top trv_regs_fv trv_regs_fv.sv trv_regs.v trv_regs_port.v
+prep -top trv_regs_fv
+memory_map
+opt -fast
+splitnets -driver
+select -set coi t:$check t:$assert t:$assume t:$cover %u %u %u %ci*
+delete t:* @coi %d
+opt_clean -purge
+
+[files]
+trv_regs_fv.sv
+../../rtl/trv_defs.vh
+../../rtl/trv_regs.v
+../../rtl/trv_regs_port.v
