@@ -83,7 +83,17 @@ with random initial state (each test prints its figures as `FIGURE` lines).
 
 The Murphi models (`make model`) explore 2.26 million states (message level)
 and 3.01 million states (epoch pipeline) with no error, in about 2 and 3
-minutes. The mutant table holds 30 one-line faults across the units. `make
+minutes. `make formal` runs six SymbiYosys proofs, all passing in about 13 minutes.
+At two ports and four writes outstanding per master, no read, completion,
+MSI or INTx is released before the earlier writes it waits for. Posted
+writes progress within 6 cycles while non-posted traffic is blocked. These
+two properties are bounded at 10 cycles. At 32 tags, every tag is answered
+at most once and freed only when answered with no completion queued, bounded
+at 15 cycles. A commit changes the active set only as a whole, which is
+proved by 4-step induction. `doc/formal.rst` gives each property with its
+assumptions.
+
+The mutant table holds 30 one-line faults across the units. `make
 mutants-ci` runs the 17 of trv_ord and trv_obreq against their unit
 testbenches: 15 are killed, and the other two are waived as equivalent with
 their reasons in `dv/mutants/waived.txt`.
@@ -105,5 +115,5 @@ or exercised, or a weakness found by review, with its reason.
 | Malformed non-posted TLPs do not return their non-posted credits | trv_tlrx has no non-posted credit return path. The credits come back at the next link-up. |
 | Bus master enable and memory space enable are not enforced | The bits are stored and read back only. |
 | Mutants of trv_tlrx, trv_dmaw, trv_dmar, trv_fc, trv_ctn and trv_regs are not run in CI | These units have no unit testbench yet, and their top-level tests are not complete. |
-| Formal proofs, coverage | Not yet part of CI. |
+| Formal proofs and coverage are not part of CI | The proofs take about 13 minutes and are bounded at 10 cycles for trv_ord, so the 32-epoch ring is never full in them. The tag proof runs at 32 tags because the tag count is not a build option. Coverage is not yet measured. |
 | Synthesis at 425 MHz (`make synth`) | Not yet run to completion. |
