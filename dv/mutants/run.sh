@@ -41,11 +41,18 @@ run_mutant() {
     echo "NOBUILD" >"$dir/result"
     return
   fi
-  (cd "$dir/build" && timeout 600 "$bin" +TEST="$name" +SEED="$seed" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" >test.log 2>&1)
+  local rc=0
+  (cd "$dir/build" && timeout 600 "$bin" +TEST="$name" +SEED="$seed" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" >test.log 2>&1) || rc=$?
+  # Only a failure the testbench reports is a kill, its cycle watchdog included.
+  # A wall-clock time-out or a run that never started is not.
   if grep -q "$pass_line" "$dir/build/test.log"; then
     echo "SURVIVED" >"$dir/result"
-  else
+  elif [ $rc = 124 ]; then
+    echo "TIMEOUT" >"$dir/result"
+  elif grep -q -E "^TEST $name FAILED|^FAIL $name|%Error|Assertion failed" "$dir/build/test.log"; then
     echo "KILLED" >"$dir/result"
+  else
+    echo "NORESULT" >"$dir/result"
   fi
 }
 export -f run_mutant
