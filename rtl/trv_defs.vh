@@ -41,7 +41,11 @@
 // ----------------------------------------------------------------------------
 // Sizes
 // ----------------------------------------------------------------------------
+// Tag index and epoch widths can be set smaller on the command line for the
+// formal proofs. The product is built with the values below.
+`ifndef TRV_TAG_IDX_W
 `define TRV_TAG_IDX_W       5
+`endif
 `define TRV_TAG_GEN_W       3
 `define TRV_TAG_W           8
 `define TRV_PB_LINES        128
@@ -53,9 +57,13 @@
 `define TRV_ROB_LINE_W      9
 `define TRV_AR_SLOTS        64
 `define TRV_AR_SLOT_W       6
+`ifndef TRV_WR_OUTSTANDING
 `define TRV_WR_OUTSTANDING  128
-`define TRV_EPOCHS          32
+`endif
+`ifndef TRV_EPOCH_W
 `define TRV_EPOCH_W         5
+`endif
+`define TRV_EPOCHS          (1 << `TRV_EPOCH_W)
 `define TRV_STREAMS         4
 `define TRV_STREAM_W        2
 `define TRV_TXP_LINES       64
