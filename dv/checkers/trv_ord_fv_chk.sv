@@ -87,8 +87,8 @@ module trv_ord_fv_chk #(
   int unsigned oldest_stream[4];
   bit          complete_flag[RING];
   bit [1:0]    stream_of[RING];
-  bit [4:0]    epoch_of[RING];
-  bit [4:0]    counted_in[RING];
+  bit [`TRV_EPOCH_W-1:0] epoch_of[RING];
+  bit [`TRV_EPOCH_W-1:0] counted_in[RING];
   int unsigned flight[`TRV_EPOCHS*`TRV_STREAMS];
   logic [`TRV_EPOCHS*`TRV_STREAMS-1:0] flight_nz;
   int unsigned dest_busy[DESTS];

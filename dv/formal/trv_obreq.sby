@@ -4,15 +4,16 @@ cover
 
 [options]
 tags: mode bmc
-tags: depth 15
+tags: depth 20
 cover: mode cover
-cover: depth 20
+cover: depth 12
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I. --top trv_obreq_fv trv_obreq_fv.sv trv_obreq_tags.v trv_fifo.v
+read_slang -I. -D TRV_TAG_IDX_W=2 --top trv_obreq_fv trv_obreq_fv.sv trv_obreq_tags.v trv_fifo.v
 prep -top trv_obreq_fv
 memory_map
 opt -fast

@@ -46,6 +46,7 @@ module trv_obreq_fv #(
   localparam TAGS = 1 << `TRV_TAG_IDX_W;
   localparam IDX_W = `TRV_TAG_IDX_W;
   localparam GEN_W = `TRV_TAG_GEN_W;
+  localparam UPPER_W = `TRV_TAG_W - IDX_W;
 
   // ==========================================================================
   // Reset for the first cycle only
@@ -152,7 +153,7 @@ module trv_obreq_fv #(
   // ==========================================================================
   wire             alloc_fire = alloc_valid && alloc_ready;
   wire [IDX_W-1:0] arrival_index = cpl_end_tag[IDX_W-1:0];
-  wire [GEN_W-1:0] arrival_gen = cpl_end_tag[`TRV_TAG_W-1:IDX_W];
+  wire [UPPER_W-1:0] arrival_upper = cpl_end_tag[`TRV_TAG_W-1:IDX_W];
   wire             arrival = rst_n && cpl_end_valid && cpl_end_ok;
 
   // The parser passes only completions for a pending tag of the right
@@ -163,7 +164,7 @@ module trv_obreq_fv #(
   always @(*) begin
     if (arrival) begin
       assume (tag_pending[arrival_index]);
-      assume (tag_gen[arrival_index*GEN_W+:GEN_W] == arrival_gen);
+      assume (arrival_upper == tag_gen[arrival_index*GEN_W+:GEN_W]);
       assume (cpl_count_reg < CPL_DEPTH);
     end
     assume (!(posted_offer && alloc_valid && alloc_write));
@@ -289,12 +290,20 @@ module trv_obreq_fv #(
     end
   end
 
-  // Reachability of the flush of a completion still queued, and of the
-  // release of that tag afterwards
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
+      // Every tag of the port allocated at once
+      cover (alloc_state == {TAGS{1'b1}});
+
+      // Flush of a completion still queued, then the release of that tag
       cover (watch_reg && flush && (pending_reg != 3'd0));
       cover (watch_reg && retired && dead_reg);
+
+      // A timeout answer for the watched tag
+      cover (watch_reg && timeout && (expired_index == watch_index_reg));
     end
   end
 

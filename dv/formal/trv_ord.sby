@@ -2,20 +2,27 @@
 order
 progress
 counts
+cover
 
 [options]
-mode bmc
-order: depth 10
-progress: depth 10
-counts: depth 8
+order: mode bmc
+order: depth 14
+progress: mode bmc
+progress: depth 14
+counts: mode bmc
+counts: depth 12
+cover: mode cover
+cover: depth 14
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-order: read_slang -I. --top trv_ord_fv trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
-progress: read_slang -I. --top trv_ord_fv -G NP_BLOCKED=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
-counts: read_slang -I. --top trv_ord_fv -G COUNTS=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+order: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+cover: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+progress: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G NP_BLOCKED=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+counts: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G COUNTS=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
 prep -top trv_ord_fv
 memory_map
 opt -fast

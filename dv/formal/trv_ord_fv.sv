@@ -249,7 +249,7 @@ module trv_ord_fv #(
       reg  [     IDS-1:0]  busy_reg;
       reg  [          1:0] stream_reg [0:IDS-1];
       reg  [          1:0] dest_reg   [0:IDS-1];
-      reg  [          4:0] epoch_reg  [0:IDS-1];
+      reg  [`TRV_EPOCH_W-1:0] epoch_reg [0:IDS-1];
       reg  [          5:0] np_count_reg;
       reg  [          5:0] cpl_count_reg;
       reg  [          3:0] intx_count_reg;
@@ -427,6 +427,7 @@ module trv_ord_fv #(
         wire                     take;
         wire [            W-1:0] desc;
         wire [             15:0] desc_rid;
+        wire [              4:0] desc_epoch;
         wire                     complete;
         reg  [              2:0] count_reg;
         reg  [         ID_W-1:0] id_reg     [0:OUTSTANDING-1];
@@ -440,6 +441,7 @@ module trv_ord_fv #(
         assign take        = (m == 0) ? dq_pop[0] : dq_pop[1];
         assign desc        = (m == 0) ? wr0_desc[p*W+:W] : wr1_desc[p*W+:W];
         assign desc_rid    = desc[`TRV_IBD_RID];
+        assign desc_epoch  = desc[`TRV_IBD_EPOCH];
         assign complete    = (m == 0) ? (wc0_valid && (wc0_port == p)) : (wc1_valid && (wc1_port == p));
         assign head_id     = id_reg[0];
         assign head_epoch  = epoch_reg[0];
@@ -461,7 +463,7 @@ module trv_ord_fv #(
             end
             if (take) begin
               id_reg[slot]    <= desc[ID_W-1:0];
-              epoch_reg[slot] <= desc[`TRV_IBD_EPOCH];
+              epoch_reg[slot] <= desc_epoch[`TRV_EPOCH_W-1:0];
               strm_reg[slot]  <= desc_rid[1:0];
             end
           end
@@ -634,6 +636,22 @@ module trv_ord_fv #(
   always @(posedge clk) begin
     if (rst_n) begin
       assert (!waiting || (watch_age_reg < WAIT_LIMIT));
+    end
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Full epoch ring holding an enqueue
+      cover (ibd_valid[0] && u_dut.g_port[0].u_rx.enq_hold);
+
+      // Four writes outstanding on a master
+      cover (outstanding0 == OUTSTANDING);
+
+      // The watched barrier offered after its writes complete
+      cover (watch_offer && (watch_kind_reg != KIND_WR) && (watch_kind_reg != KIND_PEER));
     end
   end
 

@@ -1,15 +1,19 @@
 [tasks]
 commit
+cover
 
 [options]
-mode prove
-depth 4
+commit: mode prove
+commit: depth 4
+cover: mode cover
+cover: depth 10
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I. --top trv_regs_fv trv_regs_fv.sv trv_regs.v trv_regs_port.v
+read_slang -I. --top trv_regs_fv trv_regs_fv.sv trv_regs.v trv_regs_port.v trv_obreq_decode.v
 prep -top trv_regs_fv
 memory_map
 opt -fast
@@ -21,5 +25,7 @@ opt_clean -purge
 [files]
 trv_regs_fv.sv
 ../../rtl/trv_defs.vh
+../../rtl/trv_obreq_defs.vh
 ../../rtl/trv_regs.v
 ../../rtl/trv_regs_port.v
+../../rtl/trv_obreq_decode.v

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
 
 module trv_regs_fv (
     input wire clk,
@@ -22,9 +23,24 @@ module trv_regs_fv (
     input wire [                3:0] cfg_req_be,
     input wire [               31:0] cfg_req_data,
 
+    // s_axi address channels and decoded request consumers
+    input wire                     ar_valid,
+    input wire [  `TRV_S_ID_W-1:0] ar_id,
+    input wire [`TRV_S_ADDR_W-1:0] ar_addr,
+    input wire [              7:0] ar_len,
+    input wire [              2:0] ar_size,
+    input wire [              1:0] ar_burst,
+    input wire                     ar_cmd_ready,
+    input wire                     aw_valid,
+    input wire [  `TRV_S_ID_W-1:0] aw_id,
+    input wire [`TRV_S_ADDR_W-1:0] aw_addr,
+    input wire [              7:0] aw_len,
+    input wire [              2:0] aw_size,
+    input wire [              1:0] aw_burst,
+    input wire                     aw_cmd_ready,
+
     // Quiesce and status from the other units
     input wire [                  1:0] quiesce_rx,
-    input wire                         quiesce_ob,
     input wire [                  1:0] link_up,
     input wire [2*`TRV_CTN_STATE_W-1:0] ctn_state,
     input wire [     2*`TRV_TRIG_W-1:0] ctn_cause,
@@ -57,8 +73,10 @@ module trv_regs_fv (
   // Unit under proof
   // ==========================================================================
   wire [2*W-1:0] cfg_all;
+  wire [   19:0] ecam_base;
   wire           commit_pending;
   wire [    1:0] commit;
+  wire           quiesce_ob;
 
   trv_regs #(
       .NUM_PORTS(2)
@@ -85,7 +103,7 @@ module trv_regs_fv (
       .cfg_rsp_valid    (),
       .cfg_rsp_data     (),
       .cfg_all          (cfg_all),
-      .ecam_base        (),
+      .ecam_base        (ecam_base),
       .commit_pending   (commit_pending),
       .quiesce_rx       (quiesce_rx),
       .quiesce_ob       (quiesce_ob),
@@ -108,6 +126,123 @@ module trv_regs_fv (
       .irq_err          (),
       .irq_intx         ()
   );
+
+  // ==========================================================================
+  // Outbound address decoders
+  // ==========================================================================
+  // Wired as in trv_obreq: new requests wait while a commit is pending, and
+  // the block is quiet only when both decoders are empty.
+  wire ar_busy;
+  wire aw_busy;
+
+  assign quiesce_ob = rst_n && !ar_busy && !aw_busy;
+
+  trv_obreq_decode #(
+      .NUM_PORTS(2),
+      .IS_READ  (1)
+  ) u_ar_decode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_all  (cfg_all),
+      .ecam_base(ecam_base),
+      .hold     (commit_pending),
+      .in_valid (ar_valid),
+      .in_ready (),
+      .in_id    (ar_id),
+      .in_addr  (ar_addr),
+      .in_len   (ar_len),
+      .in_size  (ar_size),
+      .in_burst (ar_burst),
+      .out_valid(),
+      .out_ready(ar_cmd_ready),
+      .out_cmd  (),
+      .busy     (ar_busy)
+  );
+
+  trv_obreq_decode #(
+      .NUM_PORTS(2),
+      .IS_READ  (0)
+  ) u_aw_decode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_all  (cfg_all),
+      .ecam_base(ecam_base),
+      .hold     (commit_pending),
+      .in_valid (aw_valid),
+      .in_ready (),
+      .in_id    (aw_id),
+      .in_addr  (aw_addr),
+      .in_len   (aw_len),
+      .in_size  (aw_size),
+      .in_burst (aw_burst),
+      .out_valid(),
+      .out_ready(aw_cmd_ready),
+      .out_cmd  (),
+      .busy     (aw_busy)
+  );
+
+  // ==========================================================================
+  // Commit count
+  // ==========================================================================
+  // The active sets of every port in a cycle belong to one commit count.
+  // The address decoders read the sets of both ports.
+  reg  [3:0] commits_reg;
+  wire [3:0] commits_next = commits_reg + {3'd0, (commit != 2'b00)};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commits_reg <= 4'd0;
+    end else begin
+      commits_reg <= commits_next;
+    end
+  end
+
+  // ==========================================================================
+  // Properties of the decoders
+  // ==========================================================================
+  // A request is decoded against one commit count, from its first stage to
+  // the cycle it leaves the second.
+  genvar d;
+  generate
+    for (d = 0; d < 2; d = d + 1) begin : g_decode
+      wire      s1_load;
+      wire      s1_advance;
+      wire      s1_valid;
+      wire      s2_valid;
+      reg [3:0] s1_count_reg;
+      reg [3:0] s2_count_reg;
+
+      if (d == 0) begin : g_read
+        assign s1_load    = u_ar_decode.s1_load;
+        assign s1_advance = u_ar_decode.s1_advance;
+        assign s1_valid   = u_ar_decode.s1_valid_reg;
+        assign s2_valid   = u_ar_decode.s2_valid_reg;
+      end else begin : g_write
+        assign s1_load    = u_aw_decode.s1_load;
+        assign s1_advance = u_aw_decode.s1_advance;
+        assign s1_valid   = u_aw_decode.s1_valid_reg;
+        assign s2_valid   = u_aw_decode.s2_valid_reg;
+      end
+
+      always @(posedge clk) begin
+        if (s1_load) begin
+          s1_count_reg <= commits_next;
+        end
+        if (s1_advance) begin
+          s2_count_reg <= s1_count_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst_n && s1_valid) begin
+          assert (s1_count_reg == commits_reg);
+        end
+        if (rst_n && s2_valid) begin
+          assert (s2_count_reg == commits_reg);
+        end
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Properties per port
@@ -148,5 +283,18 @@ module trv_regs_fv (
       end
     end
   endgenerate
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // A commit while a read request waits at the decoder
+      cover ((commit != 2'b00) && ar_valid);
+
+      // A read decoded under the sets of a later commit
+      cover (u_ar_decode.s2_valid_reg && (commits_reg != 4'd0));
+    end
+  end
 
 endmodule
