@@ -43,8 +43,8 @@ lint:
 # ----------------------------------------------------------------------------
 # Unit testbenches of the hardest units
 # ----------------------------------------------------------------------------
-UNIT_TESTS := unit:trv_ord_tb:1 unit:trv_obreq_tb:1
-UNIT_BINS  := $(BUILD)/unit/trv_ord_tb/Vsim $(BUILD)/unit/trv_obreq_tb/Vsim
+UNIT_TESTS := unit:trv_ord_tb:1 unit:trv_ord_tb_e4:1 unit:trv_obreq_tb:1
+UNIT_BINS  := $(BUILD)/unit/trv_ord_tb/Vsim $(BUILD)/unit/trv_ord_tb_e4/Vsim $(BUILD)/unit/trv_obreq_tb/Vsim
 UNIT_CHK   := dv/checkers/trv_fifo_chk.sv dv/checkers/trv_fifo_bind.sv \
               dv/checkers/trv_ram_1r1w_chk.sv dv/checkers/trv_ram_1r1w_bind.sv
 BLOCKS     := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v
@@ -74,6 +74,13 @@ $(BUILD)/unit/trv_ord_tb/Vsim: FORCE
 	@echo "verilator: building trv_ord_tb, log in $(@D)/build.log"
 	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_ord_tb \
 	  --Mdir $(@D)/obj -o ../Vsim $(ORD_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
+
+# The ordering bench again with the 4-epoch ring of the formal proofs
+$(BUILD)/unit/trv_ord_tb_e4/Vsim: FORCE
+	@mkdir -p $(@D)
+	@echo "verilator: building trv_ord_tb at 4 epochs, log in $(@D)/build.log"
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_ord_tb \
+	  +define+TRV_EPOCH_W=2 --Mdir $(@D)/obj -o ../Vsim $(ORD_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 $(BUILD)/unit/trv_obreq_tb/Vsim: FORCE
 	@mkdir -p $(@D)

@@ -127,13 +127,21 @@ CPLH      infinite     Completion space reserved at request issue
 CPLD      infinite     As CPLH
 ========= ============ ===========================================
 
-A posted TLP's credits (one PH, and PD equal to its length in DW divided by 4
-and rounded up) return after the TLP has been disposed of: written to
+Every TLP returns exactly the credits it took, whatever its outcome. A
+posted TLP's credits (one PH, and PD equal to its length field in DW divided
+by 4 and rounded up) return after the TLP has been disposed of: written to
 memory as far as the last W beat, copied to a peer port, or dropped. A
-non-posted TLP's credits return when it leaves the non-posted queue. All
-increments are zero while ``link_up`` is low. A receiver that checks the block
-(the DLL model) must flag any TLP the DLL sends beyond its credits as an
-error of the DLL.
+non-posted TLP's credits (one NPH, and NPD counted the same way) return when
+it leaves the non-posted queue. A malformed non-posted TLP also passes
+through that queue, without any other effect, so its credits return behind
+those of the non-posted TLPs received before it. A prefixed TLP is counted
+in the class of the header that follows its prefix. A TLP whose Fmt and Type
+name no class returns no credits, and neither does a TLP discarded by
+containment, because the advertisement starts again at the next link-up.
+
+All increments are zero while ``link_up`` is low. A receiver that checks the
+block (the DLL model) must flag any TLP the DLL sends beyond its credits as
+an error of the DLL.
 
 4.2 Transmit credits
 --------------------
@@ -181,6 +189,10 @@ or prefetchable window
 MWr inside another port's memory or           Copied to that port's transmit stream when peer-to-peer
 prefetchable window                           is enabled on the receiving port and the target port is
                                               running, otherwise dropped and logged (P2P_DROP)
+MWr while the port's Bus Master Enable is     Dropped and logged (UNSUP_REQ)
+clear
+MRd while the port's Bus Master Enable is     Answered with a UR completion, no memory access
+clear
 MRd (3 DW or 4 DW)                            Read through m_axi, answered with CplD (section 6.4)
 MRd with length 1 and first byte enables 0    Zero-length read: answered with one CplD of one DW, byte count 1, no
                                               memory access, after every earlier write
@@ -196,9 +208,18 @@ vendor and other request types                with a UR completion, no memory ac
 ============================================= ===============================================
 
 A memory write is routed by the first rule that applies in this order:
-the checks of section 6.2, the MSI window, the receiving port's own windows,
-the other ports' windows, and memory. A read that hits any port's window is
-a peer-to-peer non-posted request and is answered with a UR completion.
+the checks of section 6.2, Bus Master Enable, the MSI window, the receiving
+port's own windows, the other ports' windows, and memory. A read that passes
+the checks is answered with a UR completion when Bus Master Enable is clear,
+and also when it hits any port's window, because it is then a peer-to-peer
+non-posted request.
+
+Bus Master Enable is bit 2 of the command register in the port's root port
+header (section 12.3) and is taken from the active set, so it changes at a
+commit. It covers memory requests only. Messages, including INTx and the
+error messages, and completions are handled the same way whatever its
+value. MSI and MSI-X writes are memory writes and are dropped while it is
+clear.
 
 Windows are inclusive ranges. The memory window is
 ``[MEM_BASE << 20, (MEM_LIMIT << 20) | 0xFFFFF]`` in the 32-bit space, the

@@ -134,16 +134,36 @@ A chain is disposed of exactly once, with a one-cycle pulse of
 itself for messages and dropped TLPs at eop. A disposal returns its lines and
 one posted header credit plus PD data credits through ``ret_ph`` and ``ret_pd``
 to trv_fc in the same or the next cycle. Up to three disposals can reach one
-port in one cycle.
+port in one cycle. A TLP that trv_tlrx drops can claim up to 256 data
+credits by its length field, so trv_tlrx returns at most 128 of its own data
+credits per cycle and carries the rest into the following cycles. The sum of
+the three disposals then always fits the 8 bits of ``ret_pd``.
+
+The header is decoded in the sop cycle, from the sop beat and the active set
+of that cycle. Every result that depends on the configuration is registered
+with the sop beat: the maximum payload size check, the bus range check, Bus
+Master Enable, the MSI and window hits, the destination, the posted and
+non-posted kinds and the events known from the header. Nothing after the sop
+cycle reads ``cfg_all``. A commit that lands between the sop and the eop of a
+TLP therefore leaves that TLP routed entirely under the old set, and the next
+TLP is routed entirely under the new one. New sops are also held while
+``commit_pending`` is high, so no sop decode shares a cycle with the commit
+edge. The checker assertion ``a_route_held`` checks that the registered
+routing fields change only at a sop. The only other configuration bit on the
+inbound path is the relaxed mode, which trv_ord reads once per TLP at
+enqueue.
 
 4.2 Descriptor hand-off
 -----------------------
 
 trv_tlrx presents a TLP to trv_ord on ``ibd_valid`` only after its eop beat
 has passed every check, in receive order, one TLP at a time. A TLP whose
-descriptor is not yet taken holds the receive stream. Messages, dropped TLPs
-and events never produce a descriptor, except INTx messages (posted, kind
-INTX, no payload).
+descriptor is not yet taken holds the receive stream. Messages, dropped
+posted TLPs and events never produce a descriptor, except INTx messages
+(posted, kind INTX, no payload). Every non-posted TLP produces one. A
+malformed non-posted TLP gets kind DROP (value 2) with its data credits in
+PD, saturated at 63, and only carries its credits through the non-posted
+queue.
 
 Completions split in two. The payload is written to the port's completion
 pool in trv_obreq as it arrives (``cpl_wr_valid``, one address-lane line per
@@ -167,9 +187,17 @@ epoch state described in the ordering specification. Released writes leave on
 ``np``, and released completions on ``rel`` in per-port arrival order. Released
 INTx messages change the port's INTx level through ``intx_valid`` and ``intx``.
 Non-posted credits return on ``ret_nph``/``ret_npd`` when a non-posted TLP
-leaves its queue. A peer write is copied line by line into the target port's
-transmit posted buffer and is complete for its epoch when the copy is
-accepted.
+leaves its queue. A DROP entry is not a barrier and is never shown on
+``np``. It leaves the queue by itself as soon as it reaches the output
+register, which returns its credits. A peer write is copied line by line
+into the target port's transmit posted buffer and is complete for its epoch
+when the copy is accepted.
+
+The epoch ring has ``TRV_EPOCHS`` slots, ``1 << TRV_EPOCH_W``, which is 32 in
+the product. The formal proofs build it with ``+define+TRV_EPOCH_W=2`` (four
+slots), and the trv_ord unit testbench runs at both sizes (``trv_ord_tb`` and
+``trv_ord_tb_e4``). The EPOCH field of the descriptor follows the same
+width.
 
 4.4 trv_dmaw
 ------------
@@ -180,7 +208,9 @@ posted buffer. It never reads one port's buffer for both masters at once.
 When a B arrives it reports ``wcM_valid`` with the port, epoch and stream of
 the write (one report per master per cycle). B responses with one AWID
 return in order, so a FIFO per master and port holds the epoch and stream of
-each write in flight.
+each write in flight. Each master keeps at most ``TRV_WR_OUTSTANDING`` writes
+outstanding (128). Like the epoch ring, it can be set smaller with a
+``+define+`` for the formal proofs.
 
 4.5 trv_dmar
 ------------

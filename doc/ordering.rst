@@ -48,7 +48,9 @@ P0, P1              writes and MSI-window       trv_dmaw, master 0 / master 1
                     writes for that master
 PP                  peer writes (all targets)   peer copy to the target's transmit
                                                 queue, accepted in order
-NP                  reads (MRd)                 trv_dmar
+NP                  reads (MRd), unsupported    trv_dmar (a malformed TLP leaves
+                    and malformed non-posted    by itself and only returns its
+                    requests                    credits)
 CPL                 completion descriptors      trv_obreq (answers s_axi)
 INTX                Assert/Deassert_INTx        INTx level of the port
 ==================  ==========================  ====================================
@@ -117,7 +119,9 @@ INTx                the INTx level changes
 3.1 Per-port state
 ------------------
 
-Each port keeps the registers listed in the following table (32 epochs, 4
+The ring has ``E = 1 << TRV_EPOCH_W`` slots. The product is built with
+``E = 32``, and the formal proofs with ``E = 4``. Each port keeps the
+registers listed in the following table (given for 32 epochs and 4
 streams). All of them are flops, read and written in one cycle.
 
 ===================  ===================  ======================================
@@ -165,7 +169,7 @@ At enqueue of TLP ``X`` (registered values only):
 * ``bar = barrier(X)`` by the table of section 2.2, using ``dcnt``.
 * ``close = bar & |nz[cur[4:0]][*]`` (the open epoch has a write in flight,
   of any stream).
-* ``full = ((cur - old) mod 256 == 31)``.
+* ``full = ((cur - old) mod 256 == E - 1)``.
 * ``hold = close & full``: ``X`` stays at the enqueue stage, and so does every
   TLP behind it.
 * Otherwise ``X`` enters its queue with ``bseq = close ? cur + 1 : cur``;
@@ -185,11 +189,11 @@ For a barrier entry with boundary ``b`` and stream mask ``M``, with
 
     released = !bar
              | d == 0                              (all earlier epochs retired)
-             | d >= 32                             (old has passed b)
-             | AND over k in [0, d) of ((nz[(old + k) mod 32] & M) == 0)
+             | d >= E                              (old has passed b)
+             | AND over k in [0, d) of ((nz[(old + k) mod E] & M) == 0)
 
-In hardware the last term is a 32-bit window mask, slots ``old[4:0]`` up to
-``b[4:0] - 1`` with wrap, ANDed with ``|(nz[e] & M)`` per slot and
+In hardware the last term is an E-bit window mask, slots ``old mod E`` up
+to ``(b - 1) mod E`` with wrap, ANDed with ``|(nz[e] & M)`` per slot and
 OR-reduced. A non-IDO barrier needs only ``d == 0``, one cycle after the last
 epoch before it retires; the window term gives the release in the cycle after
 the last decrement and is what IDO needs.
@@ -198,8 +202,8 @@ the last decrement and is what IDO needs.
 ------------------------
 
 ``old`` advances by one when ``old != cur`` and ``nz[old[4:0]][*]`` is all
-zero: at most one epoch retires per cycle. A full ring (31 closed epochs plus
-the open one) holds only a TLP that must close; it enters in the cycle after
+zero: at most one epoch retires per cycle. A full ring (E - 1 closed epochs
+plus the open one) holds only a TLP that must close; it enters in the cycle after
 the oldest epoch retires, at most one B latency later. Writes, RO TLPs and
 barriers that find the open epoch empty enter a full ring without waiting.
 

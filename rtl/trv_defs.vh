@@ -185,7 +185,7 @@
 `define TRV_IBD_BYTECNT         147:135
 `define TRV_IBD_LOWADDR         154:148
 `define TRV_IBD_INTX            157:155
-`define TRV_IBD_EPOCH           162:158
+`define TRV_IBD_EPOCH           (157 + `TRV_EPOCH_W):158
 `define TRV_IBD_PD              168:163
 `define TRV_IBD_TAIL            175:169
 `define TRV_IBD_DATA            176

@@ -47,6 +47,7 @@ module trv_ord_epoch (
   localparam SEQ_W = 8;
   localparam DESTS = 3;
   localparam DEST_PEER = 2;
+  localparam [SEQ_W-1:0] RING_LAST = EPOCHS - 1;
 
   // ==========================================================================
   // State
@@ -91,11 +92,11 @@ module trv_ord_epoch (
   assign enq_barrier = enq_barrier_kind || write_barrier;
   assign close = enq_barrier && nz_any[cur_reg[`TRV_EPOCH_W-1:0]];
   assign cur_plus = cur_reg + 1'b1;
-  assign full = ((cur_reg - old_reg) == 8'd31);
+  assign full = ((cur_reg - old_reg) == RING_LAST);
   assign enq_hold = close && full;
   assign enq_bseq = close ? cur_plus : cur_reg;
   assign enq_ep = enq_bseq[`TRV_EPOCH_W-1:0];
-  assign enq_smask = enq_ido ? (4'b0001 << enq_stream) : {STREAMS{1'b1}};
+  assign enq_smask = enq_ido ? ({{(STREAMS - 1) {1'b0}}, 1'b1} << enq_stream) : {STREAMS{1'b1}};
 
   // ==========================================================================
   // Sequence pointers

@@ -306,9 +306,9 @@ module trv_ord_peer #(
 
   // Fields the rebuilt header and the chain do not need
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, desc[`TRV_IBD_DATA], desc[`TRV_IBD_STATUS], desc[`TRV_IBD_BYTECNT], desc[`TRV_IBD_LOWADDR],
-                     desc[`TRV_IBD_INTX], desc[`TRV_IBD_CLASS], desc[`TRV_IBD_KIND], desc[`TRV_IBD_W-1:177],
-                     d_addr[1:0], d_total_dw[10:8], d_dest[2], d_rid[15:2], fifo_in_ready};
+  // The whole descriptor is listed because a smaller epoch ring leaves
+  // reserved bits above the EPOCH field.
+  wire unused_ok = &{1'b0, desc, d_addr[1:0], d_total_dw[10:8], d_dest[2], d_rid[15:2], fifo_in_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -61,26 +61,41 @@ module trv_ord_rx (
   // ==========================================================================
   // Sizes
   // ==========================================================================
+  // One posted slot and one non-posted entry per advertised header credit
   localparam SLOTS = 32;
-  localparam SLOT_W = 5;
+  localparam SLOT_W = $clog2(SLOTS);
   localparam NP_DEPTH = 32;
-  localparam NP_PTR_W = 5;
+  localparam NP_PTR_W = $clog2(NP_DEPTH);
   localparam CPL_DEPTH = 32;
-  localparam CPL_PTR_W = 5;
-  localparam CPL_W = 10 + 16 + 8 + 3 + 4 + 2 + 3 + 13 + 7 + 6 + 1;
+  localparam CPL_PTR_W = $clog2(CPL_DEPTH);
+
+  // Completion entry fields
+  localparam LEN_W = 10;
+  localparam RID_W = 16;
+  localparam TC_W = 3;
+  localparam ATTR_W = 4;
+  localparam CLASS_W = 2;
+  localparam STATUS_W = 3;
+  localparam BYTECNT_W = 13;
+  localparam LOWADDR_W = 7;
+  localparam PD_W = 6;
+  localparam CPL_W = LEN_W + RID_W + `TRV_TAG_W + TC_W + ATTR_W + CLASS_W + STATUS_W + BYTECNT_W +
+                     LOWADDR_W + PD_W + 1;
   localparam INTX_DEPTH = 4;
-  localparam INTX_PTR_W = 2;
+  localparam INTX_PTR_W = $clog2(INTX_DEPTH);
   localparam SEQ_W = 8;
+  localparam [SEQ_W-1:0] RING = `TRV_EPOCHS;
   localparam NZ_W = `TRV_EPOCHS * `TRV_STREAMS;
   localparam META_W = 1 + SEQ_W + `TRV_STREAMS;
   localparam DESTS = 3;
   localparam DEST_PEER = 2;
+  localparam [2:0] NK_DROP = 3'd2;
 
   // ==========================================================================
   // Release condition
   // ==========================================================================
   // A barrier waits for the epochs from old up to its boundary. A distance
-  // of 32 or more means old has already passed it.
+  // of a whole ring or more means old has already passed it.
   function release_ok;
     input [META_W-1:0] meta;
     input [SEQ_W-1:0] old;
@@ -95,7 +110,7 @@ module trv_ord_rx (
       {bar, bseq, smask} = meta;
       distance = bseq - old;
       release_ok = 1'b1;
-      if (bar && (distance != {SEQ_W{1'b0}}) && (distance < 8'd32)) begin
+      if (bar && (distance != {SEQ_W{1'b0}}) && (distance < RING)) begin
         for (e = 0; e < `TRV_EPOCHS; e = e + 1) begin
           offset = e[`TRV_EPOCH_W-1:0] - old[`TRV_EPOCH_W-1:0];
           if ((offset < distance[`TRV_EPOCH_W-1:0]) && ((nz[e*`TRV_STREAMS+:`TRV_STREAMS] & smask) != 0)) begin
@@ -118,6 +133,7 @@ module trv_ord_rx (
   wire                    in_msi;
   wire                    in_write;
   wire                    in_np;
+  wire                    in_drop;
   wire                    in_cpl;
   wire                    in_ro;
   wire [             1:0] in_dest_index;
@@ -145,9 +161,10 @@ module trv_ord_rx (
   assign in_msi          = in_posted && (in_kind == `TRV_PK_MSI);
   assign in_write        = in_posted && !in_intx;
   assign in_np           = (in_class == `TRV_CLASS_NP);
+  assign in_drop         = in_np && (in_kind == NK_DROP);
   assign in_cpl          = (in_class == `TRV_CLASS_CPL);
   assign in_dest_index   = in_dest[`TRV_DEST_PEER_BIT] ? DEST_PEER[1:0] : {1'b0, in_dest[0]};
-  assign in_barrier_kind = in_np || in_intx || ((in_cpl || in_msi) && !in_ro);
+  assign in_barrier_kind = (in_np && !in_drop) || in_intx || ((in_cpl || in_msi) && !in_ro);
 
   assign ibd_ready       = rst_n && class_room && !enq_hold;
   assign enq             = ibd_valid && ibd_ready;
@@ -368,15 +385,18 @@ module trv_ord_rx (
   wire                  np_advance;
   wire                  np_read;
   wire                  np_take;
+  wire                  np_out_drop;
+  wire                  np_leave;
   wire [`TRV_IBD_W-1:0] np_word;
 
   assign np_push = enq && in_np;
   assign np_take = np_valid && np_ready;
+  assign np_leave = np_take || (np_out_valid_reg && np_out_drop);
   assign np_check_valid = (np_rel_reg != np_wr_reg);
   assign np_advance = (np_check_valid && release_ok(
       np_meta_reg[np_rel_reg[NP_PTR_W-1:0]], old_seq, nonzero
   )) || (np_push && !np_check_valid && enq_release_now);
-  assign np_read = rst_n && (np_rd_reg != np_rel_reg) && (!np_out_valid_reg || np_take);
+  assign np_read = rst_n && (np_rd_reg != np_rel_reg) && (!np_out_valid_reg || np_leave);
 
   trv_ram_1r1w #(
       .DEPTH (NP_DEPTH),
@@ -408,7 +428,7 @@ module trv_ord_rx (
       if (np_read) begin
         np_rd_reg <= np_rd_reg + 1'b1;
       end
-      np_out_valid_reg <= np_read || (np_out_valid_reg && !np_take);
+      np_out_valid_reg <= np_read || (np_out_valid_reg && !np_leave);
     end
   end
 
@@ -418,10 +438,12 @@ module trv_ord_rx (
     end
   end
 
-  assign np_valid = rst_n && np_out_valid_reg;
-  assign np_desc  = np_word;
-  assign ret_nph  = np_take;
-  assign ret_npd  = np_take ? np_word[`TRV_IBD_PD] : 6'd0;
+  // A drop entry leaves the queue by itself and only returns its credits
+  assign np_out_drop = (np_word[`TRV_IBD_KIND] == NK_DROP);
+  assign np_valid    = rst_n && np_out_valid_reg && !np_out_drop;
+  assign np_desc     = np_word;
+  assign ret_nph     = np_leave;
+  assign ret_npd     = np_leave ? np_word[`TRV_IBD_PD] : 6'd0;
 
   // ==========================================================================
   // Completion queue

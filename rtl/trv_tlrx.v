@@ -87,7 +87,9 @@ module trv_tlrx #(
   localparam [LINE_W:0] LINE_RESERVE = 4;
   localparam [LINE_W:0] ALL_LINES = `TRV_PB_LINES;
   localparam [6:0] BEAT_MAX = 7'h7f;
-  localparam [8:0] OWN_PD_MAX = 9'd128;
+  localparam [9:0] OWN_PD_MAX = 10'd128;
+  localparam [5:0] NP_PD_MAX = 6'd63;
+  localparam [2:0] NK_DROP = 3'd2;
 
   // ==========================================================================
   // Declarations
@@ -139,9 +141,9 @@ module trv_tlrx #(
   wire                      accept;
   wire                      beat_load;
   wire                      sop_start;
+  wire                      sop_blocked;
   wire                      s1_can_take;
   wire                      lines_ok;
-  wire                      sop_blocked;
   wire                      hdr_dw3;
   wire [          LINE_W:0] free_count;
   wire [        LINE_W-1:0] free_head;
@@ -262,7 +264,10 @@ module trv_tlrx #(
   reg  [               7:0] ret_pd_reg;
   wire                      own_chain_now;
   wire                      own_credit_now;
-  wire [               7:0] own_pd_now;
+  reg  [               9:0] own_pd_pending_reg;
+  wire [               9:0] own_pd_total;
+  wire [               7:0] own_pd_sent;
+  wire [               5:0] np_pd;
   wire                      abort_chain;
 
   // Events
@@ -281,7 +286,7 @@ module trv_tlrx #(
       .NUM_PORTS(NUM_PORTS),
       .PORT_ID  (PORT_ID)
   ) u_decode (
-      .hdr_raw      (s_rx_data[159:0]),
+      .hdr_raw      (s_rx_data[127:0]),
       .cfg_all      (cfg_all),
       .tag_pending  (tag_pending),
       .tag_gen      (tag_gen),
@@ -329,8 +334,8 @@ module trv_tlrx #(
   // Receive stage
   // ==========================================================================
 
-  // New TLPs wait while a commit is pending, so every routing decision is
-  // taken entirely under the old or the new configuration.
+  // New TLPs wait while a commit is pending, so no sop decode shares a cycle
+  // with the commit edge.
   assign sop_blocked = commit_pending && !in_tlp_reg;
   assign lines_ok = (free_count >= LINE_RESERVE);
   assign s_rx_ready  = rst_n && (discard || (s1_can_take && lines_ok && !abort_pending_reg &&
@@ -342,6 +347,8 @@ module trv_tlrx #(
   assign beat_load = accept && !discard && (in_tlp_reg || s_rx_sop);
   assign sop_start = beat_load && !in_tlp_reg;
 
+  // Every decision that reads cfg_all is taken in the sop cycle and held in
+  // the tlp registers, so a commit may land anywhere inside a TLP.
   assign quiesce = commit_pending;
 
   // DW3 of the sop beat belongs to the header of 4DW and prefixed TLPs only
@@ -519,7 +526,7 @@ module trv_tlrx #(
                               (cpl_tag_generation == tlp_tag_reg[`TRV_TAG_W-1:TAG_IDX_W]);
 
   assign desc_posted = tlp_store_reg && !tlp_malformed && peer_ok;
-  assign desc_np = tlp_np_desc_reg && !tlp_malformed;
+  assign desc_np = tlp_np_desc_reg;
   assign desc_cpl = cpl_tag_live && !tlp_malformed;
   assign desc_intx = tlp_intx_msg_reg && !tlp_malformed;
   assign produce_desc = desc_posted || desc_np || desc_cpl || desc_intx;
@@ -591,7 +598,8 @@ module trv_tlrx #(
       ibd_next[`TRV_IBD_FBE]   = tlp_fbe_reg;
       ibd_next[`TRV_IBD_LBE]   = tlp_lbe_reg;
       ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_NP;
-      ibd_next[`TRV_IBD_KIND]  = tlp_np_kind_reg;
+      ibd_next[`TRV_IBD_KIND]  = tlp_malformed ? NK_DROP : tlp_np_kind_reg;
+      ibd_next[`TRV_IBD_PD]    = np_pd;
     end
   end
 
@@ -643,21 +651,28 @@ module trv_tlrx #(
   assign own_chain_now = (final_fire && chain_drop) || abort_chain;
   assign own_credit_now = (final_fire && credit_drop) || (abort_fire && tlp_is_posted_reg);
 
-  // Drops of malformed TLPs longer than 512 bytes return at most 128 data
-  // credits, which keeps the sum of three disposals inside ret_pd.
-  assign own_pd_now = (tlp_pd_credits_reg > OWN_PD_MAX) ? OWN_PD_MAX[7:0] : tlp_pd_credits_reg[7:0];
+  // A dropped TLP can claim up to 256 data credits. At most 128 of them are
+  // returned per cycle and the rest in the cycles after, which keeps the sum
+  // of three disposals inside ret_pd.
+  assign own_pd_total = own_pd_pending_reg + (own_credit_now ? {1'b0, tlp_pd_credits_reg} : 10'd0);
+  assign own_pd_sent = (own_pd_total > OWN_PD_MAX) ? OWN_PD_MAX[7:0] : own_pd_total[7:0];
+
+  // A malformed non-posted TLP returns its credits through the non-posted
+  // queue, whose data credit field saturates.
+  assign np_pd = (tlp_pd_credits_reg > {3'd0, NP_PD_MAX}) ? NP_PD_MAX : tlp_pd_credits_reg[5:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      own_valid_reg <= 1'b0;
-      ret_ph_reg    <= 2'd0;
-      ret_pd_reg    <= 8'd0;
+      own_valid_reg      <= 1'b0;
+      own_pd_pending_reg <= 10'd0;
+      ret_ph_reg         <= 2'd0;
+      ret_pd_reg         <= 8'd0;
     end else begin
       own_valid_reg <= own_chain_now;
+      own_pd_pending_reg <= own_pd_total - {2'b00, own_pd_sent};
       ret_ph_reg <= {1'b0, dw_free_valid} + {1'b0, pc_free_valid} + {1'b0, own_credit_now};
-      ret_pd_reg    <= (dw_free_valid ? {2'b00, dw_free_pd} : 8'd0) +
-                       (pc_free_valid ? {2'b00, pc_free_pd} : 8'd0) +
-                       (own_credit_now ? own_pd_now : 8'd0);
+      ret_pd_reg         <= (dw_free_valid ? {2'b00, dw_free_pd} : 8'd0) +
+                            (pc_free_valid ? {2'b00, pc_free_pd} : 8'd0) + own_pd_sent;
     end
   end
 

@@ -8,7 +8,7 @@ module trv_tlrx_decode #(
     parameter NUM_PORTS = 4,
     parameter PORT_ID   = 0
 ) (
-    input wire [                                 159:0] hdr_raw,
+    input wire [                                 127:0] hdr_raw,
     input wire [              NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
     input wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
     input wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
@@ -92,15 +92,14 @@ module trv_tlrx_decode #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] h0;
   wire [31:0] h3;
+  wire [31:0] g0;
+  wire [ 2:0] g_fmt;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ 2:0] fmt;
   wire [ 4:0] ttype;
   wire        four_dw;
   wire [ 2:0] inner_hdr_dw;
 
-  // Routing decodes the sop beat as it stands. A TLP behind a prefix is only
-  // classified and given a UR descriptor, so its header is decoded apart and
-  // selected at the outputs, off the routing path.
   assign prefixed     = (hdr_raw[31:29] == `TRV_FMT_PREFIX);
   assign h0           = hdr_raw[31:0];
   assign h1           = hdr_raw[63:32];
@@ -134,32 +133,21 @@ module trv_tlrx_decode #(
   // ==========================================================================
   // Header behind a prefix
   // ==========================================================================
-  wire [31:0] g1;
-  wire [31:0] g2;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] g0;
-  wire [31:0] g3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 2:0] g_fmt;
+  // A prefixed TLP is malformed. The header behind one prefix is decoded only
+  // for its class and length, so its credits can still be returned.
   wire [ 4:0] g_type;
   wire [10:0] g_len_dw;
   wire        g_mem;
   wire        g_is_np;
   wire        g_is_posted;
   wire        g_is_cpl;
-  wire        g_type_ok;
-  wire        g_malformed;
-  wire        g_cpl;
 
   assign g0 = hdr_raw[63:32];
-  assign g1 = hdr_raw[95:64];
-  assign g2 = hdr_raw[127:96];
-  assign g3 = hdr_raw[159:128];
   assign g_fmt = g0[`TRV_H0_FMT];
   assign g_type = g0[`TRV_H0_TYPE];
   assign g_len_dw = (g0[`TRV_H0_LEN] == 10'd0) ? 11'd1024 : {1'b0, g0[`TRV_H0_LEN]};
   assign g_mem = (g_type == `TRV_TYPE_MEM);
-  assign g_cpl = ((g_type == `TRV_TYPE_CPL) || (g_type == `TRV_TYPE_CPLLK)) && !g_fmt[0];
+  assign g_is_cpl = ((g_type == `TRV_TYPE_CPL) || (g_type == `TRV_TYPE_CPLLK)) && !g_fmt[0];
   assign g_is_posted = (g_mem && g_fmt[1]) ||
                        (((g_type & `TRV_TYPE_MSG_MASK) == `TRV_TYPE_MSG) && g_fmt[0]);
   assign g_is_np     = (g_mem && !g_fmt[1]) || ((g_type == `TRV_TYPE_MEMLK) && !g_fmt[1]) ||
@@ -167,40 +155,35 @@ module trv_tlrx_decode #(
                          (g_type == `TRV_TYPE_CFG1)) && !g_fmt[0]) ||
                        (((g_type == `TRV_TYPE_FETCHADD) || (g_type == `TRV_TYPE_SWAP) ||
                          (g_type == `TRV_TYPE_CAS)) && g_fmt[1]);
-  assign g_is_cpl = g_cpl;
-  assign g_type_ok = !g_fmt[2] && (g_is_posted || g_is_np || g_is_cpl);
 
   // ==========================================================================
   // Selected header
   // ==========================================================================
   wire [ 2:0] hdr_dw;
   wire [10:0] sel_len_dw;
-  wire        digest;
 
   assign is_posted = prefixed ? g_is_posted : p_is_posted;
   assign is_np = prefixed ? g_is_np : p_is_np;
   assign is_cpl = prefixed ? g_is_cpl : p_is_cpl;
-  assign malformed = prefixed ? g_malformed : p_malformed;
+  assign malformed = prefixed || p_malformed;
   assign has_data = prefixed ? g_fmt[1] : p_has_data;
-  assign len_field = prefixed ? g0[`TRV_H0_LEN] : p_len_field;
+  assign len_field = p_len_field;
   assign sel_len_dw = prefixed ? g_len_dw : p_len_dw;
-  assign digest = prefixed ? g0[`TRV_H0_TD] : h0[`TRV_H0_TD];
   assign hdr_dw = prefixed ? (g_fmt[0] ? 3'd5 : 3'd4) : inner_hdr_dw;
 
-  assign addr = prefixed ? (g_fmt[0] ? {g2, g3[31:2], 2'b00} : {32'h0, g2[31:2], 2'b00}) : p_addr;
-  assign fbe = prefixed ? g1[`TRV_H1_FBE] : p_fbe;
-  assign lbe = prefixed ? g1[`TRV_H1_LBE] : p_lbe;
-  assign rid = prefixed ? (g_is_cpl ? g1[`TRV_H1_CID] : g1[`TRV_H1_RID]) : p_rid;
-  assign tag = prefixed ? (g_is_cpl ? g2[`TRV_H2_TAG] : g1[`TRV_H1_TAG]) : p_tag;
-  assign tc = prefixed ? g0[`TRV_H0_TC] : p_tc;
-  assign ro = prefixed ? g0[13] : p_ro;
-  assign ns = prefixed ? g0[12] : p_ns;
-  assign ido = prefixed ? g0[`TRV_H0_ATTR2] : p_ido;
-  assign ep = prefixed ? g0[`TRV_H0_EP] : p_ep;
-  assign status = prefixed ? g1[`TRV_H1_STATUS] : p_status;
-  assign lowaddr = prefixed ? g2[`TRV_H2_LOWADDR] : p_lowaddr;
-  assign bytecnt    = prefixed ? ((g1[`TRV_H1_BYTECNT] == 12'd0) ? 13'd4096 :
-                                  {1'b0, g1[`TRV_H1_BYTECNT]}) : p_bytecnt;
+  assign addr = p_addr;
+  assign fbe = p_fbe;
+  assign lbe = p_lbe;
+  assign rid = p_rid;
+  assign tag = p_tag;
+  assign tc = p_tc;
+  assign ro = p_ro;
+  assign ns = p_ns;
+  assign ido = p_ido;
+  assign ep = p_ep;
+  assign status = p_status;
+  assign lowaddr = p_lowaddr;
+  assign bytecnt = p_bytecnt;
 
   // ==========================================================================
   // Fmt and Type
@@ -272,9 +255,8 @@ module trv_tlrx_decode #(
   assign own_cfg = cfg_all[PORT_ID*`TRV_CFG_W+:`TRV_CFG_W];
   assign mps = own_cfg[`TRV_CFG_MPS];
   assign mps_dw = (mps == `TRV_MPS_128) ? 11'd32 : (mps == `TRV_MPS_256) ? 11'd64 : 11'd128;
-  assign g_malformed = !g_type_ok || (g_fmt[1] && (g_len_dw > mps_dw));
 
-  assign total_dw = {8'd0, hdr_dw} + (has_data ? sel_len_dw : 11'd0) + {10'd0, digest};
+  assign total_dw = {8'd0, hdr_dw} + (has_data ? sel_len_dw : 11'd0);
   assign last_index = total_dw - 11'd1;
   assign exp_last_beat = last_index[10:4];
   assign exp_last_dw = last_index[3:0];
@@ -293,7 +275,8 @@ module trv_tlrx_decode #(
                          ((p_fbe == 4'b0000) || (p_lbe == 4'b0000) ||
                           (contig_needed && !(fbe_contig && lbe_contig))));
 
-  assign p_malformed = !type_ok || over_mps || cross_4k || be_error;
+  // ECRC is not carried, so a TLP with TD set is malformed
+  assign p_malformed = !type_ok || h0[`TRV_H0_TD] || over_mps || cross_4k || be_error;
 
   // ==========================================================================
   // Payload placement in address lanes
@@ -383,7 +366,11 @@ module trv_tlrx_decode #(
   wire mwr_own;
   wire mwr_peer;
   wire mwr_peer_drop;
+  wire mwr_routed;
+  wire mwr_master_off;
   wire mrd_window;
+  wire mrd_master_off;
+  wire master_enabled;
   wire msg_poisoned;
   wire msg_bus_fail;
   wire msg_ok;
@@ -391,22 +378,24 @@ module trv_tlrx_decode #(
   wire msg_err_cor;
   wire msg_pme;
   wire msg_other;
-  wire prefix_drop;
 
-  assign plain = !prefixed && !p_malformed;
+  assign plain = !malformed;
   assign request_ok = plain && bus_ok;
   assign any_peer = |peer_hit;
   assign p2p_en = own_cfg[`TRV_CFG_P2P_EN];
+  assign master_enabled = own_cfg[`TRV_CFG_BME];
 
   // Memory write
   assign mwr_poisoned = plain && k_mwr && p_ep;
   assign mwr_bus_fail = plain && k_mwr && !p_ep && !bus_ok;
-  assign mwr_msi = request_ok && k_mwr && !p_ep && msi_hit;
-  assign mwr_own = request_ok && k_mwr && !p_ep && !msi_hit && own_hit;
-  assign mwr_peer = request_ok && k_mwr && !p_ep && !msi_hit && !own_hit && any_peer && p2p_en;
-  assign mwr_peer_drop = request_ok && k_mwr && !p_ep && !msi_hit && !own_hit && any_peer && !p2p_en;
+  assign mwr_master_off = request_ok && k_mwr && !p_ep && !master_enabled;
+  assign mwr_routed = request_ok && k_mwr && !p_ep && master_enabled;
+  assign mwr_msi = mwr_routed && msi_hit;
+  assign mwr_own = mwr_routed && !msi_hit && own_hit;
+  assign mwr_peer = mwr_routed && !msi_hit && !own_hit && any_peer && p2p_en;
+  assign mwr_peer_drop = mwr_routed && !msi_hit && !own_hit && any_peer && !p2p_en;
 
-  assign store = request_ok && k_mwr && !p_ep && !mwr_own && !mwr_peer_drop;
+  assign store = mwr_routed && !mwr_own && !mwr_peer_drop;
   assign pkind          = mwr_msi ? `TRV_PK_MSI : mwr_peer ? `TRV_PK_PEER :
                           intx_msg ? `TRV_PK_INTX : `TRV_PK_MEM;
   assign dest = mwr_peer ? {1'b1, peer_index} : {2'b00, p_addr[12]};
@@ -414,9 +403,10 @@ module trv_tlrx_decode #(
   assign peer_port = peer_index;
 
   // Non-posted
-  assign mrd_window = request_ok && k_mrd && (own_hit || any_peer);
-  assign unsupported_np = !malformed && is_np && (prefixed || !k_mrd || !bus_ok || mrd_window);
-  assign np_desc = !malformed && is_np;
+  assign mrd_master_off = request_ok && k_mrd && !master_enabled;
+  assign mrd_window = request_ok && k_mrd && master_enabled && (own_hit || any_peer);
+  assign unsupported_np = is_np && (!k_mrd || !bus_ok || mrd_window || mrd_master_off);
+  assign np_desc = is_np;
   assign np_kind = unsupported_np ? `TRV_NK_UR : `TRV_NK_MRD;
 
   // Completion
@@ -444,7 +434,6 @@ module trv_tlrx_decode #(
   assign msg_pme = msg_ok && (msg_code == `TRV_MSG_PM_PME);
   assign msg_other = msg_ok && !intx_msg && !msg_fatal && !msg_nonfatal && !msg_err_cor && !msg_pme;
 
-  assign prefix_drop = prefixed && !malformed && !is_np;
 
   // ==========================================================================
   // Events known from the header
@@ -453,12 +442,11 @@ module trv_tlrx_decode #(
   always @(*) begin
     events = {`TRV_EV_W{1'b0}};
     events[`TRV_EV_MALFORMED] = malformed;
-    events[`TRV_EV_UNSUP_REQ]    = (!malformed && is_np && (prefixed || !k_mrd || mrd_window)) ||
-                                   mwr_own || prefix_drop;
+    events[`TRV_EV_UNSUP_REQ]    = (plain && is_np && (!k_mrd || mrd_window)) ||
+                                   mwr_own || mwr_master_off || mrd_master_off;
     events[`TRV_EV_UNEXP_CPL] = plain && k_cpllk;
     events[`TRV_EV_POISONED] = mwr_poisoned || msg_poisoned || (cpl_store && p_ep);
-    events[`TRV_EV_BUS_RANGE]    = mwr_bus_fail || msg_bus_fail ||
-                                   (!malformed && !prefixed && is_np && !bus_ok);
+    events[`TRV_EV_BUS_RANGE] = mwr_bus_fail || msg_bus_fail || (plain && is_np && !bus_ok);
     events[`TRV_EV_P2P_DROP] = mwr_peer_drop;
     events[`TRV_EV_MSG_OTHER] = msg_other;
     events[`TRV_EV_PME] = msg_pme;

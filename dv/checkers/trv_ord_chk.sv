@@ -205,11 +205,12 @@ module trv_ord_chk #(
 
       a_np_class :
       assert property (disable iff (!rst_n)
-        np_valid[p] |-> (np_word[`TRV_IBD_CLASS] == `TRV_CLASS_NP));
+        np_valid[p] |-> (np_word[`TRV_IBD_CLASS] == `TRV_CLASS_NP) &&
+                        ((np_word[`TRV_IBD_KIND] == `TRV_NK_MRD) || (np_word[`TRV_IBD_KIND] == `TRV_NK_UR)));
 
-      // Non-posted credits leave with the TLP
+      // Non-posted credits leave with the TLP, or alone for a dropped one
       a_ret_nph :
-      assert property (disable iff (!rst_n) ret_nph[p] == (np_valid[p] && np_ready[p]));
+      assert property (disable iff (!rst_n) np_valid[p] && np_ready[p] |-> ret_nph[p]);
 
       a_ret_npd_zero :
       assert property (disable iff (!rst_n) !ret_nph[p] |-> (ret_npd[p*6+:6] == 6'd0));

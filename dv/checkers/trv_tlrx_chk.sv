@@ -80,7 +80,18 @@ module trv_tlrx_chk #(
     input wire                 trig_fatal,
     input wire                 trig_nonfatal,
     input wire                 trig_malformed,
-    input wire                 idle
+    input wire                 idle,
+
+    // Routing state held from sop
+    input wire       sop_start,
+    input wire       tlp_malformed_reg,
+    input wire       tlp_store_reg,
+    input wire [2:0] tlp_pkind_reg,
+    input wire [2:0] tlp_dest_reg,
+    input wire       tlp_peer_check_reg,
+    input wire       tlp_np_desc_reg,
+    input wire [          2:0] tlp_np_kind_reg,
+    input wire [`TRV_EV_W-1:0] tlp_ev_mask_reg
 );
 
   // ==========================================================================
@@ -225,6 +236,14 @@ module trv_tlrx_chk #(
   a_no_sop_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit_pending && !in_tlp_reg && !discard |-> !s_rx_ready);
+
+  // Routing of a TLP is decided once, from the active set of its sop cycle
+  a_route_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !sop_start |=> $stable(
+      {tlp_malformed_reg, tlp_store_reg, tlp_pkind_reg, tlp_dest_reg, tlp_peer_check_reg,
+       tlp_np_desc_reg, tlp_np_kind_reg, tlp_ev_mask_reg}
+  ));
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -216,6 +216,7 @@ module trv_ord_tb;
   int   rx_checked_free    [P];
   int   cycle = 0;
   int   rx_checked = 0;
+  int   np_drops_seen = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -543,6 +544,10 @@ module trv_ord_tb;
   localparam int K_INTX = 3;
   localparam int K_RD = 4;
   localparam int K_CPL = 5;
+  localparam logic [2:0] NK_DROP = 3'd2;
+
+  // A build with a smaller epoch ring reports under its own name
+  localparam string BENCH = (`TRV_EPOCHS == 32) ? "trv_ord_tb" : $sformatf("trv_ord_tb_e%0d", `TRV_EPOCHS);
 
   rec_t              rec                 [P] [  $];
   int                wr_epoch            [2] [  P] [int];
@@ -662,6 +667,11 @@ module trv_ord_tb;
         d[`TRV_IBD_FBE] = 4'hf;
         d[`TRV_IBD_LBE] = 4'hf;
         d[`TRV_IBD_PD] = 6'($urandom_range(0, 1));
+        // A malformed non-posted TLP only passes through to return its credits
+        if ($urandom_range(0, 11) == 0) begin
+          d[`TRV_IBD_KIND] = NK_DROP;
+          d[`TRV_IBD_PD]   = 6'($urandom_range(0, 63));
+        end
       end
       default: begin
         d[`TRV_IBD_CLASS] = `TRV_CLASS_CPL;
@@ -838,6 +848,8 @@ module trv_ord_tb;
       if (np_valid[gp] && np_ready[gp]) begin
         d = np_desc[gp*IBD_W+:IBD_W];
         if (exp_np_q[gp].size() == 0) fail($sformatf("port %0d unexpected read", gp));
+        else if (exp_np_q[gp][0][`TRV_IBD_KIND] == NK_DROP)
+          fail($sformatf("port %0d dropped non-posted TLP issued", gp));
         else begin
           if (no_epoch(d) != no_epoch(exp_np_q[gp][0]))
             fail($sformatf("port %0d read descriptor mismatch", gp));
@@ -848,7 +860,16 @@ module trv_ord_tb;
           rx_checked_port[gp]++;
         end
       end else if (ret_nph[gp]) begin
-        fail($sformatf("port %0d NP credit without a read leaving", gp));
+        if (exp_np_q[gp].size() == 0 || exp_np_q[gp][0][`TRV_IBD_KIND] != NK_DROP)
+          fail($sformatf("port %0d NP credit without a read leaving", gp));
+        else begin
+          if (ret_npd[gp*6+:6] != exp_np_q[gp][0][`TRV_IBD_PD])
+            fail($sformatf("port %0d NP data credits of a dropped TLP", gp));
+          void'(exp_np_q[gp].pop_front());
+          void'(exp_np_id[gp].pop_front());
+          np_drops_seen++;
+          rx_checked_port[gp]++;
+        end
       end
 
       if (intx_valid[gp]) begin
@@ -1103,6 +1124,8 @@ module trv_ord_tb;
         rx_checked, tx_checked, ibd_held[0], ibd_held[1], ibd_held[2], ibd_held[3]);
     if (ibd_held[0] + ibd_held[1] + ibd_held[2] + ibd_held[3] == 0)
       fail("the epoch ring never filled");
+    $display("inbound: %0d dropped non-posted TLPs returned their credits", np_drops_seen);
+    if (np_drops_seen == 0) fail("no dropped non-posted TLP was offered");
 
     // Containment of one port at a time under transmit traffic
     for (int k = 0; k < 8; k++) begin
@@ -1196,14 +1219,14 @@ module trv_ord_tb;
     end
     $display("reset: transmit total %0d", tx_checked);
 
-    if (errors == 0 && tx_checked > 0) $display("PASS trv_ord_tb");
-    else $display("FAIL trv_ord_tb: %0d errors", errors);
+    if (errors == 0 && tx_checked > 0) $display("PASS %s", BENCH);
+    else $display("FAIL %s: %0d errors", BENCH, errors);
     $finish;
   end
 
   initial begin
     #2000000;
-    $display("FAIL trv_ord_tb: timeout");
+    $display("FAIL %s: timeout", BENCH);
     $finish;
   end
 
