@@ -43,8 +43,9 @@ lint:
 # ----------------------------------------------------------------------------
 # Unit testbenches of the hardest units
 # ----------------------------------------------------------------------------
-UNIT_TESTS := unit:trv_ord_tb:1 unit:trv_ord_tb_e4:1 unit:trv_obreq_tb:1
-UNIT_BINS  := $(BUILD)/unit/trv_ord_tb/Vsim $(BUILD)/unit/trv_ord_tb_e4/Vsim $(BUILD)/unit/trv_obreq_tb/Vsim
+UNIT_TESTS := unit:trv_ord_tb:1 unit:trv_ord_tb_e4:1 unit:trv_tlrx_tb:1 unit:trv_obreq_tb:1
+UNIT_BINS  := $(BUILD)/unit/trv_ord_tb/Vsim $(BUILD)/unit/trv_ord_tb_e4/Vsim $(BUILD)/unit/trv_tlrx_tb/Vsim \
+              $(BUILD)/unit/trv_obreq_tb/Vsim
 UNIT_CHK   := dv/checkers/trv_fifo_chk.sv dv/checkers/trv_fifo_bind.sv \
               dv/checkers/trv_ram_1r1w_chk.sv dv/checkers/trv_ram_1r1w_bind.sv
 BLOCKS     := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v
@@ -53,6 +54,8 @@ ORD_SRC    := $(BLOCKS) rtl/trv_ord_epoch.v rtl/trv_ord_tx.v rtl/trv_ord_peer.v 
               rtl/trv_ord.v dv/checkers/trv_ord_chk.sv dv/checkers/trv_ord_tx_chk.sv \
               dv/checkers/trv_ord_rx_chk.sv dv/checkers/trv_ord_peer_chk.sv dv/checkers/trv_ord_bind.sv \
               $(UNIT_CHK) dv/unit/trv_ord_tb.sv
+TLRX_SRC   := $(BLOCKS) rtl/trv_tlrx_pbuf.v rtl/trv_tlrx_decode.v rtl/trv_tlrx.v \
+              dv/checkers/trv_tlrx_chk.sv dv/checkers/trv_tlrx_bind.sv $(UNIT_CHK) dv/unit/trv_tlrx_tb.sv
 OBREQ_SRC  := $(BLOCKS) $(sort $(wildcard rtl/trv_obreq_*.v)) rtl/trv_obreq.v \
               dv/checkers/trv_obreq_chk.sv dv/checkers/trv_obreq_bind.sv $(UNIT_CHK) dv/unit/trv_obreq_tb.sv
 
@@ -81,6 +84,12 @@ $(BUILD)/unit/trv_ord_tb_e4/Vsim: FORCE
 	@echo "verilator: building trv_ord_tb at 4 epochs, log in $(@D)/build.log"
 	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_ord_tb \
 	  +define+TRV_EPOCH_W=2 --Mdir $(@D)/obj -o ../Vsim $(ORD_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
+
+$(BUILD)/unit/trv_tlrx_tb/Vsim: FORCE
+	@mkdir -p $(@D)
+	@echo "verilator: building trv_tlrx_tb, log in $(@D)/build.log"
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_tlrx_tb \
+	  --Mdir $(@D)/obj -o ../Vsim $(TLRX_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 $(BUILD)/unit/trv_obreq_tb/Vsim: FORCE
 	@mkdir -p $(@D)

@@ -94,240 +94,204 @@ module trv_tlrx #(
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  // Decode results
-  wire                      dec_is_posted;
-  wire                      dec_is_cpl;
-  wire                      dec_malformed;
-  wire [               6:0] dec_exp_last_beat;
-  wire [`TRV_LAST_DW_W-1:0] dec_exp_last_dw;
-  wire [               8:0] dec_pd_credits;
-  wire [               3:0] dec_pos_sel;
-  wire                      dec_lag;
-  wire [      NLINES_W-1:0] dec_nlines;
-  wire                      dec_store;
-  wire [               2:0] dec_pkind;
-  wire [               2:0] dec_dest;
-  wire                      dec_peer_check;
-  wire [               1:0] dec_peer_port;
-  wire                      dec_np_desc;
-  wire [               2:0] dec_np_kind;
-  wire                      dec_cpl_expected;
-  wire                      dec_cpl_store;
-  wire                      dec_intx_msg;
-  wire [               2:0] dec_intx;
-  wire                      dec_msg_fatal;
-  wire                      dec_msg_nonfatal;
-  wire [     `TRV_EV_W-1:0] dec_ev_mask;
-  wire [              63:0] dec_addr;
-  wire [               9:0] dec_len_field;
-  wire [               3:0] dec_fbe;
-  wire [               3:0] dec_lbe;
-  wire [              15:0] dec_rid;
-  wire [    `TRV_TAG_W-1:0] dec_tag;
-  wire [               2:0] dec_tc;
-  wire                      dec_ro;
-  wire                      dec_ido;
-  wire                      dec_ns;
-  wire                      dec_ep;
-  wire [               2:0] dec_status;
-  wire [              12:0] dec_bytecnt;
-  wire [               6:0] dec_lowaddr;
-  wire                      dec_has_data;
-
   // Receive stage
-  reg                       in_tlp_reg;
-  reg                       abort_pending_reg;
-  reg  [  `TRV_DATA_W-1:32] prev_beat_reg;
-  wire                      accept;
-  wire                      beat_load;
-  wire                      sop_start;
-  wire                      sop_blocked;
-  wire                      s1_can_take;
-  wire                      lines_ok;
-  wire                      hdr_dw3;
-  wire [          LINE_W:0] free_count;
-  wire [        LINE_W-1:0] free_head;
-  wire [               3:0] rotate_sel;
-  wire [2*`TRV_DATA_W-33:0] window;
-  wire [   `TRV_DATA_W-1:0] line_next;
-  wire                      tail_inject;
+  reg                         in_tlp_reg;
+  reg                         abort_pending_reg;
+  reg  [    `TRV_DATA_W-1:32] prev_beat_reg;
+  wire                        accept;
+  wire                        beat_load;
+  wire                        sop_start;
+  wire                        sop_blocked;
+  wire                        s1_can_take;
+  wire                        lines_ok;
+  wire [            LINE_W:0] free_count;
+  wire [          LINE_W-1:0] free_head;
+  wire [                 3:0] rotate_sel;
+  wire [  2*`TRV_DATA_W-33:0] window;
+  wire [     `TRV_DATA_W-1:0] line_next;
+  wire                        tail_inject;
 
-  // TLP state
-  reg  [             127:0] tlp_raw_reg;
-  reg                       tlp_is_posted_reg;
-  reg                       tlp_is_cpl_reg;
-  reg                       tlp_malformed_reg;
-  reg  [               6:0] tlp_exp_last_beat_reg;
-  reg  [`TRV_LAST_DW_W-1:0] tlp_exp_last_dw_reg;
-  reg  [               8:0] tlp_pd_credits_reg;
-  reg  [               3:0] tlp_pos_sel_reg;
-  reg                       tlp_lag_reg;
-  reg  [      NLINES_W-1:0] tlp_nlines_reg;
-  reg                       tlp_store_reg;
-  reg  [               2:0] tlp_pkind_reg;
-  reg  [               2:0] tlp_dest_reg;
-  reg                       tlp_peer_check_reg;
-  reg  [               1:0] tlp_peer_port_reg;
-  reg                       tlp_np_desc_reg;
-  reg  [               2:0] tlp_np_kind_reg;
-  reg                       tlp_cpl_expected_reg;
-  reg                       tlp_cpl_store_reg;
-  reg                       tlp_intx_msg_reg;
-  reg  [               2:0] tlp_intx_reg;
-  reg                       tlp_msg_fatal_reg;
-  reg                       tlp_msg_nonfatal_reg;
-  reg  [     `TRV_EV_W-1:0] tlp_ev_mask_reg;
-  reg  [              63:0] tlp_addr_reg;
-  reg  [               9:0] tlp_len_field_reg;
-  reg  [               3:0] tlp_fbe_reg;
-  reg  [               3:0] tlp_lbe_reg;
-  reg  [              15:0] tlp_rid_reg;
-  reg  [    `TRV_TAG_W-1:0] tlp_tag_reg;
-  reg  [               2:0] tlp_tc_reg;
-  reg                       tlp_ro_reg;
-  reg                       tlp_ido_reg;
-  reg                       tlp_ns_reg;
-  reg                       tlp_ep_reg;
-  reg  [               2:0] tlp_status_reg;
-  reg  [              12:0] tlp_bytecnt_reg;
-  reg  [               6:0] tlp_lowaddr_reg;
-  reg                       tlp_has_data_reg;
+  // TLP state, held from sop
+  wire [               127:0] tlp_raw;
+  wire [                 3:0] sop_pos_sel;
+  wire                        tlp_is_posted;
+  wire                        tlp_is_cpl;
+  wire                        tlp_hdr_malformed;
+  wire [                 6:0] tlp_exp_last_beat;
+  wire [  `TRV_LAST_DW_W-1:0] tlp_exp_last_dw;
+  wire [                 8:0] tlp_pd_credits;
+  wire [                 3:0] tlp_pos_sel;
+  wire                        tlp_lag;
+  wire [`TRV_PB_NLINES_W-1:0] tlp_nlines;
+  wire                        tlp_store;
+  wire [                 2:0] tlp_pkind;
+  wire [                 2:0] tlp_dest;
+  wire                        tlp_peer_check;
+  wire [                 1:0] tlp_peer_port;
+  wire                        tlp_np_desc;
+  wire [                 2:0] tlp_np_kind;
+  wire                        tlp_cpl_expected;
+  wire                        tlp_cpl_store;
+  wire                        tlp_intx_msg;
+  wire [                 2:0] tlp_intx;
+  wire                        tlp_msg_fatal;
+  wire                        tlp_msg_nonfatal;
+  wire [       `TRV_EV_W-1:0] tlp_ev_mask;
+  wire [                63:0] tlp_addr;
+  wire [                 9:0] tlp_len_field;
+  wire [                 3:0] tlp_fbe;
+  wire [                 3:0] tlp_lbe;
+  wire [                15:0] tlp_rid;
+  wire [      `TRV_TAG_W-1:0] tlp_tag;
+  wire [                 2:0] tlp_tc;
+  wire                        tlp_ro;
+  wire                        tlp_ido;
+  wire                        tlp_ns;
+  wire                        tlp_ep;
+  wire [                 2:0] tlp_status;
+  wire [                12:0] tlp_bytecnt;
+  wire [                 6:0] tlp_lowaddr;
+  wire                        tlp_has_data;
 
   // Line stage
-  reg                       s1_valid_reg;
-  reg                       s1_sop_reg;
-  reg                       s1_eop_reg;
-  reg                       s1_tail_reg;
-  reg  [`TRV_LAST_DW_W-1:0] s1_last_dw_reg;
-  reg  [   `TRV_DATA_W-1:0] s1_line_reg;
-  reg  [               6:0] beat_count_reg;
-  reg  [      NLINES_W-1:0] line_count_reg;
-  reg  [        LINE_W-1:0] chain_head_reg;
-  reg  [        LINE_W-1:0] chain_tail_reg;
-  reg                       len_error_reg;
-  wire [               6:0] beat_index;
-  wire [      NLINES_W-1:0] lines_before;
-  wire [      NLINES_W-1:0] lines_after;
-  wire                      payload_kept;
-  wire                      emit;
-  wire                      tail_needed;
-  wire                      len_error_now;
-  wire                      final_cand;
-  wire                      s1_stall;
-  wire                      s1_fire;
-  wire                      final_fire;
-  wire                      abort_fire;
-  wire                      pb_write;
-  wire                      cpl_block;
-  wire                      out_busy;
-  wire                      produce_desc;
+  reg                         s1_valid_reg;
+  reg                         s1_sop_reg;
+  reg                         s1_eop_reg;
+  reg                         s1_tail_reg;
+  reg  [  `TRV_LAST_DW_W-1:0] s1_last_dw_reg;
+  reg  [     `TRV_DATA_W-1:0] s1_line_reg;
+  reg  [                 6:0] beat_count_reg;
+  reg  [        NLINES_W-1:0] line_count_reg;
+  reg  [          LINE_W-1:0] chain_head_reg;
+  reg  [          LINE_W-1:0] chain_tail_reg;
+  reg                         len_error_reg;
+  wire [                 6:0] beat_index;
+  wire [        NLINES_W-1:0] lines_before;
+  wire [        NLINES_W-1:0] lines_after;
+  wire                        payload_kept;
+  wire                        emit;
+  wire                        tail_needed;
+  wire                        len_error_now;
+  wire                        final_cand;
+  wire                        s1_stall;
+  wire                        s1_fire;
+  wire                        final_fire;
+  wire                        abort_fire;
+  wire                        pb_write;
+  wire                        cpl_block;
+  wire                        out_busy;
+  wire                        produce_desc;
 
   // Disposition
-  wire                      tlp_malformed;
-  wire                      peer_ok;
-  wire [     NUM_PORTS-1:0] peer_select;
-  wire                      desc_posted;
-  wire                      desc_np;
-  wire                      desc_cpl;
-  wire                      desc_intx;
-  wire                      cpl_tag_live;
-  wire [     TAG_IDX_W-1:0] cpl_tag_index;
-  wire [`TRV_TAG_GEN_W-1:0] cpl_tag_generation;
-  wire [      NLINES_W-1:0] chain_lines;
-  wire [        LINE_W-1:0] chain_head;
-  wire [        LINE_W-1:0] chain_tail;
-  wire                      chain_drop;
-  wire                      credit_drop;
-  wire                      fail_end;
-  reg  [     `TRV_EV_W-1:0] final_events;
+  wire                        tlp_malformed;
+  wire                        peer_ok;
+  wire [       NUM_PORTS-1:0] peer_select;
+  wire                        desc_posted;
+  wire                        desc_np;
+  wire                        desc_cpl;
+  wire                        desc_intx;
+  wire                        cpl_tag_live;
+  wire [       TAG_IDX_W-1:0] cpl_tag_index;
+  wire [  `TRV_TAG_GEN_W-1:0] cpl_tag_generation;
+  wire [        NLINES_W-1:0] chain_lines;
+  wire [          LINE_W-1:0] chain_head;
+  wire [          LINE_W-1:0] chain_tail;
+  wire                        chain_drop;
+  wire                        credit_drop;
+  wire                        fail_end;
+  reg  [       `TRV_EV_W-1:0] final_events;
 
   // Descriptor
-  reg                       out_valid_reg;
-  reg                       out_is_cpl_reg;
-  reg  [    `TRV_IBD_W-1:0] out_ibd_reg;
-  reg  [    `TRV_TAG_W-1:0] out_tag_reg;
-  reg  [    `TRV_IBD_W-1:0] ibd_next;
-  wire                      out_load;
-  wire                      out_take;
+  reg                         out_valid_reg;
+  reg                         out_is_cpl_reg;
+  reg  [      `TRV_IBD_W-1:0] out_ibd_reg;
+  reg  [      `TRV_TAG_W-1:0] out_tag_reg;
+  reg  [      `TRV_IBD_W-1:0] ibd_next;
+  wire                        out_load;
+  wire                        out_take;
 
   // Completion end
-  reg                       fail_end_reg;
-  reg  [    `TRV_TAG_W-1:0] fail_tag_reg;
-  wire                      abort_fail_end;
+  reg                         fail_end_reg;
+  reg  [      `TRV_TAG_W-1:0] fail_tag_reg;
+  wire                        abort_fail_end;
 
   // Own disposal and credits
-  reg                       own_valid_reg;
-  reg  [        LINE_W-1:0] own_head_reg;
-  reg  [        LINE_W-1:0] own_tail_reg;
-  reg  [      NLINES_W-1:0] own_nlines_reg;
-  reg  [               1:0] ret_ph_reg;
-  reg  [               7:0] ret_pd_reg;
-  wire                      own_chain_now;
-  wire                      own_credit_now;
-  reg  [               9:0] own_pd_pending_reg;
-  wire [               9:0] own_pd_total;
-  wire [               7:0] own_pd_sent;
-  wire [               5:0] np_pd;
-  wire                      abort_chain;
+  reg                         own_valid_reg;
+  reg  [          LINE_W-1:0] own_head_reg;
+  reg  [          LINE_W-1:0] own_tail_reg;
+  reg  [        NLINES_W-1:0] own_nlines_reg;
+  reg  [                 1:0] ret_ph_reg;
+  reg  [                 7:0] ret_pd_reg;
+  wire                        own_chain_now;
+  wire                        own_credit_now;
+  reg  [                 9:0] own_pd_pending_reg;
+  wire [                 9:0] own_pd_total;
+  wire [                 7:0] own_pd_sent;
+  wire [                 5:0] np_pd;
+  wire                        abort_chain;
 
   // Events
-  reg  [     `TRV_EV_W-1:0] ev_reg;
-  reg  [             127:0] ev_hdr_reg;
-  reg  [              15:0] ev_src_id_reg;
-  reg                       trig_fatal_reg;
-  reg                       trig_nonfatal_reg;
-  reg                       trig_malformed_reg;
+  reg  [       `TRV_EV_W-1:0] ev_reg;
+  reg  [               127:0] ev_hdr_reg;
+  reg  [                15:0] ev_src_id_reg;
+  reg                         trig_fatal_reg;
+  reg                         trig_nonfatal_reg;
+  reg                         trig_malformed_reg;
 
   // ==========================================================================
-  // Header decode at sop
+  // Header decode, held from sop
   // ==========================================================================
 
   trv_tlrx_decode #(
       .NUM_PORTS(NUM_PORTS),
       .PORT_ID  (PORT_ID)
   ) u_decode (
-      .hdr_raw      (s_rx_data[127:0]),
-      .cfg_all      (cfg_all),
-      .tag_pending  (tag_pending),
-      .tag_gen      (tag_gen),
-      .is_posted    (dec_is_posted),
-      .is_cpl       (dec_is_cpl),
-      .malformed    (dec_malformed),
-      .exp_last_beat(dec_exp_last_beat),
-      .exp_last_dw  (dec_exp_last_dw),
-      .pd_credits   (dec_pd_credits),
-      .pos_sel      (dec_pos_sel),
-      .lag          (dec_lag),
-      .nlines       (dec_nlines),
-      .store        (dec_store),
-      .pkind        (dec_pkind),
-      .dest         (dec_dest),
-      .peer_check   (dec_peer_check),
-      .peer_port    (dec_peer_port),
-      .np_desc      (dec_np_desc),
-      .np_kind      (dec_np_kind),
-      .cpl_expected (dec_cpl_expected),
-      .cpl_store    (dec_cpl_store),
-      .intx_msg     (dec_intx_msg),
-      .intx         (dec_intx),
-      .msg_fatal    (dec_msg_fatal),
-      .msg_nonfatal (dec_msg_nonfatal),
-      .ev_mask      (dec_ev_mask),
-      .addr         (dec_addr),
-      .len_field    (dec_len_field),
-      .fbe          (dec_fbe),
-      .lbe          (dec_lbe),
-      .rid          (dec_rid),
-      .tag          (dec_tag),
-      .tc           (dec_tc),
-      .ro           (dec_ro),
-      .ido          (dec_ido),
-      .ns           (dec_ns),
-      .ep           (dec_ep),
-      .status       (dec_status),
-      .bytecnt      (dec_bytecnt),
-      .lowaddr      (dec_lowaddr),
-      .has_data     (dec_has_data)
+      .clk              (clk),
+      .sop_start        (sop_start),
+      .hdr_raw          (s_rx_data[127:0]),
+      .cfg_all          (cfg_all),
+      .tag_pending      (tag_pending),
+      .tag_gen          (tag_gen),
+      .sop_pos_sel      (sop_pos_sel),
+      .tlp_raw          (tlp_raw),
+      .tlp_is_posted    (tlp_is_posted),
+      .tlp_is_cpl       (tlp_is_cpl),
+      .tlp_hdr_malformed(tlp_hdr_malformed),
+      .tlp_exp_last_beat(tlp_exp_last_beat),
+      .tlp_exp_last_dw  (tlp_exp_last_dw),
+      .tlp_pd_credits   (tlp_pd_credits),
+      .tlp_pos_sel      (tlp_pos_sel),
+      .tlp_lag          (tlp_lag),
+      .tlp_nlines       (tlp_nlines),
+      .tlp_store        (tlp_store),
+      .tlp_pkind        (tlp_pkind),
+      .tlp_dest         (tlp_dest),
+      .tlp_peer_check   (tlp_peer_check),
+      .tlp_peer_port    (tlp_peer_port),
+      .tlp_np_desc      (tlp_np_desc),
+      .tlp_np_kind      (tlp_np_kind),
+      .tlp_cpl_expected (tlp_cpl_expected),
+      .tlp_cpl_store    (tlp_cpl_store),
+      .tlp_intx_msg     (tlp_intx_msg),
+      .tlp_intx         (tlp_intx),
+      .tlp_msg_fatal    (tlp_msg_fatal),
+      .tlp_msg_nonfatal (tlp_msg_nonfatal),
+      .tlp_ev_mask      (tlp_ev_mask),
+      .tlp_addr         (tlp_addr),
+      .tlp_len_field    (tlp_len_field),
+      .tlp_fbe          (tlp_fbe),
+      .tlp_lbe          (tlp_lbe),
+      .tlp_rid          (tlp_rid),
+      .tlp_tag          (tlp_tag),
+      .tlp_tc           (tlp_tc),
+      .tlp_ro           (tlp_ro),
+      .tlp_ido          (tlp_ido),
+      .tlp_ns           (tlp_ns),
+      .tlp_ep           (tlp_ep),
+      .tlp_status       (tlp_status),
+      .tlp_bytecnt      (tlp_bytecnt),
+      .tlp_lowaddr      (tlp_lowaddr),
+      .tlp_has_data     (tlp_has_data)
   );
 
   // ==========================================================================
@@ -347,12 +311,9 @@ module trv_tlrx #(
   assign beat_load = accept && !discard && (in_tlp_reg || s_rx_sop);
   assign sop_start = beat_load && !in_tlp_reg;
 
-  // Every decision that reads cfg_all is taken in the sop cycle and held in
-  // the tlp registers, so a commit may land anywhere inside a TLP.
+  // Every decision that reads cfg_all is taken in the sop cycle and held by
+  // the decoder, so a commit may land anywhere inside a TLP.
   assign quiesce = commit_pending;
-
-  // DW3 of the sop beat belongs to the header of 4DW and prefixed TLPs only
-  assign hdr_dw3 = s_rx_data[29] || s_rx_data[31];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -373,7 +334,7 @@ module trv_tlrx #(
   end
 
   // Payload rotation to address lanes
-  assign rotate_sel = sop_start ? dec_pos_sel : tlp_pos_sel_reg;
+  assign rotate_sel = sop_start ? sop_pos_sel : tlp_pos_sel;
   assign window     = {s_rx_data, prev_beat_reg[`TRV_DATA_W-1:32]};
   assign line_next  = window[rotate_sel*32+:`TRV_DATA_W];
 
@@ -384,85 +345,36 @@ module trv_tlrx #(
   end
 
   // ==========================================================================
-  // TLP state, loaded with the sop beat
-  // ==========================================================================
-
-  always @(posedge clk) begin
-    if (sop_start) begin
-      tlp_raw_reg           <= {s_rx_data[127:96] & {32{hdr_dw3}}, s_rx_data[95:0]};
-      tlp_is_posted_reg     <= dec_is_posted;
-      tlp_is_cpl_reg        <= dec_is_cpl;
-      tlp_malformed_reg     <= dec_malformed;
-      tlp_exp_last_beat_reg <= dec_exp_last_beat;
-      tlp_exp_last_dw_reg   <= dec_exp_last_dw;
-      tlp_pd_credits_reg    <= dec_pd_credits;
-      tlp_pos_sel_reg       <= dec_pos_sel;
-      tlp_lag_reg           <= dec_lag;
-      tlp_nlines_reg        <= dec_nlines;
-      tlp_store_reg         <= dec_store;
-      tlp_pkind_reg         <= dec_pkind;
-      tlp_dest_reg          <= dec_dest;
-      tlp_peer_check_reg    <= dec_peer_check;
-      tlp_peer_port_reg     <= dec_peer_port;
-      tlp_np_desc_reg       <= dec_np_desc;
-      tlp_np_kind_reg       <= dec_np_kind;
-      tlp_cpl_expected_reg  <= dec_cpl_expected;
-      tlp_cpl_store_reg     <= dec_cpl_store;
-      tlp_intx_msg_reg      <= dec_intx_msg;
-      tlp_intx_reg          <= dec_intx;
-      tlp_msg_fatal_reg     <= dec_msg_fatal;
-      tlp_msg_nonfatal_reg  <= dec_msg_nonfatal;
-      tlp_ev_mask_reg       <= dec_ev_mask;
-      tlp_addr_reg          <= dec_addr;
-      tlp_len_field_reg     <= dec_len_field;
-      tlp_fbe_reg           <= dec_fbe;
-      tlp_lbe_reg           <= dec_lbe;
-      tlp_rid_reg           <= dec_rid;
-      tlp_tag_reg           <= dec_tag;
-      tlp_tc_reg            <= dec_tc;
-      tlp_ro_reg            <= dec_ro;
-      tlp_ido_reg           <= dec_ido;
-      tlp_ns_reg            <= dec_ns;
-      tlp_ep_reg            <= dec_ep;
-      tlp_status_reg        <= dec_status;
-      tlp_bytecnt_reg       <= dec_bytecnt;
-      tlp_lowaddr_reg       <= dec_lowaddr;
-      tlp_has_data_reg      <= dec_has_data;
-    end
-  end
-
-  // ==========================================================================
   // Line stage
   // ==========================================================================
 
   assign beat_index = s1_sop_reg ? 7'd0 : beat_count_reg;
   assign lines_before = s1_sop_reg ? {NLINES_W{1'b0}} : line_count_reg;
-  assign payload_kept = tlp_store_reg || tlp_cpl_store_reg;
+  assign payload_kept = tlp_store || tlp_cpl_store;
   assign emit          = s1_valid_reg && payload_kept &&
-                         (s1_sop_reg ? !tlp_lag_reg : (lines_before < tlp_nlines_reg));
+                         (s1_sop_reg ? !tlp_lag : (lines_before < tlp_nlines));
   assign lines_after = lines_before + {{(NLINES_W - 1) {1'b0}}, emit};
 
   // The last line of the payload can lie past the eop beat. It is built from
   // the eop beat in the next cycle, so the receive stream stalls for one cycle.
-  assign tail_needed = s1_eop_reg && payload_kept && (lines_after < tlp_nlines_reg);
+  assign tail_needed = s1_eop_reg && payload_kept && (lines_after < tlp_nlines);
   assign tail_inject = s1_fire && tail_needed;
 
-  assign len_error_now = (beat_index != tlp_exp_last_beat_reg) ||
-                         (s1_last_dw_reg != tlp_exp_last_dw_reg);
+  assign len_error_now = (beat_index != tlp_exp_last_beat) || (s1_last_dw_reg != tlp_exp_last_dw);
   assign final_cand = s1_valid_reg && ((s1_eop_reg && !tail_needed) || s1_tail_reg);
 
   // Completion lines of a TLP never share a cycle with the end of another
   assign out_busy = out_valid_reg && !ibd_ready;
   assign cpl_block = (out_valid_reg && out_is_cpl_reg) || fail_end_reg;
   assign s1_stall      = (final_cand && produce_desc && out_busy) ||
-                         (emit && tlp_cpl_store_reg && cpl_block);
+                         (emit && tlp_cpl_store && cpl_block);
   assign s1_fire = s1_valid_reg && !s1_stall;
   assign final_fire = s1_fire && final_cand;
   assign abort_fire = abort_pending_reg && !s1_valid_reg;
   assign s1_can_take = !s1_valid_reg || (s1_fire && !tail_needed);
 
-  assign pb_write = s1_fire && emit && tlp_store_reg;
-  assign cpl_wr_valid = s1_fire && emit && tlp_cpl_store_reg;
+  assign pb_write = s1_fire && emit && tlp_store;
+  assign cpl_wr_valid = s1_fire && emit && tlp_cpl_store;
   assign cpl_wr_data = s1_line_reg;
 
   always @(posedge clk) begin
@@ -515,38 +427,38 @@ module trv_tlrx #(
   // TLP disposition at the final cycle
   // ==========================================================================
 
-  assign tlp_malformed = tlp_malformed_reg || (s1_tail_reg ? len_error_reg : len_error_now);
-  assign peer_select = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << tlp_peer_port_reg;
-  assign peer_ok = !tlp_peer_check_reg || |(port_running & peer_select);
+  assign tlp_malformed = tlp_hdr_malformed || (s1_tail_reg ? len_error_reg : len_error_now);
+  assign peer_select = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << tlp_peer_port;
+  assign peer_ok = !tlp_peer_check || |(port_running & peer_select);
 
   // Tag state is checked again at eop because a timeout can retire the tag
-  assign cpl_tag_index = tlp_tag_reg[TAG_IDX_W-1:0];
+  assign cpl_tag_index = tlp_tag[TAG_IDX_W-1:0];
   assign cpl_tag_generation = tag_gen[cpl_tag_index*`TRV_TAG_GEN_W+:`TRV_TAG_GEN_W];
-  assign cpl_tag_live       = tlp_cpl_expected_reg && tag_pending[cpl_tag_index] &&
-                              (cpl_tag_generation == tlp_tag_reg[`TRV_TAG_W-1:TAG_IDX_W]);
+  assign cpl_tag_live       = tlp_cpl_expected && tag_pending[cpl_tag_index] &&
+                              (cpl_tag_generation == tlp_tag[`TRV_TAG_W-1:TAG_IDX_W]);
 
-  assign desc_posted = tlp_store_reg && !tlp_malformed && peer_ok;
-  assign desc_np = tlp_np_desc_reg;
+  assign desc_posted = tlp_store && !tlp_malformed && peer_ok;
+  assign desc_np = tlp_np_desc;
   assign desc_cpl = cpl_tag_live && !tlp_malformed;
-  assign desc_intx = tlp_intx_msg_reg && !tlp_malformed;
+  assign desc_intx = tlp_intx_msg && !tlp_malformed;
   assign produce_desc = desc_posted || desc_np || desc_cpl || desc_intx;
 
   assign chain_lines = lines_after;
   assign chain_head = (lines_before == {NLINES_W{1'b0}}) ? free_head : chain_head_reg;
   assign chain_tail = pb_write ? free_head : chain_tail_reg;
-  assign chain_drop = tlp_store_reg && !desc_posted && (chain_lines != {NLINES_W{1'b0}});
-  assign credit_drop = tlp_is_posted_reg && !desc_posted;
-  assign fail_end = tlp_cpl_store_reg && !desc_cpl && (chain_lines != {NLINES_W{1'b0}});
+  assign chain_drop = tlp_store && !desc_posted && (chain_lines != {NLINES_W{1'b0}});
+  assign credit_drop = tlp_is_posted && !desc_posted;
+  assign fail_end = tlp_cpl_store && !desc_cpl && (chain_lines != {NLINES_W{1'b0}});
 
   always @(*) begin
     if (tlp_malformed) begin
       final_events                    = {`TRV_EV_W{1'b0}};
       final_events[`TRV_EV_MALFORMED] = 1'b1;
     end else begin
-      final_events = tlp_ev_mask_reg;
-      final_events[`TRV_EV_P2P_DROP] = tlp_ev_mask_reg[`TRV_EV_P2P_DROP] || !peer_ok;
-      final_events[`TRV_EV_UNEXP_CPL] = tlp_ev_mask_reg[`TRV_EV_UNEXP_CPL] ||
-                                        (tlp_is_cpl_reg && !cpl_tag_live);
+      final_events = tlp_ev_mask;
+      final_events[`TRV_EV_P2P_DROP] = tlp_ev_mask[`TRV_EV_P2P_DROP] || !peer_ok;
+      final_events[`TRV_EV_UNEXP_CPL] = tlp_ev_mask[`TRV_EV_UNEXP_CPL] ||
+                                        (tlp_is_cpl && !cpl_tag_live);
     end
   end
 
@@ -561,30 +473,30 @@ module trv_tlrx #(
 
   always @(*) begin
     ibd_next                = {`TRV_IBD_W{1'b0}};
-    ibd_next[`TRV_IBD_LEN]  = tlp_len_field_reg;
-    ibd_next[`TRV_IBD_RID]  = tlp_rid_reg;
-    ibd_next[`TRV_IBD_TAG]  = tlp_tag_reg;
-    ibd_next[`TRV_IBD_TC]   = tlp_tc_reg;
-    ibd_next[`TRV_IBD_RO]   = tlp_ro_reg;
-    ibd_next[`TRV_IBD_IDO]  = tlp_ido_reg;
-    ibd_next[`TRV_IBD_NS]   = tlp_ns_reg;
-    ibd_next[`TRV_IBD_EP]   = tlp_ep_reg;
-    ibd_next[`TRV_IBD_DATA] = tlp_has_data_reg;
-    ibd_next[`TRV_IBD_PD]   = tlp_pd_credits_reg[5:0];
-    if (tlp_is_cpl_reg) begin
+    ibd_next[`TRV_IBD_LEN]  = tlp_len_field;
+    ibd_next[`TRV_IBD_RID]  = tlp_rid;
+    ibd_next[`TRV_IBD_TAG]  = tlp_tag;
+    ibd_next[`TRV_IBD_TC]   = tlp_tc;
+    ibd_next[`TRV_IBD_RO]   = tlp_ro;
+    ibd_next[`TRV_IBD_IDO]  = tlp_ido;
+    ibd_next[`TRV_IBD_NS]   = tlp_ns;
+    ibd_next[`TRV_IBD_EP]   = tlp_ep;
+    ibd_next[`TRV_IBD_DATA] = tlp_has_data;
+    ibd_next[`TRV_IBD_PD]   = tlp_pd_credits[5:0];
+    if (tlp_is_cpl) begin
       ibd_next[`TRV_IBD_CLASS]   = `TRV_CLASS_CPL;
-      ibd_next[`TRV_IBD_STATUS]  = tlp_status_reg;
-      ibd_next[`TRV_IBD_BYTECNT] = tlp_bytecnt_reg;
-      ibd_next[`TRV_IBD_LOWADDR] = tlp_lowaddr_reg;
-    end else if (tlp_is_posted_reg) begin
-      ibd_next[`TRV_IBD_ADDR]  = tlp_addr_reg;
-      ibd_next[`TRV_IBD_FBE]   = tlp_fbe_reg;
-      ibd_next[`TRV_IBD_LBE]   = tlp_lbe_reg;
+      ibd_next[`TRV_IBD_STATUS]  = tlp_status;
+      ibd_next[`TRV_IBD_BYTECNT] = tlp_bytecnt;
+      ibd_next[`TRV_IBD_LOWADDR] = tlp_lowaddr;
+    end else if (tlp_is_posted) begin
+      ibd_next[`TRV_IBD_ADDR]  = tlp_addr;
+      ibd_next[`TRV_IBD_FBE]   = tlp_fbe;
+      ibd_next[`TRV_IBD_LBE]   = tlp_lbe;
       ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_P;
-      ibd_next[`TRV_IBD_KIND]  = tlp_pkind_reg;
-      ibd_next[`TRV_IBD_INTX]  = tlp_intx_msg_reg ? tlp_intx_reg : 3'd0;
-      if (tlp_store_reg) begin
-        ibd_next[`TRV_IBD_DEST]   = tlp_dest_reg;
+      ibd_next[`TRV_IBD_KIND]  = tlp_pkind;
+      ibd_next[`TRV_IBD_INTX]  = tlp_intx_msg ? tlp_intx : 3'd0;
+      if (tlp_store) begin
+        ibd_next[`TRV_IBD_DEST]   = tlp_dest;
         ibd_next[`TRV_IBD_HEAD]   = chain_head;
         ibd_next[`TRV_IBD_TAIL]   = chain_tail;
         ibd_next[`TRV_IBD_NLINES] = chain_lines;
@@ -594,11 +506,11 @@ module trv_tlrx #(
         ibd_next[`TRV_IBD_DATA] = 1'b0;
       end
     end else begin
-      ibd_next[`TRV_IBD_ADDR]  = tlp_addr_reg;
-      ibd_next[`TRV_IBD_FBE]   = tlp_fbe_reg;
-      ibd_next[`TRV_IBD_LBE]   = tlp_lbe_reg;
+      ibd_next[`TRV_IBD_ADDR]  = tlp_addr;
+      ibd_next[`TRV_IBD_FBE]   = tlp_fbe;
+      ibd_next[`TRV_IBD_LBE]   = tlp_lbe;
       ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_NP;
-      ibd_next[`TRV_IBD_KIND]  = tlp_malformed ? NK_DROP : tlp_np_kind_reg;
+      ibd_next[`TRV_IBD_KIND]  = tlp_malformed ? NK_DROP : tlp_np_kind;
       ibd_next[`TRV_IBD_PD]    = np_pd;
     end
   end
@@ -616,8 +528,8 @@ module trv_tlrx #(
   always @(posedge clk) begin
     if (out_load) begin
       out_ibd_reg    <= ibd_next;
-      out_is_cpl_reg <= tlp_is_cpl_reg;
-      out_tag_reg    <= tlp_tag_reg;
+      out_is_cpl_reg <= tlp_is_cpl;
+      out_tag_reg    <= tlp_tag;
     end
   end
 
@@ -625,7 +537,7 @@ module trv_tlrx #(
   // Completion end
   // ==========================================================================
 
-  assign abort_fail_end = abort_fire && tlp_cpl_store_reg && (line_count_reg != {NLINES_W{1'b0}});
+  assign abort_fail_end = abort_fire && tlp_cpl_store && (line_count_reg != {NLINES_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -636,30 +548,30 @@ module trv_tlrx #(
   end
 
   always @(posedge clk) begin
-    fail_tag_reg <= tlp_tag_reg;
+    fail_tag_reg <= tlp_tag;
   end
 
-  assign cpl_end_valid = (out_take && out_is_cpl_reg) || fail_end_reg;
-  assign cpl_end_ok = !fail_end_reg;
-  assign cpl_end_tag = fail_end_reg ? fail_tag_reg : out_tag_reg;
+  assign cpl_end_valid  = (out_take && out_is_cpl_reg) || fail_end_reg;
+  assign cpl_end_ok     = !fail_end_reg;
+  assign cpl_end_tag    = fail_end_reg ? fail_tag_reg : out_tag_reg;
 
   // ==========================================================================
   // Own disposal and credit return
   // ==========================================================================
 
-  assign abort_chain = abort_fire && tlp_store_reg && (line_count_reg != {NLINES_W{1'b0}});
-  assign own_chain_now = (final_fire && chain_drop) || abort_chain;
-  assign own_credit_now = (final_fire && credit_drop) || (abort_fire && tlp_is_posted_reg);
+  assign abort_chain    = abort_fire && tlp_store && (line_count_reg != {NLINES_W{1'b0}});
+  assign own_chain_now  = (final_fire && chain_drop) || abort_chain;
+  assign own_credit_now = (final_fire && credit_drop) || (abort_fire && tlp_is_posted);
 
   // A dropped TLP can claim up to 256 data credits. At most 128 of them are
   // returned per cycle and the rest in the cycles after, which keeps the sum
   // of three disposals inside ret_pd.
-  assign own_pd_total = own_pd_pending_reg + (own_credit_now ? {1'b0, tlp_pd_credits_reg} : 10'd0);
-  assign own_pd_sent = (own_pd_total > OWN_PD_MAX) ? OWN_PD_MAX[7:0] : own_pd_total[7:0];
+  assign own_pd_total   = own_pd_pending_reg + (own_credit_now ? {1'b0, tlp_pd_credits} : 10'd0);
+  assign own_pd_sent    = (own_pd_total > OWN_PD_MAX) ? OWN_PD_MAX[7:0] : own_pd_total[7:0];
 
   // A malformed non-posted TLP returns its credits through the non-posted
   // queue, whose data credit field saturates.
-  assign np_pd = (tlp_pd_credits_reg > {3'd0, NP_PD_MAX}) ? NP_PD_MAX : tlp_pd_credits_reg[5:0];
+  assign np_pd          = (tlp_pd_credits > {3'd0, NP_PD_MAX}) ? NP_PD_MAX : tlp_pd_credits[5:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -731,16 +643,16 @@ module trv_tlrx #(
       trig_malformed_reg <= 1'b0;
     end else begin
       ev_reg             <= final_fire ? final_events : {`TRV_EV_W{1'b0}};
-      trig_fatal_reg     <= final_fire && !tlp_malformed && tlp_msg_fatal_reg;
-      trig_nonfatal_reg  <= final_fire && !tlp_malformed && tlp_msg_nonfatal_reg;
+      trig_fatal_reg     <= final_fire && !tlp_malformed && tlp_msg_fatal;
+      trig_nonfatal_reg  <= final_fire && !tlp_malformed && tlp_msg_nonfatal;
       trig_malformed_reg <= final_fire && tlp_malformed;
     end
   end
 
   always @(posedge clk) begin
     if (final_fire) begin
-      ev_hdr_reg    <= tlp_raw_reg;
-      ev_src_id_reg <= tlp_rid_reg;
+      ev_hdr_reg    <= tlp_raw;
+      ev_src_id_reg <= tlp_rid;
     end
   end
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// trv_tlrx_decode.v : receive header decode, checks and routing
+// trv_tlrx_decode.v : receive header decode and routing, held from sop
 // ============================================================================
 
 `include "trv_defs.vh"
@@ -8,97 +8,141 @@ module trv_tlrx_decode #(
     parameter NUM_PORTS = 4,
     parameter PORT_ID   = 0
 ) (
+    input wire clk,
+    input wire sop_start,
+
+    // Header of the sop beat and state it is decoded against
     input wire [                                 127:0] hdr_raw,
     input wire [              NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
     input wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
     input wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
 
-    // Class and checks
-    output wire                      is_posted,
-    output wire                      is_cpl,
-    output wire                      malformed,
-    output wire [               6:0] exp_last_beat,
-    output wire [`TRV_LAST_DW_W-1:0] exp_last_dw,
-    output wire [               8:0] pd_credits,
+    // Payload rotation of the sop beat itself
+    output wire [3:0] sop_pos_sel,
 
-    // Payload placement
-    output wire [                 3:0] pos_sel,
-    output wire                        lag,
-    output wire [`TRV_PB_NLINES_W-1:0] nlines,
-
-    // Routing
-    output wire                 store,
-    output wire [          2:0] pkind,
-    output wire [          2:0] dest,
-    output wire                 peer_check,
-    output wire [          1:0] peer_port,
-    output wire                 np_desc,
-    output wire [          2:0] np_kind,
-    output wire                 cpl_expected,
-    output wire                 cpl_store,
-    output wire                 intx_msg,
-    output wire [          2:0] intx,
-    output wire                 msg_fatal,
-    output wire                 msg_nonfatal,
-    output wire [`TRV_EV_W-1:0] ev_mask,
-
-    // Descriptor fields
-    output wire [          63:0] addr,
-    output wire [           9:0] len_field,
-    output wire [           3:0] fbe,
-    output wire [           3:0] lbe,
-    output wire [          15:0] rid,
-    output wire [`TRV_TAG_W-1:0] tag,
-    output wire [           2:0] tc,
-    output wire                  ro,
-    output wire                  ido,
-    output wire                  ns,
-    output wire                  ep,
-    output wire [           2:0] status,
-    output wire [          12:0] bytecnt,
-    output wire [           6:0] lowaddr,
-    output wire                  has_data
+    // Decode results held from sop
+    output wire [               127:0] tlp_raw,
+    output wire                        tlp_is_posted,
+    output wire                        tlp_is_cpl,
+    output wire                        tlp_hdr_malformed,
+    output wire [                 6:0] tlp_exp_last_beat,
+    output wire [  `TRV_LAST_DW_W-1:0] tlp_exp_last_dw,
+    output wire [                 8:0] tlp_pd_credits,
+    output wire [                 3:0] tlp_pos_sel,
+    output wire                        tlp_lag,
+    output wire [`TRV_PB_NLINES_W-1:0] tlp_nlines,
+    output wire                        tlp_store,
+    output wire [                 2:0] tlp_pkind,
+    output wire [                 2:0] tlp_dest,
+    output wire                        tlp_peer_check,
+    output wire [                 1:0] tlp_peer_port,
+    output wire                        tlp_np_desc,
+    output wire [                 2:0] tlp_np_kind,
+    output wire                        tlp_cpl_expected,
+    output wire                        tlp_cpl_store,
+    output wire                        tlp_intx_msg,
+    output wire [                 2:0] tlp_intx,
+    output wire                        tlp_msg_fatal,
+    output wire                        tlp_msg_nonfatal,
+    output wire [       `TRV_EV_W-1:0] tlp_ev_mask,
+    output wire [                63:0] tlp_addr,
+    output wire [                 9:0] tlp_len_field,
+    output wire [                 3:0] tlp_fbe,
+    output wire [                 3:0] tlp_lbe,
+    output wire [                15:0] tlp_rid,
+    output wire [      `TRV_TAG_W-1:0] tlp_tag,
+    output wire [                 2:0] tlp_tc,
+    output wire                        tlp_ro,
+    output wire                        tlp_ido,
+    output wire                        tlp_ns,
+    output wire                        tlp_ep,
+    output wire [                 2:0] tlp_status,
+    output wire [                12:0] tlp_bytecnt,
+    output wire [                 6:0] tlp_lowaddr,
+    output wire                        tlp_has_data
 );
+
+  // ==========================================================================
+  // Decode results
+  // ==========================================================================
+  wire                        is_posted;
+  wire                        is_cpl;
+  wire                        malformed;
+  wire [                 6:0] exp_last_beat;
+  wire [  `TRV_LAST_DW_W-1:0] exp_last_dw;
+  wire [                 8:0] pd_credits;
+  wire [                 3:0] pos_sel;
+  wire                        lag;
+  wire [`TRV_PB_NLINES_W-1:0] nlines;
+  wire                        store;
+  wire [                 2:0] pkind;
+  wire [                 2:0] dest;
+  wire                        peer_check;
+  wire [                 1:0] peer_port;
+  wire                        np_desc;
+  wire [                 2:0] np_kind;
+  wire                        cpl_expected;
+  wire                        cpl_store;
+  wire                        intx_msg;
+  wire [                 2:0] intx;
+  wire                        msg_fatal;
+  wire                        msg_nonfatal;
+  wire [       `TRV_EV_W-1:0] ev_mask;
+  wire [                63:0] addr;
+  wire [                 9:0] len_field;
+  wire [                 3:0] fbe;
+  wire [                 3:0] lbe;
+  wire [                15:0] rid;
+  wire [      `TRV_TAG_W-1:0] tag;
+  wire [                 2:0] tc;
+  wire                        ro;
+  wire                        ido;
+  wire                        ns;
+  wire                        ep;
+  wire [                 2:0] status;
+  wire [                12:0] bytecnt;
+  wire [                 6:0] lowaddr;
+  wire                        has_data;
 
   // ==========================================================================
   // Header fields
   // ==========================================================================
-  wire        prefixed;
-  wire        is_np;
-  wire        p_is_np;
-  wire        p_is_posted;
-  wire        p_is_cpl;
-  wire        p_malformed;
-  wire        p_has_data;
-  wire [ 9:0] p_len_field;
-  wire [10:0] p_len_dw;
-  wire [63:0] p_addr;
-  wire [ 3:0] p_fbe;
-  wire [ 3:0] p_lbe;
-  wire [15:0] p_rid;
-  wire [ 7:0] p_tag;
-  wire [ 2:0] p_tc;
-  wire        p_ro;
-  wire        p_ns;
-  wire        p_ido;
-  wire        p_ep;
-  wire [ 2:0] p_status;
-  wire [12:0] p_bytecnt;
-  wire [ 6:0] p_lowaddr;
-  wire        rid_own;
-  wire [31:0] h1;
-  wire [31:0] h2;
+  wire                        prefixed;
+  wire                        is_np;
+  wire                        p_is_np;
+  wire                        p_is_posted;
+  wire                        p_is_cpl;
+  wire                        p_malformed;
+  wire                        p_has_data;
+  wire [                 9:0] p_len_field;
+  wire [                10:0] p_len_dw;
+  wire [                63:0] p_addr;
+  wire [                 3:0] p_fbe;
+  wire [                 3:0] p_lbe;
+  wire [                15:0] p_rid;
+  wire [                 7:0] p_tag;
+  wire [                 2:0] p_tc;
+  wire                        p_ro;
+  wire                        p_ns;
+  wire                        p_ido;
+  wire                        p_ep;
+  wire [                 2:0] p_status;
+  wire [                12:0] p_bytecnt;
+  wire [                 6:0] p_lowaddr;
+  wire                        rid_own;
+  wire [                31:0] h1;
+  wire [                31:0] h2;
   // Reserved and unsupported header bits are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] h0;
-  wire [31:0] h3;
-  wire [31:0] g0;
-  wire [ 2:0] g_fmt;
+  wire [                31:0] h0;
+  wire [                31:0] h3;
+  wire [                31:0] g0;
+  wire [                 2:0] g_fmt;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 2:0] fmt;
-  wire [ 4:0] ttype;
-  wire        four_dw;
-  wire [ 2:0] inner_hdr_dw;
+  wire [                 2:0] fmt;
+  wire [                 4:0] ttype;
+  wire                        four_dw;
+  wire [                 2:0] inner_hdr_dw;
 
   assign prefixed     = (hdr_raw[31:29] == `TRV_FMT_PREFIX);
   assign h0           = hdr_raw[31:0];
@@ -162,28 +206,28 @@ module trv_tlrx_decode #(
   wire [ 2:0] hdr_dw;
   wire [10:0] sel_len_dw;
 
-  assign is_posted = prefixed ? g_is_posted : p_is_posted;
-  assign is_np = prefixed ? g_is_np : p_is_np;
-  assign is_cpl = prefixed ? g_is_cpl : p_is_cpl;
-  assign malformed = prefixed || p_malformed;
-  assign has_data = prefixed ? g_fmt[1] : p_has_data;
-  assign len_field = p_len_field;
+  assign is_posted  = prefixed ? g_is_posted : p_is_posted;
+  assign is_np      = prefixed ? g_is_np : p_is_np;
+  assign is_cpl     = prefixed ? g_is_cpl : p_is_cpl;
+  assign malformed  = prefixed || p_malformed;
+  assign has_data   = prefixed ? g_fmt[1] : p_has_data;
+  assign len_field  = p_len_field;
   assign sel_len_dw = prefixed ? g_len_dw : p_len_dw;
-  assign hdr_dw = prefixed ? (g_fmt[0] ? 3'd5 : 3'd4) : inner_hdr_dw;
+  assign hdr_dw     = prefixed ? (g_fmt[0] ? 3'd5 : 3'd4) : inner_hdr_dw;
 
-  assign addr = p_addr;
-  assign fbe = p_fbe;
-  assign lbe = p_lbe;
-  assign rid = p_rid;
-  assign tag = p_tag;
-  assign tc = p_tc;
-  assign ro = p_ro;
-  assign ns = p_ns;
-  assign ido = p_ido;
-  assign ep = p_ep;
-  assign status = p_status;
-  assign lowaddr = p_lowaddr;
-  assign bytecnt = p_bytecnt;
+  assign addr       = p_addr;
+  assign fbe        = p_fbe;
+  assign lbe        = p_lbe;
+  assign rid        = p_rid;
+  assign tag        = p_tag;
+  assign tc         = p_tc;
+  assign ro         = p_ro;
+  assign ns         = p_ns;
+  assign ido        = p_ido;
+  assign ep         = p_ep;
+  assign status     = p_status;
+  assign lowaddr    = p_lowaddr;
+  assign bytecnt    = p_bytecnt;
 
   // ==========================================================================
   // Fmt and Type
@@ -286,11 +330,11 @@ module trv_tlrx_decode #(
   wire [10:0] lines_span;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign addr_dw = p_addr[5:2];
-  assign pos_sel = {1'b0, inner_hdr_dw} - addr_dw - 4'd1;
-  assign lag = ({1'b0, addr_dw} < {2'b00, inner_hdr_dw});
+  assign addr_dw    = p_addr[5:2];
+  assign pos_sel    = {1'b0, inner_hdr_dw} - addr_dw - 4'd1;
+  assign lag        = ({1'b0, addr_dw} < {2'b00, inner_hdr_dw});
   assign lines_span = {7'd0, addr_dw} + p_len_dw + 11'd15;
-  assign nlines = lines_span[4+:`TRV_PB_NLINES_W];
+  assign nlines     = lines_span[4+:`TRV_PB_NLINES_W];
 
   // ==========================================================================
   // Windows
@@ -338,8 +382,8 @@ module trv_tlrx_decode #(
   assign msi_hit   = (p_addr[63:12] >= msi_base) && (p_addr[63:12] <= msi_limit);
 
   // Lowest peer port hit
-  reg [1:0] peer_index;
-  integer p;
+  reg     [1:0] peer_index;
+  integer       p;
   always @(*) begin
     peer_index = 2'd0;
     for (p = NUM_PORTS - 1; p >= 0; p = p - 1) begin
@@ -355,29 +399,29 @@ module trv_tlrx_decode #(
   // ==========================================================================
   // Routing
   // ==========================================================================
-  wire plain;
-  wire request_ok;
-  wire any_peer;
-  wire p2p_en;
-  wire unsupported_np;
-  wire mwr_poisoned;
-  wire mwr_bus_fail;
-  wire mwr_msi;
-  wire mwr_own;
-  wire mwr_peer;
-  wire mwr_peer_drop;
-  wire mwr_routed;
-  wire mwr_master_off;
-  wire mrd_window;
-  wire mrd_master_off;
-  wire master_enabled;
-  wire msg_poisoned;
-  wire msg_bus_fail;
-  wire msg_ok;
+  wire       plain;
+  wire       request_ok;
+  wire       any_peer;
+  wire       p2p_en;
+  wire       unsupported_np;
+  wire       mwr_poisoned;
+  wire       mwr_bus_fail;
+  wire       mwr_msi;
+  wire       mwr_own;
+  wire       mwr_peer;
+  wire       mwr_peer_drop;
+  wire       mwr_routed;
+  wire       mwr_master_off;
+  wire       mrd_window;
+  wire       mrd_master_off;
+  wire       master_enabled;
+  wire       msg_poisoned;
+  wire       msg_bus_fail;
+  wire       msg_ok;
   wire [7:0] msg_code;
-  wire msg_err_cor;
-  wire msg_pme;
-  wire msg_other;
+  wire       msg_err_cor;
+  wire       msg_pme;
+  wire       msg_other;
 
   assign plain = !malformed;
   assign request_ok = plain && bus_ok;
@@ -456,5 +500,138 @@ module trv_tlrx_decode #(
   end
 
   assign ev_mask = events;
+
+
+  // ==========================================================================
+  // Held from sop
+  // ==========================================================================
+  // DW3 of the sop beat belongs to the header of 4DW and prefixed TLPs only
+  wire                        hdr_dw3;
+  reg  [               127:0] raw_reg;
+  reg                         is_posted_reg;
+  reg                         is_cpl_reg;
+  reg                         malformed_reg;
+  reg  [                 6:0] exp_last_beat_reg;
+  reg  [  `TRV_LAST_DW_W-1:0] exp_last_dw_reg;
+  reg  [                 8:0] pd_credits_reg;
+  reg  [                 3:0] pos_sel_reg;
+  reg                         lag_reg;
+  reg  [`TRV_PB_NLINES_W-1:0] nlines_reg;
+  reg                         store_reg;
+  reg  [                 2:0] pkind_reg;
+  reg  [                 2:0] dest_reg;
+  reg                         peer_check_reg;
+  reg  [                 1:0] peer_port_reg;
+  reg                         np_desc_reg;
+  reg  [                 2:0] np_kind_reg;
+  reg                         cpl_expected_reg;
+  reg                         cpl_store_reg;
+  reg                         intx_msg_reg;
+  reg  [                 2:0] intx_reg;
+  reg                         msg_fatal_reg;
+  reg                         msg_nonfatal_reg;
+  reg  [       `TRV_EV_W-1:0] ev_mask_reg;
+  reg  [                63:0] addr_reg;
+  reg  [                 9:0] len_field_reg;
+  reg  [                 3:0] fbe_reg;
+  reg  [                 3:0] lbe_reg;
+  reg  [                15:0] rid_reg;
+  reg  [      `TRV_TAG_W-1:0] tag_reg;
+  reg  [                 2:0] tc_reg;
+  reg                         ro_reg;
+  reg                         ido_reg;
+  reg                         ns_reg;
+  reg                         ep_reg;
+  reg  [                 2:0] status_reg;
+  reg  [                12:0] bytecnt_reg;
+  reg  [                 6:0] lowaddr_reg;
+  reg                         has_data_reg;
+
+  assign hdr_dw3 = hdr_raw[29] || hdr_raw[31];
+
+  always @(posedge clk) begin
+    if (sop_start) begin
+      raw_reg           <= {hdr_raw[127:96] & {32{hdr_dw3}}, hdr_raw[95:0]};
+      is_posted_reg     <= is_posted;
+      is_cpl_reg        <= is_cpl;
+      malformed_reg     <= malformed;
+      exp_last_beat_reg <= exp_last_beat;
+      exp_last_dw_reg   <= exp_last_dw;
+      pd_credits_reg    <= pd_credits;
+      pos_sel_reg       <= pos_sel;
+      lag_reg           <= lag;
+      nlines_reg        <= nlines;
+      store_reg         <= store;
+      pkind_reg         <= pkind;
+      dest_reg          <= dest;
+      peer_check_reg    <= peer_check;
+      peer_port_reg     <= peer_port;
+      np_desc_reg       <= np_desc;
+      np_kind_reg       <= np_kind;
+      cpl_expected_reg  <= cpl_expected;
+      cpl_store_reg     <= cpl_store;
+      intx_msg_reg      <= intx_msg;
+      intx_reg          <= intx;
+      msg_fatal_reg     <= msg_fatal;
+      msg_nonfatal_reg  <= msg_nonfatal;
+      ev_mask_reg       <= ev_mask;
+      addr_reg          <= addr;
+      len_field_reg     <= len_field;
+      fbe_reg           <= fbe;
+      lbe_reg           <= lbe;
+      rid_reg           <= rid;
+      tag_reg           <= tag;
+      tc_reg            <= tc;
+      ro_reg            <= ro;
+      ido_reg           <= ido;
+      ns_reg            <= ns;
+      ep_reg            <= ep;
+      status_reg        <= status;
+      bytecnt_reg       <= bytecnt;
+      lowaddr_reg       <= lowaddr;
+      has_data_reg      <= has_data;
+    end
+  end
+
+  assign sop_pos_sel       = pos_sel;
+  assign tlp_raw           = raw_reg;
+  assign tlp_is_posted     = is_posted_reg;
+  assign tlp_is_cpl        = is_cpl_reg;
+  assign tlp_hdr_malformed = malformed_reg;
+  assign tlp_exp_last_beat = exp_last_beat_reg;
+  assign tlp_exp_last_dw   = exp_last_dw_reg;
+  assign tlp_pd_credits    = pd_credits_reg;
+  assign tlp_pos_sel       = pos_sel_reg;
+  assign tlp_lag           = lag_reg;
+  assign tlp_nlines        = nlines_reg;
+  assign tlp_store         = store_reg;
+  assign tlp_pkind         = pkind_reg;
+  assign tlp_dest          = dest_reg;
+  assign tlp_peer_check    = peer_check_reg;
+  assign tlp_peer_port     = peer_port_reg;
+  assign tlp_np_desc       = np_desc_reg;
+  assign tlp_np_kind       = np_kind_reg;
+  assign tlp_cpl_expected  = cpl_expected_reg;
+  assign tlp_cpl_store     = cpl_store_reg;
+  assign tlp_intx_msg      = intx_msg_reg;
+  assign tlp_intx          = intx_reg;
+  assign tlp_msg_fatal     = msg_fatal_reg;
+  assign tlp_msg_nonfatal  = msg_nonfatal_reg;
+  assign tlp_ev_mask       = ev_mask_reg;
+  assign tlp_addr          = addr_reg;
+  assign tlp_len_field     = len_field_reg;
+  assign tlp_fbe           = fbe_reg;
+  assign tlp_lbe           = lbe_reg;
+  assign tlp_rid           = rid_reg;
+  assign tlp_tag           = tag_reg;
+  assign tlp_tc            = tc_reg;
+  assign tlp_ro            = ro_reg;
+  assign tlp_ido           = ido_reg;
+  assign tlp_ns            = ns_reg;
+  assign tlp_ep            = ep_reg;
+  assign tlp_status        = status_reg;
+  assign tlp_bytecnt       = bytecnt_reg;
+  assign tlp_lowaddr       = lowaddr_reg;
+  assign tlp_has_data      = has_data_reg;
 
 endmodule

@@ -84,14 +84,14 @@ module trv_tlrx_chk #(
 
     // Routing state held from sop
     input wire       sop_start,
-    input wire       tlp_malformed_reg,
-    input wire       tlp_store_reg,
-    input wire [2:0] tlp_pkind_reg,
-    input wire [2:0] tlp_dest_reg,
-    input wire       tlp_peer_check_reg,
-    input wire       tlp_np_desc_reg,
-    input wire [          2:0] tlp_np_kind_reg,
-    input wire [`TRV_EV_W-1:0] tlp_ev_mask_reg
+    input wire       tlp_hdr_malformed,
+    input wire       tlp_store,
+    input wire [2:0] tlp_pkind,
+    input wire [2:0] tlp_dest,
+    input wire       tlp_peer_check,
+    input wire       tlp_np_desc,
+    input wire [          2:0] tlp_np_kind,
+    input wire [`TRV_EV_W-1:0] tlp_ev_mask
 );
 
   // ==========================================================================
@@ -241,8 +241,8 @@ module trv_tlrx_chk #(
   a_route_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !sop_start |=> $stable(
-      {tlp_malformed_reg, tlp_store_reg, tlp_pkind_reg, tlp_dest_reg, tlp_peer_check_reg,
-       tlp_np_desc_reg, tlp_np_kind_reg, tlp_ev_mask_reg}
+      {tlp_hdr_malformed, tlp_store, tlp_pkind, tlp_dest, tlp_peer_check,
+       tlp_np_desc, tlp_np_kind, tlp_ev_mask}
   ));
 
   a_idle_empty :
