@@ -127,17 +127,23 @@ CPLH      infinite     Completion space reserved at request issue
 CPLD      infinite     As CPLH
 ========= ============ ===========================================
 
-Every TLP returns exactly the credits it took, whatever its outcome. A
-posted TLP's credits (one PH, and PD equal to its length field in DW divided
-by 4 and rounded up) return after the TLP has been disposed of: written to
-memory as far as the last W beat, copied to a peer port, or dropped. A
-non-posted TLP's credits (one NPH, and NPD counted the same way) return when
-it leaves the non-posted queue. A malformed non-posted TLP also passes
-through that queue, without any other effect, so its credits return behind
-those of the non-posted TLPs received before it. A prefixed TLP is counted
-in the class of the header that follows its prefix. A TLP whose Fmt and Type
-name no class returns no credits, and neither does a TLP discarded by
-containment, because the advertisement starts again at the next link-up.
+A TLP returns the credits it took, whatever its outcome. A posted TLP's
+credits (one PH, and PD equal to its length field in DW divided by 4 and
+rounded up) return after the TLP has been disposed of: written to memory as
+far as the last W beat, copied to a peer port, or dropped. A non-posted
+TLP's credits (one NPH, and NPD counted the same way) return when it leaves
+the non-posted queue. A malformed non-posted TLP also passes through that
+queue, without any other effect, so its credits return behind those of the
+non-posted TLPs received before it. A prefixed TLP is counted in the class
+of the header that follows its prefix.
+
+The exceptions are the following.
+
+* A TLP whose Fmt and Type name no class returns no credits.
+* A TLP cut or discarded by containment need not return its credits,
+  because the advertisement starts again at the next link-up.
+* The NPD return of one TLP is capped at 63, so a malformed non-posted TLP
+  whose length field claims 64 NPD credits returns 63.
 
 All increments are zero while ``link_up`` is low. A receiver that checks the
 block (the DLL model) must flag any TLP the DLL sends beyond its credits as

@@ -140,16 +140,17 @@ credits per cycle and carries the rest into the following cycles. The sum of
 the three disposals then always fits the 8 bits of ``ret_pd``.
 
 The header is decoded in the sop cycle, from the sop beat and the active set
-of that cycle. Every result that depends on the configuration is registered
-with the sop beat: the maximum payload size check, the bus range check, Bus
-Master Enable, the MSI and window hits, the destination, the posted and
-non-posted kinds and the events known from the header. Nothing after the sop
-cycle reads ``cfg_all``. A commit that lands between the sop and the eop of a
-TLP therefore leaves that TLP routed entirely under the old set, and the next
+of that cycle, and trv_tlrx_decode holds the results until the next sop.
+Every result that depends on the configuration is among them: the maximum
+payload size check, the bus range check, Bus Master Enable, the MSI and
+window hits, the destination, the posted and non-posted kinds and the
+events known from the header. Nothing after the sop cycle reads
+``cfg_all``. A commit that lands between the sop and the eop of a TLP
+therefore leaves that TLP routed entirely under the old set, and the next
 TLP is routed entirely under the new one. New sops are also held while
 ``commit_pending`` is high, so no sop decode shares a cycle with the commit
-edge. The checker assertion ``a_route_held`` checks that the registered
-routing fields change only at a sop. The only other configuration bit on the
+edge. The bound assertion ``a_route_held`` checks that the held routing
+fields change only at a sop. The only other configuration bit on the
 inbound path is the relaxed mode, which trv_ord reads once per TLP at
 enqueue.
 

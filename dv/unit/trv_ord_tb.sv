@@ -217,6 +217,8 @@ module trv_ord_tb;
   int   cycle = 0;
   int   rx_checked = 0;
   int   np_drops_seen = 0;
+  int   pulled = -1;
+  int   pulled_peer_drops = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -639,6 +641,7 @@ module trv_ord_tb;
         d[`TRV_IBD_EP] = 1'($urandom_range(0, 7) == 0);
         if (r.kind == K_PEER) begin
           r.target = (port + $urandom_range(1, P - 1)) % P;
+          if (pulled >= 0 && $urandom_range(0, 1) == 0) r.target = pulled;
           r.dest = 2 + r.target;
           d[`TRV_IBD_DEST] = {1'b1, 2'(r.target)};
           d[`TRV_IBD_HEAD] = 7'(pb_alloc[port]);
@@ -735,7 +738,7 @@ module trv_ord_tb;
         rx_made[gp]++;
       end
       kind = pick_kind(gp);
-      if (!ibd_busy[gp] && rx_traffic_on && rx_made[gp] < RX_TLPS && $urandom_range(
+      if (!ibd_busy[gp] && rx_traffic_on && gp != pulled && rx_made[gp] < RX_TLPS && $urandom_range(
               0, 3
           ) == 0 && kind >= 0) begin
         d = make_desc(gp, kind, r);
@@ -751,7 +754,8 @@ module trv_ord_tb;
             exp_peer_q[gp].push_back(d);
             exp_free_q[gp].push_back(id);
             peer_open[gp]++;
-            expect_q[r.target][gp].push_back(peer_image(gp, d));
+            // A target that is not running takes the copy and drops it
+            if (r.target != pulled) expect_q[r.target][gp].push_back(peer_image(gp, d));
           end
           K_INTX: begin
             exp_intx_q[gp].push_back(d[`TRV_IBD_INTX]);
@@ -964,6 +968,7 @@ module trv_ord_tb;
               || pc_free_nlines[gp*4+:4] != exp_peer_q[gp][0][`TRV_IBD_NLINES]
               || pc_free_pd[gp*6+:6] != exp_peer_q[gp][0][`TRV_IBD_PD])
             fail($sformatf("port %0d peer chain free fields", gp));
+          if (exp_peer_q[gp][0][`TRV_IBD_DEST] == {1'b1, 2'(pulled)}) pulled_peer_drops++;
           void'(exp_peer_q[gp].pop_front());
           id = exp_free_q[gp].pop_front();
           peer_open[gp]--;
@@ -1077,14 +1082,17 @@ module trv_ord_tb;
     $display("transmit: %0d TLPs checked", tx_checked);
 
     // Inbound queues, release order and peer copies: default mode, then a
-    // write-heavy mix with slow B to fill the epoch ring, then relaxed mode
-    for (int phase = 0; phase < 3; phase++) begin
+    // write-heavy mix with slow B to fill the epoch ring, then relaxed mode,
+    // then default mode with the last port pulled while it is a peer target
+    for (int phase = 0; phase < 4; phase++) begin
       rx_mix = (phase == 1);
       b_latency_min = (phase == 1) ? 600 : 20;
       b_latency_max = (phase == 1) ? 1000 : 300;
       relaxed_mode = (phase == 2);
+      pulled = (phase == 3) ? P - 1 : -1;
       for (int p = 0; p < P; p++) begin
         cfg_all[p*`TRV_CFG_W+`TRV_CFG_RELAXED] <= relaxed_mode;
+        port_running[p] <= (p != pulled);
         rx_made[p] = 0;
       end
       @(posedge clk);
@@ -1126,6 +1134,11 @@ module trv_ord_tb;
       fail("the epoch ring never filled");
     $display("inbound: %0d dropped non-posted TLPs returned their credits", np_drops_seen);
     if (np_drops_seen == 0) fail("no dropped non-posted TLP was offered");
+    $display("inbound: %0d peer writes to the pulled port taken and dropped", pulled_peer_drops);
+    if (pulled_peer_drops == 0) fail("no peer write reached the pulled port");
+    pulled = -1;
+    port_running <= '1;
+    @(posedge clk);
 
     // Containment of one port at a time under transmit traffic
     for (int k = 0; k < 8; k++) begin
