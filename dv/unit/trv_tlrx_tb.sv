@@ -336,6 +336,17 @@ module trv_tlrx_tb;
     expect_outcome("MRd from outside the bus range", t, `TRV_CLASS_NP, `TRV_NK_UR, 0, 0, 0,
                    `TRV_EV_BUS_RANGE);
 
+    // Peer writes need the target port running
+    mem_req(t, 1, 64'h0000_0000_A000_0100, 8, RID_IN, 4'hF, 4'hF);
+    expect_outcome("peer MWr", t, `TRV_CLASS_P, `TRV_PK_PEER, 2, 1, 2, -1);
+    if (desc_q.size() == 1 && desc_q[0][`TRV_IBD_DEST] != 3'b110) fail("peer MWr destination");
+    port_running[2] = 1'b0;
+    expect_outcome("peer MWr to a port not running", t, -1, 0, 0, 1, 2, `TRV_EV_P2P_DROP);
+    port_running[2] = 1'b1;
+    configure(1'b1, 1'b0);
+    expect_outcome("peer MWr, peer-to-peer disabled", t, -1, 0, 0, 1, 2, `TRV_EV_P2P_DROP);
+    configure(1'b1);
+
     // Malformed non-posted TLPs keep a descriptor that only returns credits
     mem_req(t, 0, 64'h1_0000_0FF0, 8, RID_IN, 4'hF, 4'hF);
     expect_outcome("MRd across 4 KB", t, `TRV_CLASS_NP, NK_DROP, 0, 0, 0, `TRV_EV_MALFORMED);
