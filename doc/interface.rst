@@ -137,13 +137,11 @@ queue, without any other effect, so its credits return behind those of the
 non-posted TLPs received before it. A prefixed TLP is counted in the class
 of the header that follows its prefix.
 
-The exceptions are the following.
+The two exceptions are the following.
 
 * A TLP whose Fmt and Type name no class returns no credits.
 * A TLP cut or discarded by containment need not return its credits,
   because the advertisement starts again at the next link-up.
-* The NPD return of one TLP is capped at 63, so a malformed non-posted TLP
-  whose length field claims 64 NPD credits returns 63.
 
 All increments are zero while ``link_up`` is low. A receiver that checks the
 block (the DLL model) must flag any TLP the DLL sends beyond its credits as

@@ -162,9 +162,9 @@ has passed every check, in receive order, one TLP at a time. A TLP whose
 descriptor is not yet taken holds the receive stream. Messages, dropped
 posted TLPs and events never produce a descriptor, except INTx messages
 (posted, kind INTX, no payload). Every non-posted TLP produces one. A
-malformed non-posted TLP gets kind DROP (value 2) with its data credits in
-PD, saturated at 63, and only carries its credits through the non-posted
-queue.
+malformed non-posted TLP gets kind DROP (value 2) and only carries its
+credits through the non-posted queue. Its LEN and DATA fields are those of
+the header, behind the prefix for a prefixed TLP.
 
 Completions split in two. The payload is written to the port's completion
 pool in trv_obreq as it arrives (``cpl_wr_valid``, one address-lane line per
@@ -188,11 +188,15 @@ epoch state described in the ordering specification. Released writes leave on
 ``np``, and released completions on ``rel`` in per-port arrival order. Released
 INTx messages change the port's INTx level through ``intx_valid`` and ``intx``.
 Non-posted credits return on ``ret_nph``/``ret_npd`` when a non-posted TLP
-leaves its queue. A DROP entry is not a barrier and is never shown on
-``np``. It leaves the queue by itself as soon as it reaches the output
-register, which returns its credits. A peer write is copied line by line
-into the target port's transmit posted buffer and is complete for its epoch
-when the copy is accepted.
+leaves its queue. A peer write is copied line by line into the target port's
+transmit posted buffer and is complete for its epoch when the copy is
+accepted.
+
+A DROP entry is not a barrier and is never shown on ``np``. It leaves the
+queue by itself once it reaches the output register. Its data credits are
+counted from LEN and DATA, because a malformed TLP can claim more than the
+6-bit PD field holds. They are returned at most 63 per cycle, and the header
+credit goes with the last part.
 
 The epoch ring has ``TRV_EPOCHS`` slots, ``1 << TRV_EPOCH_W``, which is 32 in
 the product. The formal proofs build it with ``+define+TRV_EPOCH_W=2`` (four

@@ -90,6 +90,7 @@ module trv_ord_rx (
   localparam DESTS = 3;
   localparam DEST_PEER = 2;
   localparam [2:0] NK_DROP = 3'd2;
+  localparam [5:0] PD_STEP = 6'd63;
 
   // ==========================================================================
   // Release condition
@@ -387,11 +388,16 @@ module trv_ord_rx (
   wire                  np_take;
   wire                  np_out_drop;
   wire                  np_leave;
+  wire [          10:0] drop_len_dw;
+  wire [           8:0] drop_credits;
+  wire [           8:0] drop_left;
+  wire                  drop_last;
+  reg  [           8:0] drop_sent_reg;
   wire [`TRV_IBD_W-1:0] np_word;
 
   assign np_push = enq && in_np;
   assign np_take = np_valid && np_ready;
-  assign np_leave = np_take || (np_out_valid_reg && np_out_drop);
+  assign np_leave = np_take || (np_out_valid_reg && np_out_drop && drop_last);
   assign np_check_valid = (np_rel_reg != np_wr_reg);
   assign np_advance = (np_check_valid && release_ok(
       np_meta_reg[np_rel_reg[NP_PTR_W-1:0]], old_seq, nonzero
@@ -418,6 +424,7 @@ module trv_ord_rx (
       np_rel_reg       <= {(NP_PTR_W + 1) {1'b0}};
       np_rd_reg        <= {(NP_PTR_W + 1) {1'b0}};
       np_out_valid_reg <= 1'b0;
+      drop_sent_reg    <= 9'd0;
     end else begin
       if (np_push) begin
         np_wr_reg <= np_wr_reg + 1'b1;
@@ -429,6 +436,8 @@ module trv_ord_rx (
         np_rd_reg <= np_rd_reg + 1'b1;
       end
       np_out_valid_reg <= np_read || (np_out_valid_reg && !np_leave);
+      drop_sent_reg    <= (np_out_valid_reg && np_out_drop && !drop_last) ?
+                          drop_sent_reg + {3'd0, PD_STEP} : 9'd0;
     end
   end
 
@@ -438,12 +447,20 @@ module trv_ord_rx (
     end
   end
 
-  // A drop entry leaves the queue by itself and only returns its credits
+  // A drop entry leaves the queue by itself and only returns its credits.
+  // They are counted from LEN, because a malformed TLP can claim more data
+  // credits than PD holds, and go back at most 63 per cycle.
   assign np_out_drop = (np_word[`TRV_IBD_KIND] == NK_DROP);
-  assign np_valid    = rst_n && np_out_valid_reg && !np_out_drop;
-  assign np_desc     = np_word;
-  assign ret_nph     = np_leave;
-  assign ret_npd     = np_leave ? np_word[`TRV_IBD_PD] : 6'd0;
+  assign drop_len_dw = (np_word[`TRV_IBD_LEN] == 10'd0) ? 11'd1024 : {1'b0, np_word[`TRV_IBD_LEN]};
+  assign drop_credits = np_word[`TRV_IBD_DATA] ? drop_len_dw[10:2] + {8'd0, (drop_len_dw[1:0] != 2'b00)} : 9'd0;
+  assign drop_left = drop_credits - drop_sent_reg;
+  assign drop_last = (drop_left <= {3'd0, PD_STEP});
+
+  assign np_valid = rst_n && np_out_valid_reg && !np_out_drop;
+  assign np_desc = np_word;
+  assign ret_nph = np_leave;
+  assign ret_npd      = np_take ? np_word[`TRV_IBD_PD] :
+                        (np_out_valid_reg && np_out_drop) ? (drop_last ? drop_left[5:0] : PD_STEP) : 6'd0;
 
   // ==========================================================================
   // Completion queue

@@ -88,7 +88,6 @@ module trv_tlrx #(
   localparam [LINE_W:0] ALL_LINES = `TRV_PB_LINES;
   localparam [6:0] BEAT_MAX = 7'h7f;
   localparam [9:0] OWN_PD_MAX = 10'd128;
-  localparam [5:0] NP_PD_MAX = 6'd63;
   localparam [2:0] NK_DROP = 3'd2;
 
   // ==========================================================================
@@ -227,7 +226,6 @@ module trv_tlrx #(
   reg  [                 9:0] own_pd_pending_reg;
   wire [                 9:0] own_pd_total;
   wire [                 7:0] own_pd_sent;
-  wire [                 5:0] np_pd;
   wire                        abort_chain;
 
   // Events
@@ -511,7 +509,6 @@ module trv_tlrx #(
       ibd_next[`TRV_IBD_LBE]   = tlp_lbe;
       ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_NP;
       ibd_next[`TRV_IBD_KIND]  = tlp_malformed ? NK_DROP : tlp_np_kind;
-      ibd_next[`TRV_IBD_PD]    = np_pd;
     end
   end
 
@@ -568,10 +565,6 @@ module trv_tlrx #(
   // of three disposals inside ret_pd.
   assign own_pd_total   = own_pd_pending_reg + (own_credit_now ? {1'b0, tlp_pd_credits} : 10'd0);
   assign own_pd_sent    = (own_pd_total > OWN_PD_MAX) ? OWN_PD_MAX[7:0] : own_pd_total[7:0];
-
-  // A malformed non-posted TLP returns its credits through the non-posted
-  // queue, whose data credit field saturates.
-  assign np_pd          = (tlp_pd_credits > {3'd0, NP_PD_MAX}) ? NP_PD_MAX : tlp_pd_credits[5:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -211,7 +211,7 @@ module trv_tlrx_decode #(
   assign is_cpl     = prefixed ? g_is_cpl : p_is_cpl;
   assign malformed  = prefixed || p_malformed;
   assign has_data   = prefixed ? g_fmt[1] : p_has_data;
-  assign len_field  = p_len_field;
+  assign len_field  = prefixed ? g0[`TRV_H0_LEN] : p_len_field;
   assign sel_len_dw = prefixed ? g_len_dw : p_len_dw;
   assign hdr_dw     = prefixed ? (g_fmt[0] ? 3'd5 : 3'd4) : inner_hdr_dw;
 

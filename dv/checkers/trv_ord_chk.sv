@@ -212,8 +212,9 @@ module trv_ord_chk #(
       a_ret_nph :
       assert property (disable iff (!rst_n) np_valid[p] && np_ready[p] |-> ret_nph[p]);
 
+      // Data credits ahead of the header credit only for a dropped TLP
       a_ret_npd_zero :
-      assert property (disable iff (!rst_n) !ret_nph[p] |-> (ret_npd[p*6+:6] == 6'd0));
+      assert property (disable iff (!rst_n) !ret_nph[p] && (ret_npd[p*6+:6] != 6'd0) |-> !np_valid[p]);
 
       // Outbound completions
       a_txc_hold :

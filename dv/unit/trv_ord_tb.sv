@@ -217,6 +217,7 @@ module trv_ord_tb;
   int   cycle = 0;
   int   rx_checked = 0;
   int   np_drops_seen = 0;
+  int   np_drop_npd[P];
   int   pulled = -1;
   int   pulled_peer_drops = 0;
 
@@ -670,10 +671,13 @@ module trv_ord_tb;
         d[`TRV_IBD_FBE] = 4'hf;
         d[`TRV_IBD_LBE] = 4'hf;
         d[`TRV_IBD_PD] = 6'($urandom_range(0, 1));
-        // A malformed non-posted TLP only passes through to return its credits
+        // A malformed non-posted TLP only passes through to return its
+        // credits, which its length field gives, up to 1024 DW
         if ($urandom_range(0, 11) == 0) begin
           d[`TRV_IBD_KIND] = NK_DROP;
-          d[`TRV_IBD_PD]   = 6'($urandom_range(0, 63));
+          d[`TRV_IBD_DATA] = 1'($urandom_range(0, 3) != 0);
+          d[`TRV_IBD_LEN]  = 10'($urandom_range(0, 1023));
+          d[`TRV_IBD_PD]   = 6'($urandom);
         end
       end
       default: begin
@@ -805,6 +809,13 @@ module trv_ord_tb;
     end
   endtask
 
+  // Data credits a TLP claims by its length field
+  function automatic int drop_credits(logic [IBD_W-1:0] d);
+    int len;
+    len = (d[`TRV_IBD_LEN] == 0) ? 1024 : d[`TRV_IBD_LEN];
+    return d[`TRV_IBD_DATA] ? (len + 3) / 4 : 0;
+  endfunction
+
   function automatic logic [IBD_W-1:0] no_epoch(logic [IBD_W-1:0] d);
     d[`TRV_IBD_EPOCH] = '0;
     return d;
@@ -863,12 +874,16 @@ module trv_ord_tb;
           void'(exp_np_id[gp].pop_front());
           rx_checked_port[gp]++;
         end
-      end else if (ret_nph[gp]) begin
+      end else if (ret_nph[gp] || ret_npd[gp*6+:6] != 0) begin
         if (exp_np_q[gp].size() == 0 || exp_np_q[gp][0][`TRV_IBD_KIND] != NK_DROP)
           fail($sformatf("port %0d NP credit without a read leaving", gp));
-        else begin
-          if (ret_npd[gp*6+:6] != exp_np_q[gp][0][`TRV_IBD_PD])
-            fail($sformatf("port %0d NP data credits of a dropped TLP", gp));
+        else if (!ret_nph[gp]) begin
+          np_drop_npd[gp] += ret_npd[gp*6+:6];
+        end else begin
+          if (np_drop_npd[gp] + ret_npd[gp*6+:6] != drop_credits(exp_np_q[gp][0]))
+            fail($sformatf("port %0d NP data credits of a dropped TLP: %0d, expected %0d", gp,
+                           np_drop_npd[gp] + ret_npd[gp*6+:6], drop_credits(exp_np_q[gp][0])));
+          np_drop_npd[gp] = 0;
           void'(exp_np_q[gp].pop_front());
           void'(exp_np_id[gp].pop_front());
           np_drops_seen++;
@@ -997,6 +1012,7 @@ module trv_ord_tb;
       end
       exp_np_q[p].delete();
       exp_np_id[p].delete();
+      np_drop_npd[p] = 0;
       exp_cpl_q[p].delete();
       exp_cpl_id[p].delete();
       exp_intx_q[p].delete();

@@ -364,6 +364,13 @@ module trv_tlrx_tb;
     t.push_front(32'h9000_0000);
     expect_outcome("MRd behind a prefix", t, `TRV_CLASS_NP, NK_DROP, 0, 0, 0, `TRV_EV_MALFORMED);
 
+    // The length and data flag of a dropped TLP give its data credits
+    mem_req(t, 1, 64'h1_0000_0000, 256, RID_IN, 4'hF, 4'hF);
+    t[0][28:24] = 5'b01100;
+    expect_outcome("FetchAdd of 256 DW", t, `TRV_CLASS_NP, NK_DROP, -1, 0, 0, `TRV_EV_MALFORMED);
+    if (desc_q.size() == 1 && (desc_q[0][`TRV_IBD_LEN] != 10'd256 || !desc_q[0][`TRV_IBD_DATA]))
+      fail("FetchAdd of 256 DW: LEN or DATA of the dropped descriptor");
+
     // Malformed posted TLPs return their own credits, all of them
     mem_req(t, 1, 64'h1_0000_0000, 16, RID_IN, 4'hF, 4'hF);
     t.push_front(32'h9000_0000);
