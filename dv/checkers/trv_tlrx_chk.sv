@@ -80,7 +80,18 @@ module trv_tlrx_chk #(
     input wire                 trig_fatal,
     input wire                 trig_nonfatal,
     input wire                 trig_malformed,
-    input wire                 idle
+    input wire                 idle,
+
+    // Routing state held from sop
+    input wire       sop_start,
+    input wire       tlp_hdr_malformed,
+    input wire       tlp_store,
+    input wire [2:0] tlp_pkind,
+    input wire [2:0] tlp_dest,
+    input wire       tlp_peer_check,
+    input wire       tlp_np_desc,
+    input wire [          2:0] tlp_np_kind,
+    input wire [`TRV_EV_W-1:0] tlp_ev_mask
 );
 
   // ==========================================================================
@@ -225,6 +236,14 @@ module trv_tlrx_chk #(
   a_no_sop_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit_pending && !in_tlp_reg && !discard |-> !s_rx_ready);
+
+  // Routing of a TLP is decided once, from the active set of its sop cycle
+  a_route_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !sop_start |=> $stable(
+      {tlp_hdr_malformed, tlp_store, tlp_pkind, tlp_dest, tlp_peer_check,
+       tlp_np_desc, tlp_np_kind, tlp_ev_mask}
+  ));
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
