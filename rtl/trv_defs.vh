@@ -204,6 +204,7 @@
 // Non-posted kind
 `define TRV_NK_MRD              3'd0
 `define TRV_NK_UR               3'd1
+`define TRV_NK_DROP             3'd2
 
 // Destination: bit 2 set for a peer port, else the master number
 `define TRV_DEST_PEER_BIT       2

@@ -89,7 +89,6 @@ module trv_ord_rx (
   localparam META_W = 1 + SEQ_W + `TRV_STREAMS;
   localparam DESTS = 3;
   localparam DEST_PEER = 2;
-  localparam [2:0] NK_DROP = 3'd2;
   localparam [5:0] PD_STEP = 6'd63;
 
   // ==========================================================================
@@ -162,7 +161,7 @@ module trv_ord_rx (
   assign in_msi          = in_posted && (in_kind == `TRV_PK_MSI);
   assign in_write        = in_posted && !in_intx;
   assign in_np           = (in_class == `TRV_CLASS_NP);
-  assign in_drop         = in_np && (in_kind == NK_DROP);
+  assign in_drop         = in_np && (in_kind == `TRV_NK_DROP);
   assign in_cpl          = (in_class == `TRV_CLASS_CPL);
   assign in_dest_index   = in_dest[`TRV_DEST_PEER_BIT] ? DEST_PEER[1:0] : {1'b0, in_dest[0]};
   assign in_barrier_kind = (in_np && !in_drop) || in_intx || ((in_cpl || in_msi) && !in_ro);
@@ -450,7 +449,7 @@ module trv_ord_rx (
   // A drop entry leaves the queue by itself and only returns its credits.
   // They are counted from LEN, because a malformed TLP can claim more data
   // credits than PD holds, and go back at most 63 per cycle.
-  assign np_out_drop = (np_word[`TRV_IBD_KIND] == NK_DROP);
+  assign np_out_drop = (np_word[`TRV_IBD_KIND] == `TRV_NK_DROP);
   assign drop_len_dw = (np_word[`TRV_IBD_LEN] == 10'd0) ? 11'd1024 : {1'b0, np_word[`TRV_IBD_LEN]};
   assign drop_credits = np_word[`TRV_IBD_DATA] ? drop_len_dw[10:2] + {8'd0, (drop_len_dw[1:0] != 2'b00)} : 9'd0;
   assign drop_left = drop_credits - drop_sent_reg;

@@ -88,7 +88,6 @@ module trv_tlrx #(
   localparam [LINE_W:0] ALL_LINES = `TRV_PB_LINES;
   localparam [6:0] BEAT_MAX = 7'h7f;
   localparam [9:0] OWN_PD_MAX = 10'd128;
-  localparam [2:0] NK_DROP = 3'd2;
 
   // ==========================================================================
   // Declarations
@@ -508,7 +507,7 @@ module trv_tlrx #(
       ibd_next[`TRV_IBD_FBE]   = tlp_fbe;
       ibd_next[`TRV_IBD_LBE]   = tlp_lbe;
       ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_NP;
-      ibd_next[`TRV_IBD_KIND]  = tlp_malformed ? NK_DROP : tlp_np_kind;
+      ibd_next[`TRV_IBD_KIND]  = tlp_malformed ? `TRV_NK_DROP : tlp_np_kind;
     end
   end
 

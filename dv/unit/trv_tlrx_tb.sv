@@ -19,7 +19,6 @@ module trv_tlrx_tb;
   localparam int IBD_W = `TRV_IBD_W;
   localparam int DATA_W = `TRV_DATA_W;
   localparam int TAGS = 1 << `TRV_TAG_IDX_W;
-  localparam logic [2:0] NK_DROP = 3'd2;
 
   // Requester IDs on and off the port's secondary bus range
   localparam logic [15:0] RID_IN = 16'h1200;
@@ -349,25 +348,25 @@ module trv_tlrx_tb;
 
     // Malformed non-posted TLPs keep a descriptor that only returns credits
     mem_req(t, 0, 64'h1_0000_0FF0, 8, RID_IN, 4'hF, 4'hF);
-    expect_outcome("MRd across 4 KB", t, `TRV_CLASS_NP, NK_DROP, 0, 0, 0, `TRV_EV_MALFORMED);
+    expect_outcome("MRd across 4 KB", t, `TRV_CLASS_NP, `TRV_NK_DROP, 0, 0, 0, `TRV_EV_MALFORMED);
     mem_req(t, 0, 64'h1_0000_0000, 4, RID_IN, 4'h5, 4'hF);
-    expect_outcome("MRd with gapped first byte enables", t, `TRV_CLASS_NP, NK_DROP, 0, 0, 0,
+    expect_outcome("MRd with gapped first byte enables", t, `TRV_CLASS_NP, `TRV_NK_DROP, 0, 0, 0,
                    `TRV_EV_MALFORMED);
     cfg_write(t, RID_IN);
     expect_outcome("CfgWr of one DW", t, `TRV_CLASS_NP, `TRV_NK_UR, 1, 0, 0, `TRV_EV_UNSUP_REQ);
     t[0][15] = 1'b1;
-    expect_outcome("CfgWr with TD set", t, `TRV_CLASS_NP, NK_DROP, 1, 0, 0, `TRV_EV_MALFORMED);
+    expect_outcome("CfgWr with TD set", t, `TRV_CLASS_NP, `TRV_NK_DROP, 1, 0, 0, `TRV_EV_MALFORMED);
     cfg_write(t, RID_IN);
-    expect_outcome("CfgWr one beat longer than its header says", t, `TRV_CLASS_NP, NK_DROP, 1, 0, 0,
+    expect_outcome("CfgWr one beat longer than its header says", t, `TRV_CLASS_NP, `TRV_NK_DROP, 1, 0, 0,
                    `TRV_EV_MALFORMED, 1);
     mem_req(t, 0, 64'h1_0000_0000, 1, RID_IN, 4'hF, 4'h0);
     t.push_front(32'h9000_0000);
-    expect_outcome("MRd behind a prefix", t, `TRV_CLASS_NP, NK_DROP, 0, 0, 0, `TRV_EV_MALFORMED);
+    expect_outcome("MRd behind a prefix", t, `TRV_CLASS_NP, `TRV_NK_DROP, 0, 0, 0, `TRV_EV_MALFORMED);
 
     // The length and data flag of a dropped TLP give its data credits
     mem_req(t, 1, 64'h1_0000_0000, 256, RID_IN, 4'hF, 4'hF);
     t[0][28:24] = 5'b01100;
-    expect_outcome("FetchAdd of 256 DW", t, `TRV_CLASS_NP, NK_DROP, -1, 0, 0, `TRV_EV_MALFORMED);
+    expect_outcome("FetchAdd of 256 DW", t, `TRV_CLASS_NP, `TRV_NK_DROP, -1, 0, 0, `TRV_EV_MALFORMED);
     if (desc_q.size() == 1 && (desc_q[0][`TRV_IBD_LEN] != 10'd256 || !desc_q[0][`TRV_IBD_DATA]))
       fail("FetchAdd of 256 DW: LEN or DATA of the dropped descriptor");
 
@@ -397,7 +396,7 @@ module trv_tlrx_tb;
     expect_outcome("ERR_COR, BME clear", t, -1, 0, 0, 1, 0, `TRV_EV_ERR_COR);
     if (ev_src_id != RID_IN) fail("ERR_COR source ID");
     mem_req(t, 0, 64'h1_0000_0FF0, 8, RID_IN, 4'hF, 4'hF);
-    expect_outcome("MRd across 4 KB, BME clear", t, `TRV_CLASS_NP, NK_DROP, 0, 0, 0,
+    expect_outcome("MRd across 4 KB, BME clear", t, `TRV_CLASS_NP, `TRV_NK_DROP, 0, 0, 0,
                    `TRV_EV_MALFORMED);
 
     // A change of the active set inside a TLP does not reach that TLP
