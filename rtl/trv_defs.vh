@@ -185,7 +185,7 @@
 `define TRV_IBD_BYTECNT         147:135
 `define TRV_IBD_LOWADDR         154:148
 `define TRV_IBD_INTX            157:155
-`define TRV_IBD_EPOCH           162:158
+`define TRV_IBD_EPOCH           (157 + `TRV_EPOCH_W):158
 `define TRV_IBD_PD              168:163
 `define TRV_IBD_TAIL            175:169
 `define TRV_IBD_DATA            176
@@ -204,6 +204,7 @@
 // Non-posted kind
 `define TRV_NK_MRD              3'd0
 `define TRV_NK_UR               3'd1
+`define TRV_NK_DROP             3'd2
 
 // Destination: bit 2 set for a peer port, else the master number
 `define TRV_DEST_PEER_BIT       2

@@ -216,6 +216,10 @@ module trv_ord_tb;
   int   rx_checked_free    [P];
   int   cycle = 0;
   int   rx_checked = 0;
+  int   np_drops_seen = 0;
+  int   np_drop_npd[P];
+  int   pulled = -1;
+  int   pulled_peer_drops = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -543,6 +547,10 @@ module trv_ord_tb;
   localparam int K_INTX = 3;
   localparam int K_RD = 4;
   localparam int K_CPL = 5;
+  localparam logic [2:0] NK_DROP = 3'd2;
+
+  // A build with a smaller epoch ring reports under its own name
+  localparam string BENCH = (`TRV_EPOCHS == 32) ? "trv_ord_tb" : $sformatf("trv_ord_tb_e%0d", `TRV_EPOCHS);
 
   rec_t              rec                 [P] [  $];
   int                wr_epoch            [2] [  P] [int];
@@ -634,6 +642,7 @@ module trv_ord_tb;
         d[`TRV_IBD_EP] = 1'($urandom_range(0, 7) == 0);
         if (r.kind == K_PEER) begin
           r.target = (port + $urandom_range(1, P - 1)) % P;
+          if (pulled >= 0 && $urandom_range(0, 1) == 0) r.target = pulled;
           r.dest = 2 + r.target;
           d[`TRV_IBD_DEST] = {1'b1, 2'(r.target)};
           d[`TRV_IBD_HEAD] = 7'(pb_alloc[port]);
@@ -662,6 +671,14 @@ module trv_ord_tb;
         d[`TRV_IBD_FBE] = 4'hf;
         d[`TRV_IBD_LBE] = 4'hf;
         d[`TRV_IBD_PD] = 6'($urandom_range(0, 1));
+        // A malformed non-posted TLP only passes through to return its
+        // credits, which its length field gives, up to 1024 DW
+        if ($urandom_range(0, 11) == 0) begin
+          d[`TRV_IBD_KIND] = NK_DROP;
+          d[`TRV_IBD_DATA] = 1'($urandom_range(0, 3) != 0);
+          d[`TRV_IBD_LEN]  = 10'($urandom_range(0, 1023));
+          d[`TRV_IBD_PD]   = 6'($urandom);
+        end
       end
       default: begin
         d[`TRV_IBD_CLASS] = `TRV_CLASS_CPL;
@@ -725,7 +742,7 @@ module trv_ord_tb;
         rx_made[gp]++;
       end
       kind = pick_kind(gp);
-      if (!ibd_busy[gp] && rx_traffic_on && rx_made[gp] < RX_TLPS && $urandom_range(
+      if (!ibd_busy[gp] && rx_traffic_on && gp != pulled && rx_made[gp] < RX_TLPS && $urandom_range(
               0, 3
           ) == 0 && kind >= 0) begin
         d = make_desc(gp, kind, r);
@@ -741,7 +758,8 @@ module trv_ord_tb;
             exp_peer_q[gp].push_back(d);
             exp_free_q[gp].push_back(id);
             peer_open[gp]++;
-            expect_q[r.target][gp].push_back(peer_image(gp, d));
+            // A target that is not running takes the copy and drops it
+            if (r.target != pulled) expect_q[r.target][gp].push_back(peer_image(gp, d));
           end
           K_INTX: begin
             exp_intx_q[gp].push_back(d[`TRV_IBD_INTX]);
@@ -791,6 +809,13 @@ module trv_ord_tb;
     end
   endtask
 
+  // Data credits a TLP claims by its length field
+  function automatic int drop_credits(logic [IBD_W-1:0] d);
+    int len;
+    len = (d[`TRV_IBD_LEN] == 0) ? 1024 : d[`TRV_IBD_LEN];
+    return d[`TRV_IBD_DATA] ? (len + 3) / 4 : 0;
+  endfunction
+
   function automatic logic [IBD_W-1:0] no_epoch(logic [IBD_W-1:0] d);
     d[`TRV_IBD_EPOCH] = '0;
     return d;
@@ -838,6 +863,8 @@ module trv_ord_tb;
       if (np_valid[gp] && np_ready[gp]) begin
         d = np_desc[gp*IBD_W+:IBD_W];
         if (exp_np_q[gp].size() == 0) fail($sformatf("port %0d unexpected read", gp));
+        else if (exp_np_q[gp][0][`TRV_IBD_KIND] == NK_DROP)
+          fail($sformatf("port %0d dropped non-posted TLP issued", gp));
         else begin
           if (no_epoch(d) != no_epoch(exp_np_q[gp][0]))
             fail($sformatf("port %0d read descriptor mismatch", gp));
@@ -847,8 +874,21 @@ module trv_ord_tb;
           void'(exp_np_id[gp].pop_front());
           rx_checked_port[gp]++;
         end
-      end else if (ret_nph[gp]) begin
-        fail($sformatf("port %0d NP credit without a read leaving", gp));
+      end else if (ret_nph[gp] || ret_npd[gp*6+:6] != 0) begin
+        if (exp_np_q[gp].size() == 0 || exp_np_q[gp][0][`TRV_IBD_KIND] != NK_DROP)
+          fail($sformatf("port %0d NP credit without a read leaving", gp));
+        else if (!ret_nph[gp]) begin
+          np_drop_npd[gp] += ret_npd[gp*6+:6];
+        end else begin
+          if (np_drop_npd[gp] + ret_npd[gp*6+:6] != drop_credits(exp_np_q[gp][0]))
+            fail($sformatf("port %0d NP data credits of a dropped TLP: %0d, expected %0d", gp,
+                           np_drop_npd[gp] + ret_npd[gp*6+:6], drop_credits(exp_np_q[gp][0])));
+          np_drop_npd[gp] = 0;
+          void'(exp_np_q[gp].pop_front());
+          void'(exp_np_id[gp].pop_front());
+          np_drops_seen++;
+          rx_checked_port[gp]++;
+        end
       end
 
       if (intx_valid[gp]) begin
@@ -943,6 +983,7 @@ module trv_ord_tb;
               || pc_free_nlines[gp*4+:4] != exp_peer_q[gp][0][`TRV_IBD_NLINES]
               || pc_free_pd[gp*6+:6] != exp_peer_q[gp][0][`TRV_IBD_PD])
             fail($sformatf("port %0d peer chain free fields", gp));
+          if (exp_peer_q[gp][0][`TRV_IBD_DEST] == {1'b1, 2'(pulled)}) pulled_peer_drops++;
           void'(exp_peer_q[gp].pop_front());
           id = exp_free_q[gp].pop_front();
           peer_open[gp]--;
@@ -971,6 +1012,7 @@ module trv_ord_tb;
       end
       exp_np_q[p].delete();
       exp_np_id[p].delete();
+      np_drop_npd[p] = 0;
       exp_cpl_q[p].delete();
       exp_cpl_id[p].delete();
       exp_intx_q[p].delete();
@@ -1056,14 +1098,17 @@ module trv_ord_tb;
     $display("transmit: %0d TLPs checked", tx_checked);
 
     // Inbound queues, release order and peer copies: default mode, then a
-    // write-heavy mix with slow B to fill the epoch ring, then relaxed mode
-    for (int phase = 0; phase < 3; phase++) begin
+    // write-heavy mix with slow B to fill the epoch ring, then relaxed mode,
+    // then default mode with the last port pulled while it is a peer target
+    for (int phase = 0; phase < 4; phase++) begin
       rx_mix = (phase == 1);
       b_latency_min = (phase == 1) ? 600 : 20;
       b_latency_max = (phase == 1) ? 1000 : 300;
       relaxed_mode = (phase == 2);
+      pulled = (phase == 3) ? P - 1 : -1;
       for (int p = 0; p < P; p++) begin
         cfg_all[p*`TRV_CFG_W+`TRV_CFG_RELAXED] <= relaxed_mode;
+        port_running[p] <= (p != pulled);
         rx_made[p] = 0;
       end
       @(posedge clk);
@@ -1103,6 +1148,13 @@ module trv_ord_tb;
         rx_checked, tx_checked, ibd_held[0], ibd_held[1], ibd_held[2], ibd_held[3]);
     if (ibd_held[0] + ibd_held[1] + ibd_held[2] + ibd_held[3] == 0)
       fail("the epoch ring never filled");
+    $display("inbound: %0d dropped non-posted TLPs returned their credits", np_drops_seen);
+    if (np_drops_seen == 0) fail("no dropped non-posted TLP was offered");
+    $display("inbound: %0d peer writes to the pulled port taken and dropped", pulled_peer_drops);
+    if (pulled_peer_drops == 0) fail("no peer write reached the pulled port");
+    pulled = -1;
+    port_running <= '1;
+    @(posedge clk);
 
     // Containment of one port at a time under transmit traffic
     for (int k = 0; k < 8; k++) begin
@@ -1196,14 +1248,14 @@ module trv_ord_tb;
     end
     $display("reset: transmit total %0d", tx_checked);
 
-    if (errors == 0 && tx_checked > 0) $display("PASS trv_ord_tb");
-    else $display("FAIL trv_ord_tb: %0d errors", errors);
+    if (errors == 0 && tx_checked > 0) $display("PASS %s", BENCH);
+    else $display("FAIL %s: %0d errors", BENCH, errors);
     $finish;
   end
 
   initial begin
     #2000000;
-    $display("FAIL trv_ord_tb: timeout");
+    $display("FAIL %s: timeout", BENCH);
     $finish;
   end
 
