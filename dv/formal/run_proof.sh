@@ -36,9 +36,13 @@ esac
 
 {
   printf 'formal %-20s %-8s %-18s %-16s %5d s\n' "$name" "$status" "$kind" "${engine:-?}" "$seconds"
+  # Each cover is named by the comment above it in the harness
   if [ "$mode" = cover ]; then
-    grep -o 'reached cover statement .* step [0-9]*' "$log" | sed 's/.* at \([^ ]*\) step \([0-9]*\)/    reached \1 at step \2/' \
-      | sed 's/\.[0-9]*-[0-9.]*//'
+    grep -o 'reached cover statement .* step [0-9]*' "$log" | sed 's/.* at \([^:]*\):\([0-9]*\)\..* step \([0-9]*\)/\1 \2 \3/' \
+      | sort -u | sort -k3,3n | while read -r source line step; do
+        label=$(head -n "$line" "$formal_dir/$source" | grep '^ *//' | tail -n 1 | sed 's/^ *\/\/ *//')
+        printf '    step %2d  %s\n' "$step" "$label"
+      done
   fi
   if [ "$status" != PASS ] || [ $rc -ne 0 ]; then
     grep -m3 -E 'failed assertion|unreached cover|ERROR' "$log" | sed 's/^/    /'

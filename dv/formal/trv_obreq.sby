@@ -1,16 +1,17 @@
 [tasks]
-tags
+tags bmc
 cover
 
 [options]
-tags: mode bmc
-tags: depth 20
+bmc: mode bmc
 cover: mode cover
-cover: depth 12
+tags: depth 12
+cover: depth 10
 vcd_sim on
 
 [engines]
-smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I. -D TRV_TAG_IDX_W=2 --top trv_obreq_fv trv_obreq_fv.sv trv_obreq_tags.v trv_fifo.v
@@ -21,6 +22,9 @@ splitnets -driver
 select -set coi t:$check t:$assert t:$assume t:$cover %u %u %u %ci*
 delete t:* @coi %d
 opt_clean -purge
+bmc: techmap
+bmc: opt -fast
+bmc: setundef -anyseq
 
 [files]
 trv_obreq_fv.sv

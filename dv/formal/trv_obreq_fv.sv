@@ -298,8 +298,10 @@ module trv_obreq_fv #(
       // Every tag of the port allocated at once
       cover (alloc_state == {TAGS{1'b1}});
 
-      // Flush of a completion still queued, then the release of that tag
+      // Flush while a completion of the watched tag is queued
       cover (watch_reg && flush && (pending_reg != 3'd0));
+
+      // Retirement of that tag after its dead completion
       cover (watch_reg && retired && dead_reg);
 
       // A timeout answer for the watched tag

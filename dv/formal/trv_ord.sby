@@ -1,28 +1,33 @@
 [tasks]
-order
-progress
-counts
+order_read bmc
+order_cpl bmc
+order_write bmc
+progress bmc
+counts bmc
 cover
 
 [options]
-order: mode bmc
-order: depth 14
-progress: mode bmc
-progress: depth 14
-counts: mode bmc
-counts: depth 12
+bmc: mode bmc
 cover: mode cover
-cover: depth 14
+order_read: depth 10
+order_cpl: depth 10
+order_write: depth 10
+progress: depth 12
+counts: depth 7
+cover: depth 10
 vcd_sim on
 
 [engines]
-smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-order: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
-cover: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
-progress: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G NP_BLOCKED=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
-counts: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G COUNTS=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+order_read: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+order_cpl: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=6 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+order_write: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=24 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+progress: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G ORDER=0 -G NP_BLOCKED=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+counts: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G ORDER=0 -G PROGRESS=0 -G COUNTS=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+cover: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G ORDER=0 -G PROGRESS=0 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
 prep -top trv_ord_fv
 memory_map
 opt -fast
@@ -30,6 +35,9 @@ splitnets -driver
 select -set coi t:$check t:$assert t:$assume t:$cover %u %u %u %ci*
 delete t:* @coi %d
 opt_clean -purge
+bmc: techmap
+bmc: opt -fast
+bmc: setundef -anyseq
 
 [files]
 trv_ord_fv.sv

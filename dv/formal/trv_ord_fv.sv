@@ -9,7 +9,10 @@ module trv_ord_fv #(
     parameter WAIT_LIMIT = 6,
     parameter IDS        = 8,
     parameter ID_W       = 3,
-    parameter COUNTS     = 0
+    parameter COUNTS     = 0,
+    parameter ORDER      = 1,
+    parameter PROGRESS   = 1,
+    parameter WATCH      = 5'b11111
 ) (
     input wire clk,
 
@@ -471,7 +474,7 @@ module trv_ord_fv #(
 
         // An issued write is in flight, unissued and meant for this master
         always @(posedge clk) begin
-          if (rst_n && take) begin
+          if (rst_n && (ORDER != 0) && take) begin
             assert (busy_reg[desc[ID_W-1:0]]);
             assert (dest_reg[desc[ID_W-1:0]] == m);
           end
@@ -479,7 +482,7 @@ module trv_ord_fv #(
       end
 
       always @(posedge clk) begin
-        if (rst_n && peer_take[p]) begin
+        if (rst_n && (ORDER != 0) && peer_take[p]) begin
           assert (busy_reg[peer_id]);
           assert (dest_reg[peer_id] == 2'd2);
         end
@@ -528,9 +531,11 @@ module trv_ord_fv #(
   wire           in_intx = start_port ? g_port[1].in_intx : g_port[0].in_intx;
   wire           in_peer = start_port ? g_port[1].in_peer : g_port[0].in_peer;
 
-  assign start = rst_n && watch_pick && !watch_reg
-                 && (start_port ? g_port[1].enq : g_port[0].enq);
+  // WATCH selects the kinds that may be watched, one bit per KIND_* value,
+  // so that one proof can be split across cores by kind.
   assign start_kind = in_np ? KIND_NP : in_cpl ? KIND_CPL : in_intx ? KIND_INTX : in_peer ? KIND_PEER : KIND_WR;
+  assign start = rst_n && watch_pick && !watch_reg && WATCH[start_kind]
+                 && (start_port ? g_port[1].enq : g_port[0].enq);
   assign start_dest = start_port ? g_port[1].in_dest_index : g_port[0].in_dest_index;
   assign start_id = start_port ? g_port[1].in_id : g_port[0].in_id;
   assign start_wait = start_port ? g_port[1].wait_set : g_port[0].wait_set;
@@ -613,10 +618,10 @@ module trv_ord_fv #(
   // Ordering: the watched TLP is offered only once its wait set is empty.
   // A write leaves its queue in order, so it is offered only at the head.
   always @(posedge clk) begin
-    if (rst_n && watch_offer) begin
+    if (rst_n && (ORDER != 0) && watch_offer) begin
       assert (watch_wait_reg == {IDS{1'b0}});
     end
-    if (rst_n && watch_reg && (watch_kind_reg >= KIND_WR) && offer_any) begin
+    if (rst_n && (ORDER != 0) && watch_reg && (watch_kind_reg >= KIND_WR) && offer_any) begin
       assert (watch_ahead_reg == 0);
     end
   end
@@ -634,7 +639,7 @@ module trv_ord_fv #(
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && (PROGRESS != 0)) begin
       assert (!waiting || (watch_age_reg < WAIT_LIMIT));
     end
   end

@@ -10,10 +10,10 @@ cover: depth 10
 vcd_sim on
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -I. --top trv_regs_fv trv_regs_fv.sv trv_regs.v trv_regs_port.v trv_obreq_decode.v
+read_slang -I. --top trv_regs_fv trv_regs_fv.sv trv_regs.v trv_regs_port.v trv_obreq_decode.v trv_tlrx_decode.v
 prep -top trv_regs_fv
 memory_map
 opt -fast
@@ -29,3 +29,4 @@ trv_regs_fv.sv
 ../../rtl/trv_regs.v
 ../../rtl/trv_regs_port.v
 ../../rtl/trv_obreq_decode.v
+../../rtl/trv_tlrx_decode.v

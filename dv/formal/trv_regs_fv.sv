@@ -39,6 +39,12 @@ module trv_regs_fv (
     input wire [              1:0] aw_burst,
     input wire                     aw_cmd_ready,
 
+    // Receive header decode of port 0
+    input wire                                          sop_start,
+    input wire [                                 127:0] hdr_raw,
+    input wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
+    input wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
+
     // Quiesce and status from the other units
     input wire [                  1:0] quiesce_rx,
     input wire [                  1:0] link_up,
@@ -182,6 +188,80 @@ module trv_regs_fv (
   );
 
   // ==========================================================================
+  // Receive header decode
+  // ==========================================================================
+  localparam ROUTE_W = 1 + 1 + 3 + 3 + 1 + 2 + 1 + 3 + 1 + 1 + 1 + `TRV_EV_W;
+
+  wire [ROUTE_W-1:0] route;
+  wire               hdr_malformed;
+  wire               store;
+  wire [        2:0] pkind;
+  wire [        2:0] dest;
+  wire               peer_check;
+  wire [        1:0] peer_port;
+  wire               np_desc;
+  wire [        2:0] np_kind;
+  wire               intx_msg;
+  wire               msg_fatal;
+  wire               msg_nonfatal;
+  wire [`TRV_EV_W-1:0] ev_mask;
+
+  trv_tlrx_decode #(
+      .NUM_PORTS(2),
+      .PORT_ID  (0)
+  ) u_rx_decode (
+      .clk              (clk),
+      .sop_start        (sop_start),
+      .hdr_raw          (hdr_raw),
+      .cfg_all          (cfg_all),
+      .tag_pending      (tag_pending),
+      .tag_gen          (tag_gen),
+      .sop_pos_sel      (),
+      .tlp_raw          (),
+      .tlp_is_posted    (),
+      .tlp_is_cpl       (),
+      .tlp_hdr_malformed(hdr_malformed),
+      .tlp_exp_last_beat(),
+      .tlp_exp_last_dw  (),
+      .tlp_pd_credits   (),
+      .tlp_pos_sel      (),
+      .tlp_lag          (),
+      .tlp_nlines       (),
+      .tlp_store        (store),
+      .tlp_pkind        (pkind),
+      .tlp_dest         (dest),
+      .tlp_peer_check   (peer_check),
+      .tlp_peer_port    (peer_port),
+      .tlp_np_desc      (np_desc),
+      .tlp_np_kind      (np_kind),
+      .tlp_cpl_expected (),
+      .tlp_cpl_store    (),
+      .tlp_intx_msg     (intx_msg),
+      .tlp_intx         (),
+      .tlp_msg_fatal    (msg_fatal),
+      .tlp_msg_nonfatal (msg_nonfatal),
+      .tlp_ev_mask      (ev_mask),
+      .tlp_addr         (),
+      .tlp_len_field    (),
+      .tlp_fbe          (),
+      .tlp_lbe          (),
+      .tlp_rid          (),
+      .tlp_tag          (),
+      .tlp_tc           (),
+      .tlp_ro           (),
+      .tlp_ido          (),
+      .tlp_ns           (),
+      .tlp_ep           (),
+      .tlp_status       (),
+      .tlp_bytecnt      (),
+      .tlp_lowaddr      (),
+      .tlp_has_data     ()
+  );
+
+  assign route = {hdr_malformed, store, pkind, dest, peer_check, peer_port, np_desc, np_kind,
+                  intx_msg, msg_fatal, msg_nonfatal, ev_mask};
+
+  // ==========================================================================
   // Commit count
   // ==========================================================================
   // The active sets of every port in a cycle belong to one commit count.
@@ -245,6 +325,27 @@ module trv_regs_fv (
   endgenerate
 
   // ==========================================================================
+  // Properties of the receive decode
+  // ==========================================================================
+  // The routing fields of a TLP are taken in its sop cycle and held to the
+  // next sop, so a commit inside the TLP leaves them alone.
+  reg [ROUTE_W-1:0] route_prev_reg;
+  reg               sop_prev_reg;
+  reg               decoded_reg = 1'b0;
+
+  always @(posedge clk) begin
+    route_prev_reg <= route;
+    sop_prev_reg   <= sop_start;
+    decoded_reg    <= decoded_reg || sop_start;
+  end
+
+  always @(posedge clk) begin
+    if (decoded_reg && !sop_prev_reg) begin
+      assert (route == route_prev_reg);
+    end
+  end
+
+  // ==========================================================================
   // Properties per port
   // ==========================================================================
   genvar p;
@@ -294,6 +395,9 @@ module trv_regs_fv (
 
       // A read decoded under the sets of a later commit
       cover (u_ar_decode.s2_valid_reg && (commits_reg != 4'd0));
+
+      // A commit inside a received TLP
+      cover (decoded_reg && !sop_start && (commit[0] != 1'b0));
     end
   end
 
