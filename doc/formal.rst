@@ -7,54 +7,152 @@ Torrevieja-RC Formal Proofs
 
 The proofs run SymbiYosys on reduced instances of the units whose correctness
 rests on ordering, ownership and atomic update: the inbound ordering engine
-(trv_ord, 2 ports), the outbound tag table (trv_obreq_tags, 32 tags) and the
-register block (trv_regs, 2 ports). Each proof has a harness,
-``dv/formal/<unit>_fv.sv``, that instantiates the unit, drives its inputs from
-a free environment restricted by assumptions, keeps auxiliary registers (a
-shadow of the writes in flight or of one watched tag) and checks immediate
-assertions. ``make formal`` runs every proof into ``$(BUILD)/formal`` and
-fails if any proof fails, errors, runs past its timeout or is left undecided.
+(trv_ord), the tag table of the outbound request unit (trv_obreq_tags), and
+the register block (trv_regs) together with the decoders that route by its
+active sets (trv_obreq_decode and trv_tlrx_decode). Each proof has a harness
+in ``dv/formal`` that instantiates the shipped RTL, drives its inputs from a
+free environment restricted by assumptions, keeps auxiliary registers (a
+shadow of the writes in flight, of one watched tag or of the commit count)
+and checks immediate assertions. Cover statements in each harness show that
+the limits of the reduced instance are reached within the depth of its
+proofs.
 
-Every proved property is also written as concurrent SVA in a bound checker,
-``dv/checkers/<unit>_fv_chk.sv``, which the top-level Verilator build picks up
-with the other checkers. The checker keeps its own shadow, sized for the full
-block (4 ports, 128 writes per master, 32 tags per port), so the same rules
-are checked in every simulation run.
+Every proved property is also written as concurrent SVA in a bound checker
+(``dv/checkers/*_fv_chk.sv``), which the top-level Verilator build picks up
+with the other checkers. The checkers keep their own shadow, sized for the
+full block, so the same rules are checked in every simulation run.
+
+The reduced sizes are given in the following table. The widths are set with
+defines on the SymbiYosys command line. The product is built with the values
+of the second column.
+
+================================  =======  ======  ===============================
+Item                              Product  Proofs  Set by
+================================  =======  ======  ===============================
+Root ports                        4        2       ``NUM_PORTS = 2``
+Tags per port                     32       4       ``TRV_TAG_IDX_W = 2``
+Epochs per port                   32       4       ``TRV_EPOCH_W = 2``
+Writes outstanding per master     128      4       environment of ``trv_ord_fv``
+Completions queued in trv_ord     32       4       environment of ``trv_obreq_fv``
+for one port (tag proof)
+================================  =======  ======  ===============================
 
 2 Results
 =========
 
-The proofs and their last results are given in the following table. Every
-proof but the last is a bounded model check from reset, and its depth is the
-number of clock cycles checked, the first cycle being the reset cycle. The
-commit proof is a k-induction of depth 4, which holds for every run length.
-Run times are wall-clock on one core, model preparation included.
+The proofs and their results from ``make formal`` are given in the following
+table. A bounded proof checks every run from reset up to its depth, counted
+in clock cycles with the reset cycle as step 0. An induction holds for every
+length of run. The run times are wall-clock with ten proofs sharing eight
+cores on a machine loaded by other work, model preparation included, and the
+engine times are the solver's own.
 
-==================  =====================  ==========  =====  ========  ========
-Proof               Harness                Engine      Depth  Run time  Result
-==================  =====================  ==========  =====  ========  ========
-trv_ord order       trv_ord_fv             smtbmc      10     221 s     pass
-                                           bitwuzla
-trv_ord progress    trv_ord_fv,            smtbmc      10     221 s     pass
-                    ``np_ready`` held low  bitwuzla
-trv_ord counts      trv_ord_fv,            smtbmc      8      184 s     pass
-                    count assertions on    bitwuzla
-trv_obreq tags      trv_obreq_fv           smtbmc      15     204 s     pass
-                                           bitwuzla
-trv_obreq cover     trv_obreq_fv           smtbmc      20     14 s      reached
-                                           bitwuzla
-trv_regs commit     trv_regs_fv            smtbmc      4      3 s       pass
-                                           bitwuzla
-==================  =====================  ==========  =====  ========  ========
+=================  ========  ============  ===========  ========  ======  ======
+Proof              Property  Engine        Depth        Run time  Engine  Result
+                                                                  time
+=================  ========  ============  ===========  ========  ======  ======
+``order_cpl``      O1-O3     abc bmc3      10           389 s     207 s   pass
+``order_write``    O1-O3     abc bmc3      10           247 s     70 s    pass
+``order_read``     O1-O3     abc bmc3      10           236 s     61 s    pass
+``counts``         C1        abc bmc3      7            240 s     58 s    pass
+``progress``       P1        abc bmc3      12           194 s     48 s    pass
+``tags``           T1-T4     abc bmc3      12           105 s     22 s    pass
+``commit``         R1-R5     smtbmc yices  induction 4  20 s      5 s     pass
+=================  ========  ============  ===========  ========  ======  ======
 
-The depths are set by the run time. A step beyond these depths costs about
-twice the previous one, and the limit for one proof is about five minutes.
-The whole set takes about 14 minutes.
+The whole set took 6 min 31 s of wall-clock time and 8 min 24 s of
+processor time. The three cover runs (``cover`` of each harness, to depth
+10) took 109 s, 9 s and 14 s and reached every cover.
 
-3 Inbound ordering (trv_ord)
-============================
+The cover statements and the step at which each is first reached are given in
+the following table. Each bounded depth is at least the step of the deepest
+cover that its proof must contain plus the bound of its property. The order
+proofs at depth 10 contain the full epoch ring (step 6) and four writes
+outstanding on a master (step 9). The progress proof at depth 12 contains
+the full ring and a wait of N = 6 cycles after it. The tag proof at depth 12
+contains every tag allocated at once (step 6) and a timeout answer (step 8),
+and T4 has a bound of one cycle. The count proof at depth 7 contains the
+full ring but not four writes outstanding.
+
+=====================================================  ============  ====
+Cover                                                  Harness       Step
+=====================================================  ============  ====
+The watched barrier offered after its writes complete  trv_ord_fv    3
+Full epoch ring holding an enqueue                     trv_ord_fv    6
+Four writes outstanding on a master                    trv_ord_fv    9
+Flush while a completion of the watched tag is queued  trv_obreq_fv  4
+Retirement of that tag after its dead completion       trv_obreq_fv  5
+Every tag of the port allocated at once                trv_obreq_fv  6
+A timeout answer for the watched tag                   trv_obreq_fv  8
+A commit while a read request waits at the decoder     trv_regs_fv   3
+A commit inside a received TLP                         trv_regs_fv   3
+A read decoded under the sets of a later commit        trv_regs_fv   6
+=====================================================  ============  ====
+
+3 Tag answers (trv_obreq)
+=========================
 
 3.1 Instance and environment
+----------------------------
+
+The proof is run on trv_obreq_tags with 4 tags. Each port has its own tag
+table and shares no tag state with the others, so one table stands for every
+port. The configuration (timeout period, error mode), the flush, allocation
+requests and their fields, and the fields of each released completion
+(status, poison, length, byte count, data) are free in every cycle.
+
+The environment is restricted by the rules in the following table.
+
+=================================  ===========================================
+Input                              Rule
+=================================  ===========================================
+``rst_n``                          Low in the first cycle, high afterwards.
+``cpl_end_ok``                     Only for a pending tag of the current
+                                   generation, with the tag bits above the
+                                   generation zero, as trv_tlrx checks it.
+Completion release                 In arrival order, at most 4 completions
+                                   waiting in the ordering engine, each
+                                   released when the solver chooses.
+``rq_pop``, ``bq_pop``             Only when the answer is offered.
+``posted_push``                    Only with room, never in a cycle that
+                                   allocates a configuration write.
+``posted_done``                    Only for a posted write still open.
+=================================  ===========================================
+
+3.2 Properties
+--------------
+
+The harness follows one allocation, chosen freely, from allocation to
+retirement. It counts the answers delivered for it and the completions for
+its tag that the ordering engine holds. A completion that is still waiting
+for its epoch when the flush comes is one of these. The properties are
+listed in the following table with their twins in ``trv_obreq_fv_chk``
+(bound into every trv_obreq_tags).
+
+====  ==========================================  ============================
+No    Property                                    Concurrent twin
+====  ==========================================  ============================
+T1    The answer of a tag (read answer popped,    ``a_read_answer_once``,
+      or configuration write B popped) is         ``a_config_answer_once``
+      delivered at most once per allocation.
+T2    A tag is retired only after exactly one     ``a_retire_clean``
+      answer and when no completion for it is
+      held by the ordering engine.
+T3    A tag becomes answered only in the cycle    ``g_tag[*].a_answer_cause``
+      after a release of a completion for it,
+      a timeout for it or the flush.
+T4    The flush answers every open tag in the     ``a_flush_answers``
+      next cycle.
+====  ==========================================  ============================
+
+Together, T1 and T2 make every retired tag answered exactly once, and T3
+names the cause. The watched tag stays allocated until it retires, so it is
+freed once per allocation.
+
+4 Inbound ordering and progress (trv_ord)
+=========================================
+
+4.1 Instance and environment
 ----------------------------
 
 trv_ord is built with ``NUM_PORTS = 2``. The transmit queues (trv_ord_tx) are
@@ -66,44 +164,44 @@ engine, the epoch logic and all inbound queues are the shipped RTL.
 
 The environment is restricted by the rules in the following table. Every
 other input is free in every cycle, including ``relaxed``, ``port_running``,
-the read and completion consumers (``np_ready``, ``rel_ready``) and the peer
-buffer grants.
+``flush``, the read and completion consumers (``np_ready``, ``rel_ready``)
+and the peer buffer grants.
 
 =================================  ===========================================
 Input                              Rule
 =================================  ===========================================
-``rst_n``                          low in the first cycle, high afterwards
-``ibd``                            class P, NP or Cpl. Posted kinds MEM, MSI,
-                                   PEER, INTX with a master destination for
-                                   MEM and MSI and the other port for PEER.
-                                   Length at most 128 DW.
-Write name                         address bits [2:0] of a write name it. A
-                                   name is not reused while its write is in
-                                   flight, which limits each port to 8 writes
-                                   in flight.
-``wr0_ready``, ``wr1_ready``       at most one port per cycle and master, and
+``rst_n``                          Low in the first cycle, high afterwards.
+``ibd``                            Class P, NP or Cpl. Posted kinds MEM, MSI,
+                                   PEER and INTX, with a master destination
+                                   for MEM and MSI and the other port for
+                                   PEER. Length at most 128 DW.
+Write name                         Address bits [2:0] name a write. A name is
+                                   not reused while its write is in flight,
+                                   which limits each port to 8 writes in
+                                   flight.
+``wr0_ready``, ``wr1_ready``       At most one port per cycle and master, and
                                    none while the master has 4 writes issued
-                                   and not completed
-``wc0_*``, ``wc1_*``               a report only for a port with a write
-                                   issued on that master and not yet
-                                   completed. It carries the epoch and stream
-                                   of the oldest such write (B responses of
-                                   one AWID in order).
+                                   and not completed.
+``wc0_*``, ``wc1_*``               A report only for a port with a write
+                                   issued on that master and not completed.
+                                   It carries the epoch and stream of the
+                                   oldest such write (B responses of one AWID
+                                   in order).
 =================================  ===========================================
 
-3.2 Properties
+4.2 Properties
 --------------
 
 The harness follows one TLP, chosen freely at enqueue on either port (the
 watched TLP). Its wait set is recorded at enqueue from the shadow of writes in
-flight, by the barrier table of the Torrevieja-RC inbound ordering engine
-(section 2.2), and a write leaves the set when it completes: B for a memory
+flight, by the ordering table of the Torrevieja-RC Interface Specification
+(section 8), and a write leaves the set when it completes: B for a memory
 write, acceptance or the drop for a port that is not running for a peer
 write. Because the watched TLP can be any TLP, a property proved for it holds
 for every TLP up to the depth.
 
 The properties are listed in the following table with their twins in
-``trv_ord_fv_chk`` (bound into every ``trv_ord_rx``).
+``trv_ord_fv_chk`` (bound into every trv_ord_rx).
 
 ====  ==========================================  ============================
 No    Property                                    Concurrent twin
@@ -117,8 +215,8 @@ O1    A read (``np_valid``), completion           ``a_np_order``,
 O2    A write is offered only at the head of      ``a_wr0_head``,
       its destination queue (enqueue order per    ``a_wr1_head``,
       destination).                               ``a_peer_head``
-O3    A write issued is in flight and meant for   (implied by O2 in
-      the master or path that takes it.           simulation)
+O3    A write issued is in flight and meant for   implied by O2 in
+      the master or path that takes it.           simulation
 P1    A TLP at the head of its queue whose wait   ``g_progress[*].
       set is empty is offered within 6 cycles     a_head_progress``
       (N = 6), counted from the first cycle in
@@ -126,131 +224,54 @@ P1    A TLP at the head of its queue whose wait   ``g_progress[*].
 C1    Every epoch count equals the writes in      ``a_epoch_counts``
       flight with that epoch and stream, and      (nonzero flags only)
       every destination count the writes in
-      flight to that destination (counts task
-      only).
+      flight to that destination.
 ====  ==========================================  ============================
 
-The progress proof holds ``np_ready`` low for the whole run, so it shows that
-posted writes, completions, INTx messages and the first read of a port keep
-moving while no read is ever taken. The order proof checks P1 as well, with
-``np_ready`` free.
+O1 to O3 are checked with ``np_ready`` free by three proofs that differ
+only in the kinds the watched TLP may have, so that they run on separate
+cores: reads (``order_read``), completions and INTx messages
+(``order_cpl``), and plain, MSI-window and peer writes (``order_write``). The
+progress proof checks P1 with ``np_ready`` held low for the whole run, so
+posted writes, completions, INTx messages and the first read of each port
+must keep moving while no read is ever taken. P1 applies to barriers as
+well, so every barrier is offered within N cycles of reaching the head of
+its queue with its earlier writes complete. C1 has a proof of its own.
 
 N = 6 comes from the release path of a write: one cycle for the counts to
 update, one for the release pointer, up to two lost to the round-robin among
 the three destination queues that share the descriptor store, and two for the
-store read and the output register. At depth 10 the proof passes with N = 4
-and fails with N = 2, because no trace that short has all three destination
-queues competing. The unit testbench with the simulation twin reaches a wait
-of 5 cycles, where N = 4 fails, so N is set to 6 in both. The simulation twin
-also checks that every write completion names the epoch and stream of the
-oldest write issued on its master (``a_wc0_match``, ``a_wc1_match``).
+store read and the output register. The unit testbench reaches a wait of
+5 cycles, and a run of the progress proof with N = 3 fails at step 7. The simulation twin also checks that every write completion names
+the epoch and stream of the oldest write issued on its master
+(``a_wc0_match``, ``a_wc1_match``).
 
 The barrier decision of the shadow uses the writes in flight at the start of
 the cycle, as the RTL does. A write enqueued in the cycle the last write of
 another destination completes is therefore made a barrier, which the
-Torrevieja-RC inbound ordering engine (section 5.2) states as one needless
-wait.
+Torrevieja-RC Ordering Engine (section 5.2) states as one needless wait.
 
-3.3 What is not covered
------------------------
-
-The following are outside these proofs.
-
-* Depth. Ten cycles from reset cover a few writes and barriers per port,
-  enough for the write, barrier and B sequences of one and two epochs but not
-  for long chains of epochs.
-* The full ring. Eight writes in flight per port never fill the 32-epoch
-  ring, so the enqueue hold is not reached. The Murphi models and the unit
-  testbench cover it.
-* The transmit queues and scheduler, the data paths and credit returns.
-* Reset in mid-traffic. The proofs start from one reset.
-* The relaxed mode is free, but no property checks the ordering of plain
-  writes across masters in that mode, which belongs to the interconnect.
-
-4 Tag answers (trv_obreq)
-=========================
-
-4.1 Instance and environment
-----------------------------
-
-The proof is run on trv_obreq_tags, the per-port tag table of trv_obreq,
-with the shipped 32 tags. The tag count is not a build option
-(``TRV_TAG_IDX_W`` is fixed in the shared definitions), so the proof cannot be
-run at 4 tags. Each port has its own tag table and shares no tag state with
-the others, so one table stands for every port.
-
-The environment is restricted by the rules in the following table. The
-configuration (timeout, error mode), the flush, allocation requests and their
-fields, and the fields of each released completion (status, poison, length,
-byte count, data) are free.
-
-=================================  ===========================================
-Input                              Rule
-=================================  ===========================================
-``rst_n``                          low in the first cycle, high afterwards
-``cpl_end_ok``                     only for a pending tag of the current
-                                   generation, as trv_tlrx checks it
-Completion release                 in arrival order, at most 4 completions
-                                   waiting in the ordering engine, each
-                                   released when the solver chooses
-``rq_pop``, ``bq_pop``             only when the answer is offered
-``posted_push``                    only with room, never in a cycle that
-                                   allocates a configuration write
-``posted_done``                    only for a posted write still open
-=================================  ===========================================
-
-4.2 Properties
---------------
-
-The harness follows one allocation, chosen freely, from allocation to
-retirement. It counts the answers delivered for it and the completions for
-its tag that the ordering engine holds. The properties are listed in the
-following table with their twins in ``trv_obreq_fv_chk`` (bound into every
-``trv_obreq_tags``).
-
-====  ==========================================  ============================
-No    Property                                    Concurrent twin
-====  ==========================================  ============================
-T1    The answer of a tag (read answer popped,    ``a_read_answer_once``,
-      or configuration write B popped) is         ``a_config_answer_once``
-      delivered at most once per allocation.
-T2    A tag is retired only after its one         ``a_retire_clean``
-      answer and when no completion for it is
-      held by the ordering engine.
-T3    A tag becomes answered only in the cycle    ``g_tag[*].a_answer_cause``
-      after a release of a completion for it,
-      a timeout for it or the flush.
-T4    The flush answers every open tag in the     ``a_flush_answers``
-      next cycle.
-====  ==========================================  ============================
-
-Two cover points confirm that the proof reaches a flush while a completion
-for the watched tag waits in the ordering engine, and the retirement of that
-tag after the dead completion is released. The cover task reaches both.
-
-4.3 What is not covered
------------------------
-
-The following are outside this proof.
-
-* The rest of trv_obreq (decode, pool, answer formation and R and B
-  channels) and its effect on when answers are popped.
-* Depth. Fifteen cycles cover a few allocations, completions and a flush, and
-  a timeout only with a short programmed period.
-* The bound of the containment target (32 answers within 100 cycles).
-
-5 Commit of the active set (trv_regs)
-=====================================
+5 Committed window (trv_regs and the routing decoders)
+======================================================
 
 5.1 Instance and properties
 ---------------------------
 
-trv_regs is built with ``NUM_PORTS = 2``. Every input is free, including the
-APB and configuration requests that write the shadow sets and the quiesce
-inputs of the other units. The proof is a k-induction, so it holds for every
-length of run. The properties are listed in the following table with their
-twins, bound into trv_regs (``trv_regs_fv_chk``) and into every
-trv_regs_port (``trv_regs_port_fv_chk``).
+trv_regs is built with ``NUM_PORTS = 2`` and drives the active sets of both
+ports into the units that route by them: two trv_obreq_decode instances (AR
+and AW) and the receive header decoder of port 0 (trv_tlrx_decode). The
+harness wires the s_axi decoders as trv_obreq does: ``hold`` is
+``commit_pending``, and ``quiesce_ob`` is high only when neither decoder
+holds a request. Every other input is free, including the APB and ECAM
+requests that write the shadow sets, the s_axi address channels, the
+decoded-request consumers, the sop beat and its header, and the quiesce
+inputs of trv_tlrx. The proof is a k-induction, so it holds for every length
+of run.
+
+The properties are listed in the following table with their twins. R1 and R2
+are bound into every trv_regs_port (``trv_regs_port_fv_chk``), R3 into
+trv_regs (``trv_regs_fv_chk``), R4 into every trv_obreq_decode
+(``trv_obreq_decode_fv_chk``) and R5 into every trv_tlrx_decode
+(``trv_tlrx_decode_fv_chk``).
 
 ====  ==========================================  ============================
 No    Property                                    Concurrent twin
@@ -263,48 +284,92 @@ R2    After a commit the active set equals the    ``a_active_whole``
 R3    ``commit`` is raised only while             ``a_commit_quiet``
       ``commit_pending`` and every quiesce input
       are high.
+R4    An s_axi request is decoded against one     ``a_decode_one_set``
+      commit count in every cycle from its first
+      decode stage until it leaves the second.
+R5    The routing fields of a received TLP        ``a_route_held``
+      (class checks, store, kind, destination,
+      peer port, non-posted kind, message
+      decode, events) change only in the cycle
+      after a sop.
 ====  ==========================================  ============================
 
-5.2 What is not covered
------------------------
+R4 is checked in simulation in its full-size form: while a request is in the
+first stage, or held in the second, the active sets of all ports are
+unchanged in the next cycle.
 
-The requirement that no TLP is routed under a half-committed window also
-needs trv_tlrx and trv_obreq to take every configuration-dependent decision of
-one TLP or request in one cycle, or to hold ``quiesce`` while a decision is
-part way through. trv_tlrx raises ``quiesce`` as soon as ``commit_pending`` is
-high, so a commit can fall between the sop and the eop of a TLP in progress.
-That is safe only if every routing field is captured at sop. No proof of
-trv_tlrx or trv_obreq with trv_regs has been run, so this half of the
-property rests on review and simulation.
+5.2 What the proof covers
+-------------------------
 
-6 Fault checks
+trv_obreq_decode decides in two stages: the windows, bus ranges and ECAM
+decode in the first and the maximum payload size of the target port in the
+second. R4 proves that no commit falls between them, for any s_axi traffic
+and any commit timing. trv_tlrx_decode reads the active sets only in the sop
+cycle and holds every routing field to the next sop (R5), and by R1 and R2
+the sets it reads in that cycle are whole. A commit can therefore land
+inside a TLP without changing its routing.
+
+The proof does not contain trv_tlrx itself or the rest of trv_obreq. That
+trv_tlrx passes ``cfg_all`` to nothing but trv_tlrx_decode, and that
+trv_obreq routes only through its two decoders, rests on review of the RTL
+and on the top-level test ``commit_queued_old_window``. Configuration that
+does not route (completion timeout, error mode, read completion boundary) is
+read by trv_obreq_tags and trv_dmar while traffic runs and is outside R4 and
+R5.
+
+6 What is not covered
+=====================
+
+The following are outside these proofs.
+
+* Depth. The bounded proofs cover a few writes, barriers and epochs per
+  port and a few allocations per tag, not long runs.
+* The rest of trv_obreq (pool, answer formation, R and B channels) and its
+  effect on when answers are popped.
+* The bound of the containment target (32 answers within 100 cycles).
+* The transmit queues and scheduler of trv_ord, the data paths and credit
+  returns.
+* Reset in mid-traffic. The bounded proofs start from one reset.
+* Relaxed mode is free, but no property checks the order of plain writes
+  across masters in that mode, which belongs to the interconnect.
+
+7 Fault checks
 ==============
 
-Each harness was run once against a copy of the RTL with one deliberate fault,
-to show that its properties can fail. The faults and the results are given in
+Each harness was run against a copy of the RTL with one deliberate fault, to
+show that its properties can fail. The faults and the results are given in
 the following table.
 
 =================================================  ============================
 Fault                                              Result
 =================================================  ============================
-trv_ord_rx: the release check always passes        order proof fails O1 at
-                                                   step 5. The simulation twin
-                                                   ``a_cpl_order`` fires in the
-                                                   trv_ord unit testbench.
-trv_obreq_tags: a tag retires with a completion    tags proof fails T2 at
-still queued                                       step 5
+trv_ord_rx: the release check always passes        ``order_cpl`` fails O1 at
+                                                   step 5, ``order_read`` at
+                                                   step 6
+trv_obreq_tags: a tag retires with a completion    ``tags`` fails T2 at step 5
+still queued
+trv_obreq_decode: ``busy`` ignores the second      a bounded run of the commit
+stage                                              harness (depth 8) fails R4
+                                                   at step 5
 =================================================  ============================
 
-7 Running the proofs
+8 Running the proofs
 ====================
 
-``make formal`` runs the proofs listed in ``dv/formal/formal.mk`` one after
-the other. The fragment also runs alone as
+``make formal`` runs the proofs listed in ``dv/formal/formal.mk`` in
+parallel, ``FORMAL_JOBS`` at a time (the core count by default), each bounded
+by ``FORMAL_TIMEOUT`` (600 s). It prints one line per proof with its status,
+depth or induction length, engine and run time, followed by the step at which
+each cover is first reached, and fails if any proof fails, errors, runs out
+of time or is left undecided. The fragment also runs alone as
 ``make -f dv/formal/formal.mk formal BUILD=<folder>``. Each proof writes its
-SymbiYosys folder and log under ``$(BUILD)/formal``, and a failed proof leaves
-its trace there (``engine_0/trace.vcd``). ``FORMAL_TIMEOUT`` (600 s) bounds
-each proof.
+SymbiYosys folder and log under ``$(BUILD)/formal``, and a failed proof
+leaves its trace there (``engine_0/trace.vcd``).
 
 Each model is reduced before the solver sees it. The memories are mapped to
 flops, the nets are split to single bits and everything outside the cone of
 the assertions and assumptions is deleted, which removes the data paths.
+The bounded proofs run on abc bmc3, which is several times faster here than
+smtbmc. Its model is mapped to gates, and bits that the front end leaves
+undefined (out-of-range part selects) are made free inputs, which can only
+add behaviour. Induction and covers run on smtbmc with yices.

@@ -23,6 +23,7 @@ seconds=$(($(date +%s) - start))
 
 # Status, depth and engine as SymbiYosys recorded them
 status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
+engine_seconds=$(cut -d' ' -f3 "$dir/status" 2>/dev/null)
 [ $rc -eq 124 ] && status=TIMEOUT
 [ -n "$status" ] || status=ERROR
 mode=$(sed -n 's/^mode[[:space:]]\+//p' "$dir/config.sby" 2>/dev/null | head -1)
@@ -35,7 +36,8 @@ case $mode in
 esac
 
 {
-  printf 'formal %-20s %-8s %-18s %-16s %5d s\n' "$name" "$status" "$kind" "${engine:-?}" "$seconds"
+  printf 'formal %-20s %-8s %-18s %-16s %5d s, engine %s s\n' "$name" "$status" "$kind" "${engine:-?}" \
+    "$seconds" "${engine_seconds:-?}"
   # Each cover is named by the comment above it in the harness
   if [ "$mode" = cover ]; then
     grep -o 'reached cover statement .* step [0-9]*' "$log" | sed 's/.* at \([^:]*\):\([0-9]*\)\..* step \([0-9]*\)/\1 \2 \3/' \
