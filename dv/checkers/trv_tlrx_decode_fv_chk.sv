@@ -44,8 +44,8 @@ module trv_tlrx_decode_fv_chk (
   // Values one cycle back, kept here because $past is avoided. The decoder
   // has no reset, so the check starts at the first sop.
   logic [ROUTE_W-1:0] route_prev;
-  logic               sop_prev;
-  logic               decoded = 1'b0;
+  logic sop_prev;
+  logic decoded = 1'b0;
 
   always @(posedge clk) begin
     route_prev <= route;

@@ -61,20 +61,20 @@ module trv_obreq_fv #(
   // ==========================================================================
   // Unit under proof
   // ==========================================================================
-  wire                         alloc_ready;
-  wire [       `TRV_TAG_W-1:0] alloc_tag;
-  wire                         posted_push;
-  wire                         posted_space;
-  wire                         posted_done;
-  wire                         rel_valid;
-  wire                         rel_ready;
-  reg  [       `TRV_IBD_W-1:0] rel_desc;
-  wire                         rq_valid;
-  wire                         rq_pop;
-  wire                         bq_valid;
-  wire                         bq_pop;
-  wire [             TAGS-1:0] tag_pending;
-  wire [       TAGS*GEN_W-1:0] tag_gen;
+  wire                  alloc_ready;
+  wire [`TRV_TAG_W-1:0] alloc_tag;
+  wire                  posted_push;
+  wire                  posted_space;
+  wire                  posted_done;
+  wire                  rel_valid;
+  wire                  rel_ready;
+  reg  [`TRV_IBD_W-1:0] rel_desc;
+  wire                  rq_valid;
+  wire                  rq_pop;
+  wire                  bq_valid;
+  wire                  bq_pop;
+  wire [      TAGS-1:0] tag_pending;
+  wire [TAGS*GEN_W-1:0] tag_gen;
 
   trv_obreq_tags u_dut (
       .clk             (clk),
@@ -138,28 +138,28 @@ module trv_obreq_fv #(
   );
 
   // Internal state read by the properties
-  wire [TAGS-1:0] alloc_state = u_dut.alloc_reg;
-  wire [TAGS-1:0] answered_state = u_dut.answered_reg;
-  wire [IDX_W-1:0] rq_index = u_dut.rq_index;
-  wire [IDX_W-1:0] bq_index = u_dut.bq_index;
-  wire             bq_config = u_dut.bq_config;
-  wire             retire = u_dut.retire_found;
-  wire [IDX_W-1:0] retire_index = u_dut.retire_index;
-  wire             timeout = u_dut.timeout_fire;
-  wire [IDX_W-1:0] expired_index = u_dut.expired_index;
+  wire [   TAGS-1:0] alloc_state = u_dut.alloc_reg;
+  wire [   TAGS-1:0] answered_state = u_dut.answered_reg;
+  wire [  IDX_W-1:0] rq_index = u_dut.rq_index;
+  wire [  IDX_W-1:0] bq_index = u_dut.bq_index;
+  wire               bq_config = u_dut.bq_config;
+  wire               retire = u_dut.retire_found;
+  wire [  IDX_W-1:0] retire_index = u_dut.retire_index;
+  wire               timeout = u_dut.timeout_fire;
+  wire [  IDX_W-1:0] expired_index = u_dut.expired_index;
 
   // ==========================================================================
   // Environment
   // ==========================================================================
-  wire             alloc_fire = alloc_valid && alloc_ready;
-  wire [IDX_W-1:0] arrival_index = cpl_end_tag[IDX_W-1:0];
+  wire               alloc_fire = alloc_valid && alloc_ready;
+  wire [  IDX_W-1:0] arrival_index = cpl_end_tag[IDX_W-1:0];
   wire [UPPER_W-1:0] arrival_upper = cpl_end_tag[`TRV_TAG_W-1:IDX_W];
-  wire             arrival = rst_n && cpl_end_valid && cpl_end_ok;
+  wire               arrival = rst_n && cpl_end_valid && cpl_end_ok;
 
   // The parser passes only completions for a pending tag of the right
   // generation, and the ordering engine has room for every one of them
-  reg  [      2:0] cpl_count_reg;
-  reg  [       3:0] posted_open_reg;
+  reg  [        2:0] cpl_count_reg;
+  reg  [        3:0] posted_open_reg;
 
   always @(*) begin
     if (arrival) begin
@@ -171,7 +171,7 @@ module trv_obreq_fv #(
   end
 
   // Completions leave the ordering engine in arrival order
-  reg  [`TRV_TAG_W-1:0] cpl_tag_reg[0:CPL_DEPTH-1];
+  reg  [`TRV_TAG_W-1:0] cpl_tag_reg                         [0:CPL_DEPTH-1];
   wire                  rel_fire = rel_valid && rel_ready;
   wire [           2:0] cpl_slot = cpl_count_reg - rel_fire;
 
@@ -216,15 +216,15 @@ module trv_obreq_fv #(
   // ==========================================================================
   // Watched allocation
   // ==========================================================================
-  reg             watch_reg;
+  reg watch_reg;
   reg [IDX_W-1:0] watch_index_reg;
-  reg             watch_read_reg;
-  reg [      1:0] answers_reg;
-  reg [      2:0] pending_reg;
-  reg             flushed_reg;
-  reg             answered_prev_reg;
-  reg             cause_prev_reg;
-  reg             dead_reg;
+  reg watch_read_reg;
+  reg [1:0] answers_reg;
+  reg [2:0] pending_reg;
+  reg flushed_reg;
+  reg answered_prev_reg;
+  reg cause_prev_reg;
+  reg dead_reg;
 
   wire watch_start = watch_pick && !watch_reg && alloc_fire;
   wire [IDX_W-1:0] alloc_index = alloc_tag[IDX_W-1:0];
@@ -249,7 +249,7 @@ module trv_obreq_fv #(
       cause_prev_reg    <= 1'b0;
       dead_reg          <= 1'b0;
     end else if (watch_reg) begin
-      dead_reg          <= dead_reg || (flush && (pending_reg != 3'd0));
+      dead_reg <= dead_reg || (flush && (pending_reg != 3'd0));
       if (retired) begin
         watch_reg <= 1'b0;
       end

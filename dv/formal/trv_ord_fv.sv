@@ -17,12 +17,12 @@ module trv_ord_fv #(
     input wire clk,
 
     // Inbound descriptors and configuration
-    input wire [    2*`TRV_CFG_W-1:0] cfg_all,
-    input wire [                 1:0] ibd_valid,
-    input wire [    2*`TRV_IBD_W-1:0] ibd,
-    input wire [                 1:0] port_running,
-    input wire [                 1:0] tx_stop,
-    input wire [                 1:0] flush,
+    input wire [2*`TRV_CFG_W-1:0] cfg_all,
+    input wire [             1:0] ibd_valid,
+    input wire [2*`TRV_IBD_W-1:0] ibd,
+    input wire [             1:0] port_running,
+    input wire [             1:0] tx_stop,
+    input wire [             1:0] flush,
 
     // Consumers
     input wire [                 1:0] wr0_offer,
@@ -37,8 +37,8 @@ module trv_ord_fv #(
     input wire [2*`TRV_PB_LINE_W-1:0] pb_peer_rd_next,
 
     // Choice of the watched TLP
-    input wire       watch_pick,
-    input wire       watch_port_pick
+    input wire watch_pick,
+    input wire watch_port_pick
 );
 
   localparam PORTS = 2;
@@ -65,25 +65,25 @@ module trv_ord_fv #(
   // ==========================================================================
   // Unit under proof
   // ==========================================================================
-  wire [          1:0] ibd_ready;
-  wire [          1:0] wr0_valid;
-  wire [          1:0] wr1_valid;
-  wire [          1:0] wr0_ready;
-  wire [          1:0] wr1_ready;
-  wire [      2*W-1:0] wr0_desc;
-  wire [      2*W-1:0] wr1_desc;
-  wire                 wc0_valid;
-  wire [          1:0] wc0_port;
-  wire [`TRV_EPOCH_W-1:0] wc0_epoch;
+  wire [              1:0] ibd_ready;
+  wire [              1:0] wr0_valid;
+  wire [              1:0] wr1_valid;
+  wire [              1:0] wr0_ready;
+  wire [              1:0] wr1_ready;
+  wire [          2*W-1:0] wr0_desc;
+  wire [          2*W-1:0] wr1_desc;
+  wire                     wc0_valid;
+  wire [              1:0] wc0_port;
+  wire [ `TRV_EPOCH_W-1:0] wc0_epoch;
   wire [`TRV_STREAM_W-1:0] wc0_stream;
-  wire                 wc1_valid;
-  wire [          1:0] wc1_port;
-  wire [`TRV_EPOCH_W-1:0] wc1_epoch;
+  wire                     wc1_valid;
+  wire [              1:0] wc1_port;
+  wire [ `TRV_EPOCH_W-1:0] wc1_epoch;
   wire [`TRV_STREAM_W-1:0] wc1_stream;
-  wire [          1:0] np_valid;
-  wire [          1:0] np_ready;
-  wire [      2*W-1:0] np_desc;
-  wire                 rel_ready;
+  wire [              1:0] np_valid;
+  wire [              1:0] np_ready;
+  wire [          2*W-1:0] np_desc;
+  wire                     rel_ready;
 
   assign np_ready  = (NP_BLOCKED != 0) ? 2'b00 : np_ready_free;
   assign rel_ready = (NP_BLOCKED != 0) ? 1'b1 : rel_ready_free;
@@ -206,15 +206,15 @@ module trv_ord_fv #(
   // ==========================================================================
   // Write completions, in issue order per port and master
   // ==========================================================================
-  assign wc0_port   = {1'b0, wc0_port_pick};
-  assign wc1_port   = {1'b0, wc1_port_pick};
+  assign wc0_port = {1'b0, wc0_port_pick};
+  assign wc1_port = {1'b0, wc1_port_pick};
   assign wc0_valid  = wc0_offer && rst_n && (wc0_port_pick ? (g_port[1].g_master[0].count_reg != 0)
                                                            : (g_port[0].g_master[0].count_reg != 0));
   assign wc1_valid  = wc1_offer && rst_n && (wc1_port_pick ? (g_port[1].g_master[1].count_reg != 0)
                                                            : (g_port[0].g_master[1].count_reg != 0));
-  assign wc0_epoch  = wc0_port_pick ? g_port[1].g_master[0].head_epoch : g_port[0].g_master[0].head_epoch;
+  assign wc0_epoch = wc0_port_pick ? g_port[1].g_master[0].head_epoch : g_port[0].g_master[0].head_epoch;
   assign wc0_stream = wc0_port_pick ? g_port[1].g_master[0].head_stream : g_port[0].g_master[0].head_stream;
-  assign wc1_epoch  = wc1_port_pick ? g_port[1].g_master[1].head_epoch : g_port[0].g_master[1].head_epoch;
+  assign wc1_epoch = wc1_port_pick ? g_port[1].g_master[1].head_epoch : g_port[0].g_master[1].head_epoch;
   assign wc1_stream = wc1_port_pick ? g_port[1].g_master[1].head_stream : g_port[0].g_master[1].head_stream;
 
   // ==========================================================================
@@ -224,47 +224,47 @@ module trv_ord_fv #(
   genvar m;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      wire [        W-1:0] in_desc;
-      wire [          1:0] in_class;
-      wire [          2:0] in_kind;
-      wire [          2:0] in_dest;
-      wire                 in_ro;
-      wire                 in_ido;
-      wire [         15:0] in_rid;
-      wire [          1:0] in_stream;
-      wire [     ID_W-1:0] in_id;
-      wire                 in_posted;
-      wire                 in_intx;
-      wire                 in_msi;
-      wire                 in_peer;
-      wire                 in_write;
-      wire                 in_np;
-      wire                 in_cpl;
-      wire [          1:0] in_dest_index;
-      wire                 relaxed;
-      wire                 enq;
-      wire [     IDS-1:0]  done;
-      wire [     IDS-1:0]  other_dest;
-      wire [     IDS-1:0]  same_stream;
-      wire                 write_barrier;
-      wire                 barrier;
-      wire [     IDS-1:0]  wait_set;
-      reg  [     IDS-1:0]  busy_reg;
-      reg  [          1:0] stream_reg [0:IDS-1];
-      reg  [          1:0] dest_reg   [0:IDS-1];
-      reg  [`TRV_EPOCH_W-1:0] epoch_reg [0:IDS-1];
-      reg  [          5:0] np_count_reg;
-      reg  [          5:0] cpl_count_reg;
-      reg  [          3:0] intx_count_reg;
-      reg  [          5:0] dq_count_reg [0:2];
-      reg                  copy_reg;
-      reg  [     ID_W-1:0] copy_id_reg;
-      wire                 peer_skip;
-      wire [     ID_W-1:0] peer_id;
-      wire                 np_pop;
-      wire                 cpl_pop;
-      wire                 intx_pop;
-      wire [          2:0] dq_pop;
+      wire [           W-1:0] in_desc;
+      wire [             1:0] in_class;
+      wire [             2:0] in_kind;
+      wire [             2:0] in_dest;
+      wire                    in_ro;
+      wire                    in_ido;
+      wire [            15:0] in_rid;
+      wire [             1:0] in_stream;
+      wire [        ID_W-1:0] in_id;
+      wire                    in_posted;
+      wire                    in_intx;
+      wire                    in_msi;
+      wire                    in_peer;
+      wire                    in_write;
+      wire                    in_np;
+      wire                    in_cpl;
+      wire [             1:0] in_dest_index;
+      wire                    relaxed;
+      wire                    enq;
+      wire [         IDS-1:0] done;
+      wire [         IDS-1:0] other_dest;
+      wire [         IDS-1:0] same_stream;
+      wire                    write_barrier;
+      wire                    barrier;
+      wire [         IDS-1:0] wait_set;
+      reg  [         IDS-1:0] busy_reg;
+      reg  [             1:0] stream_reg     [0:IDS-1];
+      reg  [             1:0] dest_reg       [0:IDS-1];
+      reg  [`TRV_EPOCH_W-1:0] epoch_reg      [0:IDS-1];
+      reg  [             5:0] np_count_reg;
+      reg  [             5:0] cpl_count_reg;
+      reg  [             3:0] intx_count_reg;
+      reg  [             5:0] dq_count_reg   [    0:2];
+      reg                     copy_reg;
+      reg  [        ID_W-1:0] copy_id_reg;
+      wire                    peer_skip;
+      wire [        ID_W-1:0] peer_id;
+      wire                    np_pop;
+      wire                    cpl_pop;
+      wire                    intx_pop;
+      wire [             2:0] dq_pop;
 
       assign in_desc       = ibd[p*W+:W];
       assign in_class      = in_desc[`TRV_IBD_CLASS];
@@ -291,8 +291,9 @@ module trv_ord_fv #(
         if (ibd_valid[p]) begin
           assume (in_posted || in_np || in_cpl);
           if (in_posted) begin
-            assume (in_kind == `TRV_PK_MEM || in_kind == `TRV_PK_MSI || in_kind == `TRV_PK_PEER
-                    || in_kind == `TRV_PK_INTX);
+            assume (in_kind == `TRV_PK_MEM || in_kind == `TRV_PK_MSI || in_kind ==
+            `TRV_PK_PEER
+            || in_kind == `TRV_PK_INTX);
             assume (in_desc[`TRV_IBD_LEN] <= 10'd128);
           end
           if (in_np) begin
@@ -315,7 +316,7 @@ module trv_ord_fv #(
 
       // Completions of this port
       wire [W-1:0] peer_port_desc;
-      wire [    2:0] peer_dest;
+      wire [  2:0] peer_dest;
 
       assign peer_port_desc = peer_desc[p*W+:W];
       assign peer_dest      = peer_port_desc[`TRV_IBD_DEST];
@@ -326,11 +327,11 @@ module trv_ord_fv #(
       wire [IDS-1:0] done_b1;
       wire [IDS-1:0] done_peer;
 
-      assign done_b0   = (wc0_valid && (wc0_port == p)) ? (ONE << g_master[0].head_id) : {IDS{1'b0}};
-      assign done_b1   = (wc1_valid && (wc1_port == p)) ? (ONE << g_master[1].head_id) : {IDS{1'b0}};
+      assign done_b0 = (wc0_valid && (wc0_port == p)) ? (ONE << g_master[0].head_id) : {IDS{1'b0}};
+      assign done_b1 = (wc1_valid && (wc1_port == p)) ? (ONE << g_master[1].head_id) : {IDS{1'b0}};
       assign done_peer = (peer_skip ? (ONE << peer_id) : {IDS{1'b0}})
                          | ((peer_accept[p] && copy_reg) ? (ONE << copy_id_reg) : {IDS{1'b0}});
-      assign done      = done_b0 | done_b1 | done_peer;
+      assign done = done_b0 | done_b1 | done_peer;
 
       // Barrier rule of the ordering table, with the registered view of
       // writes in flight as the RTL uses it
@@ -365,8 +366,8 @@ module trv_ord_fv #(
           end
         end else begin
           busy_reg <= (busy_reg & ~done) | ((enq && in_write) ? (ONE << in_id) : {IDS{1'b0}});
-          np_count_reg   <= np_count_reg + (enq && in_np) - np_pop;
-          cpl_count_reg  <= cpl_count_reg + (enq && in_cpl) - cpl_pop;
+          np_count_reg <= np_count_reg + (enq && in_np) - np_pop;
+          cpl_count_reg <= cpl_count_reg + (enq && in_cpl) - cpl_pop;
           intx_count_reg <= intx_count_reg + (enq && in_intx) - intx_pop;
           for (k = 0; k < 3; k = k + 1) begin
             dq_count_reg[k] <= dq_count_reg[k] + (enq && in_write && (in_dest_index == k)) - dq_pop[k];
@@ -433,9 +434,9 @@ module trv_ord_fv #(
         wire [              4:0] desc_epoch;
         wire                     complete;
         reg  [              2:0] count_reg;
-        reg  [         ID_W-1:0] id_reg     [0:OUTSTANDING-1];
-        reg  [ `TRV_EPOCH_W-1:0] epoch_reg  [0:OUTSTANDING-1];
-        reg  [`TRV_STREAM_W-1:0] strm_reg   [0:OUTSTANDING-1];
+        reg  [         ID_W-1:0] id_reg      [0:OUTSTANDING-1];
+        reg  [ `TRV_EPOCH_W-1:0] epoch_reg   [0:OUTSTANDING-1];
+        reg  [`TRV_STREAM_W-1:0] strm_reg    [0:OUTSTANDING-1];
         wire [         ID_W-1:0] head_id;
         wire [ `TRV_EPOCH_W-1:0] head_epoch;
         wire [`TRV_STREAM_W-1:0] head_stream;
@@ -495,27 +496,27 @@ module trv_ord_fv #(
   // ==========================================================================
   // One TLP, chosen freely at enqueue, is followed to its release. Its wait
   // set holds the earlier writes it must wait for that are not yet complete.
-  reg            watch_reg;
-  reg            watch_port_reg;
-  reg  [    2:0] watch_kind_reg;
-  reg  [    1:0] watch_dest_reg;
+  reg             watch_reg;
+  reg             watch_port_reg;
+  reg  [     2:0] watch_kind_reg;
+  reg  [     1:0] watch_dest_reg;
   reg  [ID_W-1:0] watch_id_reg;
-  reg  [    5:0] watch_ahead_reg;
-  reg  [IDS-1:0] watch_wait_reg;
-  reg  [    4:0] watch_age_reg;
+  reg  [     5:0] watch_ahead_reg;
+  reg  [ IDS-1:0] watch_wait_reg;
+  reg  [     4:0] watch_age_reg;
 
-  wire           start_port = watch_port_pick;
-  wire           start;
-  wire [    2:0] start_kind;
-  wire [    1:0] start_dest;
-  wire [    5:0] start_ahead;
-  wire [IDS-1:0] start_wait;
+  wire            start_port = watch_port_pick;
+  wire            start;
+  wire [     2:0] start_kind;
+  wire [     1:0] start_dest;
+  wire [     5:0] start_ahead;
+  wire [ IDS-1:0] start_wait;
   wire [ID_W-1:0] start_id;
 
-  wire [    5:0] ahead_np [0:1];
-  wire [    5:0] ahead_cpl[0:1];
-  wire [    5:0] ahead_intx[0:1];
-  wire [    5:0] ahead_dq [0:1];
+  wire [     5:0] ahead_np                     [0:1];
+  wire [     5:0] ahead_cpl                    [0:1];
+  wire [     5:0] ahead_intx                   [0:1];
+  wire [     5:0] ahead_dq                     [0:1];
 
   assign ahead_np[0]   = g_port[0].np_count_reg - g_port[0].np_pop;
   assign ahead_np[1]   = g_port[1].np_count_reg - g_port[1].np_pop;
@@ -526,16 +527,15 @@ module trv_ord_fv #(
   assign ahead_dq[0]   = g_port[0].dq_count_reg[g_port[0].in_dest_index] - g_port[0].dq_pop[g_port[0].in_dest_index];
   assign ahead_dq[1]   = g_port[1].dq_count_reg[g_port[1].in_dest_index] - g_port[1].dq_pop[g_port[1].in_dest_index];
 
-  wire           in_np   = start_port ? g_port[1].in_np : g_port[0].in_np;
-  wire           in_cpl  = start_port ? g_port[1].in_cpl : g_port[0].in_cpl;
-  wire           in_intx = start_port ? g_port[1].in_intx : g_port[0].in_intx;
-  wire           in_peer = start_port ? g_port[1].in_peer : g_port[0].in_peer;
+  wire in_np = start_port ? g_port[1].in_np : g_port[0].in_np;
+  wire in_cpl = start_port ? g_port[1].in_cpl : g_port[0].in_cpl;
+  wire in_intx = start_port ? g_port[1].in_intx : g_port[0].in_intx;
+  wire in_peer = start_port ? g_port[1].in_peer : g_port[0].in_peer;
 
   // WATCH selects the kinds that may be watched, one bit per KIND_* value,
   // so that one proof can be split across cores by kind.
   assign start_kind = in_np ? KIND_NP : in_cpl ? KIND_CPL : in_intx ? KIND_INTX : in_peer ? KIND_PEER : KIND_WR;
-  assign start = rst_n && watch_pick && !watch_reg && WATCH[start_kind]
-                 && (start_port ? g_port[1].enq : g_port[0].enq);
+  assign start = rst_n && watch_pick && !watch_reg && WATCH[start_kind] && (start_port ? g_port[1].enq : g_port[0].enq);
   assign start_dest = start_port ? g_port[1].in_dest_index : g_port[0].in_dest_index;
   assign start_id = start_port ? g_port[1].in_id : g_port[0].in_id;
   assign start_wait = start_port ? g_port[1].wait_set : g_port[0].wait_set;

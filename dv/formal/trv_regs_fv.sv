@@ -46,21 +46,21 @@ module trv_regs_fv (
     input wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
 
     // Quiesce and status from the other units
-    input wire [                  1:0] quiesce_rx,
-    input wire [                  1:0] link_up,
+    input wire [                   1:0] quiesce_rx,
+    input wire [                   1:0] link_up,
     input wire [2*`TRV_CTN_STATE_W-1:0] ctn_state,
     input wire [     2*`TRV_TRIG_W-1:0] ctn_cause,
     input wire [     2*`TRV_TRIG_W-1:0] ctn_trig_seen,
-    input wire [                  1:0] ctn_contain_event,
-    input wire [     2*`TRV_EV_W-1:0] rx_ev,
+    input wire [                   1:0] ctn_contain_event,
+    input wire [       2*`TRV_EV_W-1:0] rx_ev,
     input wire [             2*128-1:0] rx_ev_hdr,
     input wire [              2*16-1:0] rx_ev_src_id,
-    input wire [                  1:0] bresp_err,
-    input wire [                  1:0] rresp_err,
-    input wire [                  1:0] cpl_timeout,
-    input wire [                  1:0] cpl_err,
-    input wire [                  1:0] intx_valid,
-    input wire [                5:0] intx
+    input wire [                   1:0] bresp_err,
+    input wire [                   1:0] rresp_err,
+    input wire [                   1:0] cpl_timeout,
+    input wire [                   1:0] cpl_err,
+    input wire [                   1:0] intx_valid,
+    input wire [                   5:0] intx
 );
 
   localparam W = `TRV_CFG_W;
@@ -192,18 +192,18 @@ module trv_regs_fv (
   // ==========================================================================
   localparam ROUTE_W = 1 + 1 + 3 + 3 + 1 + 2 + 1 + 3 + 1 + 1 + 1 + `TRV_EV_W;
 
-  wire [ROUTE_W-1:0] route;
-  wire               hdr_malformed;
-  wire               store;
-  wire [        2:0] pkind;
-  wire [        2:0] dest;
-  wire               peer_check;
-  wire [        1:0] peer_port;
-  wire               np_desc;
-  wire [        2:0] np_kind;
-  wire               intx_msg;
-  wire               msg_fatal;
-  wire               msg_nonfatal;
+  wire [  ROUTE_W-1:0] route;
+  wire                 hdr_malformed;
+  wire                 store;
+  wire [          2:0] pkind;
+  wire [          2:0] dest;
+  wire                 peer_check;
+  wire [          1:0] peer_port;
+  wire                 np_desc;
+  wire [          2:0] np_kind;
+  wire                 intx_msg;
+  wire                 msg_fatal;
+  wire                 msg_nonfatal;
   wire [`TRV_EV_W-1:0] ev_mask;
 
   trv_tlrx_decode #(
@@ -258,8 +258,20 @@ module trv_regs_fv (
       .tlp_has_data     ()
   );
 
-  assign route = {hdr_malformed, store, pkind, dest, peer_check, peer_port, np_desc, np_kind,
-                  intx_msg, msg_fatal, msg_nonfatal, ev_mask};
+  assign route = {
+    hdr_malformed,
+    store,
+    pkind,
+    dest,
+    peer_check,
+    peer_port,
+    np_desc,
+    np_kind,
+    intx_msg,
+    msg_fatal,
+    msg_nonfatal,
+    ev_mask
+  };
 
   // ==========================================================================
   // Commit count
@@ -285,12 +297,12 @@ module trv_regs_fv (
   genvar d;
   generate
     for (d = 0; d < 2; d = d + 1) begin : g_decode
-      wire      s1_load;
-      wire      s1_advance;
-      wire      s1_valid;
-      wire      s2_valid;
-      reg [3:0] s1_count_reg;
-      reg [3:0] s2_count_reg;
+      wire       s1_load;
+      wire       s1_advance;
+      wire       s1_valid;
+      wire       s2_valid;
+      reg  [3:0] s1_count_reg;
+      reg  [3:0] s2_count_reg;
 
       if (d == 0) begin : g_read
         assign s1_load    = u_ar_decode.s1_load;
