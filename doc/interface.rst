@@ -450,20 +450,28 @@ its enable bit. A transmit stall is a transmit class head that has waited for
 credits longer than the port's stall timeout. A disabled trigger is still
 logged. Entry to CONTAINING clears LINK_CTRL.EN.
 
-If a trigger is seen in cycle t, no beat is presented on the port's
-``m_tx_valid`` from cycle t+3 on (a TLP in progress is ended with nullify), and
-receive beats from cycle t+3 on are discarded. TLPs received completely
-before then are processed, except that completions toward the port are
-dropped. Every outstanding outbound request of the port is answered with the
-port's error response within 100 cycles, and these answers take priority on
-R and B. Requests queued toward the port are dropped and answered the same
-way. Reads of the port already issued on m_axi finish there and their
-completions are dropped. While the port is not RUNNING, requests to it are
-answered at once, and peer writes toward it are dropped as accepted. The
-port's INTx levels are cleared on entry to CONTAINING and again on entry to
-CONTAINED, and INTx messages released while the port is not RUNNING change
-nothing. The port reaches CONTAINED when nothing is owed and its buffers are
-empty. The other ports keep running.
+The trigger cycle, counted as cycle 0, is the cycle in which the cause is
+seen at the pins or timers. For an error message or a malformed TLP it is
+the cycle in which its eop beat is accepted on ``s_rx``, for surprise
+link-down the first cycle with ``link_up`` low, and for a completion timeout
+or a transmit stall the cycle in which the timer expires. After cycle 3 no
+beat is accepted on ``m_tx`` except the nullified eop beat that ends a TLP
+in progress, which is held until the DLL takes it. Receive beats from cycle
+3 on are discarded. A TLP whose eop beat is accepted in cycle 0 or earlier
+is processed, and one that ends in cycle 1 or 2 is either processed or
+dropped whole.
+
+Processed TLPs keep their normal outcome, except that completions toward
+the port are dropped. Every outstanding outbound request of the port is
+answered with the port's error response within 100 cycles of cycle 0, and
+these answers take priority on R and B. Requests queued toward the port are
+dropped and answered the same way. Reads of the port already issued on
+m_axi finish there and their completions are dropped. While the port is not
+RUNNING, requests to it are answered at once, and peer writes toward it are
+dropped as accepted. The port's INTx levels are cleared on entry to
+CONTAINING and again on entry to CONTAINED, and INTx messages released while
+the port is not RUNNING change nothing. The port reaches CONTAINED when
+nothing is owed and its buffers are empty. The other ports keep running.
 
 12 Registers
 ============

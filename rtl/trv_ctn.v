@@ -59,6 +59,7 @@ module trv_ctn (
   wire                        link_down_edge;
   wire [     `TRV_TRIG_W-1:0] trig_raw;
   wire [     `TRV_TRIG_W-1:0] trig_enabled;
+  wire                        stop_now;
 
   assign link_down_edge                = link_up_reg && !link_up;
 
@@ -71,6 +72,14 @@ module trv_ctn (
 
   // Surprise link-down has no enable bit
   assign trig_enabled                  = trig_raw & {1'b1, trig_en};
+
+  // Fast stop
+  // Triggers that leave a flop stop the port in their own cycle, ahead of
+  // the state register. The completion timer and link_up take the registered
+  // path, which keeps the timer search and an input pin off the transmit path.
+  assign stop_now = (state_reg == `TRV_CTN_RUNNING) && (trig_enabled[`TRV_TRIG_FATAL] ||
+                    trig_enabled[`TRV_TRIG_NONFATAL] || trig_enabled[`TRV_TRIG_MALFORMED] ||
+                    trig_enabled[`TRV_TRIG_TXSTALL]);
 
   // ==========================================================================
   // Next state
@@ -137,7 +146,7 @@ module trv_ctn (
 
   assign state         = state_reg;
   assign running       = running_reg;
-  assign tx_stop       = tx_stop_reg;
+  assign tx_stop       = tx_stop_reg || stop_now;
   assign rx_discard    = rx_discard_reg;
   assign flush         = flush_reg;
   assign trig_seen     = trig_seen_reg;

@@ -272,6 +272,7 @@ module trv_tlrx #(
   reg                       trig_fatal_reg;
   reg                       trig_nonfatal_reg;
   reg                       trig_malformed_reg;
+  reg                       trig_eop_reg;
 
   // ==========================================================================
   // Header decode at sop
@@ -714,11 +715,15 @@ module trv_tlrx #(
       trig_fatal_reg     <= 1'b0;
       trig_nonfatal_reg  <= 1'b0;
       trig_malformed_reg <= 1'b0;
+      trig_eop_reg       <= 1'b0;
     end else begin
       ev_reg             <= final_fire ? final_events : {`TRV_EV_W{1'b0}};
-      trig_fatal_reg     <= final_fire && !tlp_malformed && tlp_msg_fatal_reg;
-      trig_nonfatal_reg  <= final_fire && !tlp_malformed && tlp_msg_nonfatal_reg;
-      trig_malformed_reg <= final_fire && tlp_malformed;
+      // Triggers are taken from the eop beat's first cycle in the line stage,
+      // not from final_fire, so that a tail line or a stall never delays them.
+      trig_eop_reg       <= beat_load && s_rx_eop;
+      trig_fatal_reg     <= trig_eop_reg && !tlp_malformed && tlp_msg_fatal_reg;
+      trig_nonfatal_reg  <= trig_eop_reg && !tlp_malformed && tlp_msg_nonfatal_reg;
+      trig_malformed_reg <= trig_eop_reg && tlp_malformed;
     end
   end
 

@@ -33,12 +33,17 @@ module trv_ctn_chk (
   // ==========================================================================
   // Helpers
   // ==========================================================================
+  // Triggers that come from a flop and stop the port before its state changes
+  localparam [`TRV_TRIG_LINKDOWN-1:0] FAST_TRIGGERS = 5'b11011;
+
   wire [`TRV_TRIG_LINKDOWN-1:0] trig_inputs;
   wire                          is_contained;
   wire                          is_running;
   wire                          is_containing;
+  wire                          fast_trigger;
 
   assign trig_inputs   = {trig_txstall, trig_malformed, trig_cto, trig_nonfatal, trig_fatal};
+  assign fast_trigger  = |(trig_inputs & trig_en & FAST_TRIGGERS);
   assign is_contained  = (state == `TRV_CTN_CONTAINED);
   assign is_running    = (state == `TRV_CTN_RUNNING);
   assign is_containing = (state == `TRV_CTN_CONTAINING);
@@ -63,7 +68,11 @@ module trv_ctn_chk (
   assert property (@(posedge clk) disable iff (!rst_n) running == is_running);
 
   a_tx_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_stop == !is_running);
+  assert property (@(posedge clk) disable iff (!rst_n) tx_stop == (!is_running || fast_trigger));
+
+  a_tx_stop_before_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   is_running && fast_trigger |-> tx_stop ##1 is_containing);
 
   a_rx_discard :
   assert property (@(posedge clk) disable iff (!rst_n) rx_discard == !is_running);
