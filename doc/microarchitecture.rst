@@ -210,12 +210,25 @@ always one beat.
 5.2 Transmit queues and trv_fc
 ------------------------------
 
-trv_ord holds three class queues per port. A class is eligible when its head
-TLP is fully buffered and trv_fc raises ``tx_ok`` for it. trv_ord shows the head
-of each class on ``tx_head_valid`` (bit 0 posted, bit 1 non-posted, bit 2
-completion) and its data credits on ``tx_need_*``, and
-consumes credits with ``tx_consume_valid`` in the cycle a TLP is started (one
-header credit and ``tx_consume_data`` data credits of ``tx_consume_class``).
+Each port's transmit side is one trv_ord_tx, which contains the class queues
+(trv_ord_tx_queue) and the scheduler, beat reader and output FIFO. The
+posted and completion queues keep their beats in rings (64 and 32 lines)
+with a descriptor FIFO beside each, and the non-posted queue keeps the eight
+DW of each request in flops. Posted writers (trv_obreq and the peer
+ports) take the posted ring one TLP at a time. A class is eligible when its
+head TLP is fully buffered and trv_fc raises ``tx_ok`` for it. trv_ord shows
+the head of each class on ``tx_head_valid`` (bit 0 posted, bit 1 non-posted,
+bit 2 completion) and its data credits on ``tx_need_*``, and consumes
+credits with ``tx_consume_valid`` in the cycle a TLP is started (one header
+credit and ``tx_consume_data`` data credits of ``tx_consume_class``).
+
+A started TLP is read one beat per cycle into a four-entry output FIFO that
+feeds ``m_tx``. ``tx_stop`` acts on the output stage in the cycle it rises.
+From then on only a nullified eop beat is presented, and only while a TLP is
+in progress, and every other beat left in the output FIFO is dropped. The
+ring lines of a cut TLP are returned at once. ``flush`` or a low ``running``
+also drops each class head as it appears and takes every TLP offered to the
+port without storing it.
 
 trv_fc returns receive credits on the ``rxfc_*_inc`` outputs. In the first
 cycle after ``link_up`` rises it emits the full advertisement (32 PH, 272 PD,
@@ -227,7 +240,8 @@ longer than the port's stall timeout.
 =============
 
 Each trv_ctn drives the control outputs given in the following table. Every
-output is registered.
+output except ``tx_stop`` comes from a flop, and ``link_disable`` is also
+forced high while ``rst_n`` is low.
 
 ============= ==============================================================
 Output        Meaning
@@ -243,6 +257,29 @@ trig_seen     Every trigger seen this cycle, enabled or not
 contain_event One-cycle pulse on entry to CONTAINING
 ============= ==============================================================
 
-``owed_idle`` is the AND of the ``idle`` outputs of trv_tlrx, trv_ord, trv_dmar
-and trv_obreq for the port. Each is high when that unit owes the port
-nothing and holds none of its buffer lines.
+``tx_stop`` is the OR of its register and an enabled ERR_FATAL,
+ERR_NONFATAL, malformed or transmit stall trigger while the port is
+RUNNING. These four triggers leave flops, so the transmit stream stops in
+the cycle they arrive while the state register follows one cycle later. The
+completion timeout comes from the tag search in trv_obreq and link-down from
+the ``link_up`` pin, so both take the registered path to keep deep logic and
+an input pin off the transmit outputs. trv_tlrx raises its triggers from the
+first cycle in which the eop beat sits in its line stage, so a tail line or
+a stall never delays them. The resulting cycles, counted from cycle 0 as
+the Torrevieja-RC Interface Specification defines it in section 11, are
+given in the following table.
+
+===================================== ============== ============ ===============
+Trigger                               At trv_ctn     Transmit     Receive
+                                                     stopped      discarded
+===================================== ============== ============ ===============
+ERR_FATAL, ERR_NONFATAL, malformed    2              2            3
+Completion timeout                    0              1            1
+Transmit stall                        1              1            2
+Surprise link-down                    0              1            1
+===================================== ============== ============ ===============
+
+``trv_ctn_stop_chk`` checks the specification's bound at the pins for every
+trigger. ``owed_idle`` is the AND of the ``idle`` outputs of trv_tlrx,
+trv_ord, trv_dmar and trv_obreq for the port. Each is high when that unit
+owes the port nothing and holds none of its buffer lines.

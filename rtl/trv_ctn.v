@@ -73,10 +73,9 @@ module trv_ctn (
   // Surprise link-down has no enable bit
   assign trig_enabled                  = trig_raw & {1'b1, trig_en};
 
-  // Fast stop
   // Triggers that leave a flop stop the port in their own cycle, ahead of
   // the state register. The completion timer and link_up take the registered
-  // path, which keeps the timer search and an input pin off the transmit path.
+  // path, which keeps the tag search and an input pin off the transmit path.
   assign stop_now = (state_reg == `TRV_CTN_RUNNING) && (trig_enabled[`TRV_TRIG_FATAL] ||
                     trig_enabled[`TRV_TRIG_NONFATAL] || trig_enabled[`TRV_TRIG_MALFORMED] ||
                     trig_enabled[`TRV_TRIG_TXSTALL]);
