@@ -183,7 +183,8 @@ counts its event (UNEXP_CPL, MSG_OTHER or MALFORMED) and stops at 0xFFFF.
 set, from the cycle after the event. The INTx levels of a port change when
 ``intx_valid`` is high (Assert_INTx sets the level of its pin, Deassert_INTx
 clears it) and only while the port is RUNNING. They are cleared at the end
-of the first cycle in which the port is not RUNNING. ``irq_intx[4p+pin]`` is the level AND its INTX_INT_EN bit.
+of the first cycle in which the port is not RUNNING, and stay clear until it
+runs again. ``irq_intx[4p+pin]`` is the level AND its INTX_INT_EN bit.
 
 12.2.7 Simultaneous updates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -37,6 +37,12 @@ module trv_ctn (
 );
 
   // ==========================================================================
+  // Fast triggers
+  // ==========================================================================
+  localparam [`TRV_TRIG_W-1:0] FAST_TRIGGERS = (1 << `TRV_TRIG_FATAL) | (1 << `TRV_TRIG_NONFATAL)
+      | (1 << `TRV_TRIG_MALFORMED) | (1 << `TRV_TRIG_TXSTALL);
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
   reg  [`TRV_CTN_STATE_W-1:0] state_reg;
@@ -72,13 +78,6 @@ module trv_ctn (
 
   // Surprise link-down has no enable bit
   assign trig_enabled                  = trig_raw & {1'b1, trig_en};
-
-  // Triggers that leave a flop stop the port in their own cycle, ahead of
-  // the state register. The completion timer and link_up take the registered
-  // path, which keeps the tag search and an input pin off the transmit path.
-  assign stop_now = (state_reg == `TRV_CTN_RUNNING) && (trig_enabled[`TRV_TRIG_FATAL] ||
-                    trig_enabled[`TRV_TRIG_NONFATAL] || trig_enabled[`TRV_TRIG_MALFORMED] ||
-                    trig_enabled[`TRV_TRIG_TXSTALL]);
 
   // ==========================================================================
   // Next state
@@ -142,6 +141,11 @@ module trv_ctn (
       contain_event_reg <= (state_reg == `TRV_CTN_RUNNING) && (state_next == `TRV_CTN_CONTAINING);
     end
   end
+
+  // Triggers that leave a flop stop the port in their own cycle, ahead of
+  // the state register. The completion timer and link_up take the registered
+  // path, which keeps the tag search and an input pin off the transmit path.
+  assign stop_now      = (state_reg == `TRV_CTN_RUNNING) && (|(trig_enabled & FAST_TRIGGERS));
 
   assign state         = state_reg;
   assign running       = running_reg;

@@ -68,13 +68,13 @@ module trv_ord_tx_queue #(
 
     // Ring reads and line release
     input  wire                   p_rd_en,
-    input  wire [     P_LINE_W-1:0] p_rd_line,
+    input  wire [   P_LINE_W-1:0] p_rd_line,
     output wire [`TRV_DATA_W-1:0] p_rd_data,
     input  wire                   c_rd_en,
-    input  wire [     C_LINE_W-1:0] c_rd_line,
+    input  wire [   C_LINE_W-1:0] c_rd_line,
     output wire [`TRV_DATA_W-1:0] c_rd_data,
-    input  wire [       P_LINE_W:0] p_release_lines,
-    input  wire [       C_LINE_W:0] c_release_lines,
+    input  wire [     P_LINE_W:0] p_release_lines,
+    input  wire [     C_LINE_W:0] c_release_lines,
 
     output wire idle
 );
@@ -197,17 +197,17 @@ module trv_ord_tx_queue #(
   // ==========================================================================
   // Posted ring
   // ==========================================================================
-  reg  [      P_LINE_W-1:0] p_wr_ptr_reg;
-  reg  [      P_LINE_W-1:0] p_rd_ptr_reg;
-  reg  [        P_LINE_W:0] p_used_reg;
-  reg  [       BEATS_W-1:0] p_beats_reg;
-  reg  [               5:0] p_pd_reg;
-  wire [               5:0] p_pd_now;
-  wire [       BEATS_W-1:0] p_beats_now;
-  wire                      p_push;
-  wire [      P_DESC_W-1:0] p_head;
-  wire [    P_LINE_W+1-1:0] p_count;
-  wire                      p_desc_ready;
+  reg  [  P_LINE_W-1:0] p_wr_ptr_reg;
+  reg  [  P_LINE_W-1:0] p_rd_ptr_reg;
+  reg  [    P_LINE_W:0] p_used_reg;
+  reg  [   BEATS_W-1:0] p_beats_reg;
+  reg  [           5:0] p_pd_reg;
+  wire [           5:0] p_pd_now;
+  wire [   BEATS_W-1:0] p_beats_now;
+  wire                  p_push;
+  wire [  P_DESC_W-1:0] p_head;
+  wire [P_LINE_W+1-1:0] p_count;
+  wire                  p_desc_ready;
 
   assign p_space     = (p_used_reg != P_LINES);
   assign p_pd_now    = pw_sop ? data_credits(pw_data[30], pw_data[7:0]) : p_pd_reg;
@@ -257,31 +257,31 @@ module trv_ord_tx_queue #(
   // ==========================================================================
   // Completion ring
   // ==========================================================================
-  reg  [      C_LINE_W-1:0] c_wr_ptr_reg;
-  reg  [      C_LINE_W-1:0] c_rd_ptr_reg;
-  reg  [        C_LINE_W:0] c_used_reg;
-  reg  [       BEATS_W-1:0] c_beats_reg;
-  reg  [               5:0] c_pd_reg;
-  reg                       c_ro_reg;
-  reg                       c_in_tlp_reg;
-  wire [               5:0] c_pd_now;
-  wire [       BEATS_W-1:0] c_beats_now;
-  wire                      c_ro_now;
-  wire                      c_accept;
-  wire                      c_push;
-  wire [      C_DESC_W-1:0] c_head;
-  wire                      c_head_ro;
-  wire [         SEQ_W-1:0] c_head_seq;
-  wire [        C_LINE_W:0] c_count;
-  wire                      c_desc_ready;
-  reg  [         SEQ_W-1:0] p_enq_seq_reg;
-  reg  [         SEQ_W-1:0] p_left_seq_reg;
+  reg  [C_LINE_W-1:0] c_wr_ptr_reg;
+  reg  [C_LINE_W-1:0] c_rd_ptr_reg;
+  reg  [  C_LINE_W:0] c_used_reg;
+  reg  [ BEATS_W-1:0] c_beats_reg;
+  reg  [         5:0] c_pd_reg;
+  reg                 c_ro_reg;
+  reg                 c_in_tlp_reg;
+  wire [         5:0] c_pd_now;
+  wire [ BEATS_W-1:0] c_beats_now;
+  wire                c_ro_now;
+  wire                c_accept;
+  wire                c_push;
+  wire [C_DESC_W-1:0] c_head;
+  wire                c_head_ro;
+  wire [   SEQ_W-1:0] c_head_seq;
+  wire [  C_LINE_W:0] c_count;
+  wire                c_desc_ready;
+  reg  [   SEQ_W-1:0] p_enq_seq_reg;
+  reg  [   SEQ_W-1:0] p_left_seq_reg;
 
-  reg                       c_drop_reg;
-  wire                      c_drop_now;
-  wire                      c_discard;
-  wire                      c_store;
-  wire                      c_rewind;
+  reg                 c_drop_reg;
+  wire                c_drop_now;
+  wire                c_discard;
+  wire                c_store;
+  wire                c_rewind;
 
   assign c_drop_now  = txc_sop ? drop_queued : c_drop_reg;
   assign c_discard   = c_drop_now || (txc_eop && drop_queued);
@@ -350,12 +350,12 @@ module trv_ord_tx_queue #(
   // ==========================================================================
   // Every non-posted TLP that trv_obreq builds (MRd, CfgRd, CfgWr) fits in
   // eight DW of one beat, so only those DW are kept in flops.
-  wire                      np_accept;
-  wire                      np_push;
-  wire                      np_in_ready;
-  wire [     NP_DESC_W-1:0] np_head;
-  wire [         SEQ_W-1:0] np_head_seq;
-  wire [               3:0] np_count;
+  wire                 np_accept;
+  wire                 np_push;
+  wire                 np_in_ready;
+  wire [NP_DESC_W-1:0] np_head;
+  wire [    SEQ_W-1:0] np_head_seq;
+  wire [          3:0] np_count;
 
   assign np_accept = rst_n && txr_valid && txr_np && (np_in_ready || drop_queued);
   assign np_push   = np_accept && txr_sop && !drop_queued;

@@ -97,6 +97,11 @@ module trv_ctn_chk (
                    is_running && ((|(trig_inputs & trig_en)) || !link_up)
                    |=> is_containing && tx_stop && contain_event);
 
+  a_disabled_trigger_no_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && is_running && !(|(trig_inputs & trig_en))
+                   && !($past(link_up) && !link_up) |-> !tx_stop ##1 is_running);
+
   a_contain_event_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
                    contain_event |-> is_containing && $past(is_running));

@@ -58,7 +58,7 @@ module trv_ctn_stop_chk #(
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-      wire [            `TRV_CFG_W-1:0] port_cfg;
+      wire [        `TRV_CFG_W-1:0] port_cfg;
       wire [`TRV_TRIG_LINKDOWN-1:0] trig_en;
       wire                          running;
       wire                          from_rx;
