@@ -56,7 +56,7 @@ module trv_ctn_chk (
 
   a_reset_outputs :
   assert property (@(posedge clk) !rst_n |=> is_contained && link_disable && tx_stop && !running
-                   && !flush && !contain_event);
+                   && !flush && !contain_event && cause == 0);
 
   // ==========================================================================
   // Encoding and output consistency
