@@ -160,6 +160,24 @@ module trv_regs_chk #(
                        rst_n_q && irq_intx[port*4+:4] != 0
                        |-> ctn_state_q[port*`TRV_CTN_STATE_W+:`TRV_CTN_STATE_W] == `TRV_CTN_RUNNING);
 
+      // Reset values of the register map, every window closed
+      a_reset_active_set :
+      assert property (@(posedge clk) !rst_n |=> port_cfg[`TRV_CFG_SEC_BUS] == 8'h00
+                       && port_cfg[`TRV_CFG_SUB_BUS] == 8'h00
+                       && port_cfg[`TRV_CFG_MEM_BASE] == 12'hFFF
+                       && port_cfg[`TRV_CFG_MEM_LIMIT] == 12'h000
+                       && port_cfg[`TRV_CFG_PREF_BASE] == {44{1'b1}}
+                       && port_cfg[`TRV_CFG_PREF_LIMIT] == 44'd0
+                       && port_cfg[`TRV_CFG_MSI_BASE] == {52{1'b1}}
+                       && port_cfg[`TRV_CFG_MSI_LIMIT] == 52'd0
+                       && port_cfg[`TRV_CFG_CPL_TIMEOUT] == 32'h0010_0000
+                       && port_cfg[`TRV_CFG_STALL_TIMEOUT] == 32'h0010_0000
+                       && port_cfg[`TRV_CFG_MPS] == `TRV_MPS_128
+                       && !port_cfg[`TRV_CFG_RCB] && !port_cfg[`TRV_CFG_ERR_MODE]
+                       && !port_cfg[`TRV_CFG_RELAXED] && !port_cfg[`TRV_CFG_P2P_EN]
+                       && port_cfg[`TRV_CFG_TRIG_EN] == 5'd0
+                       && !port_cfg[`TRV_CFG_MEM_EN] && !port_cfg[`TRV_CFG_BME]);
+
       a_mps_legal :
       assert property (@(posedge clk) disable iff (!rst_n)
                        port_cfg[`TRV_CFG_MPS] <= `TRV_MPS_512);
