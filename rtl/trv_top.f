@@ -9,6 +9,7 @@ ${TRV_RTL}/trv_fc.v
 ${TRV_RTL}/trv_ctn.v
 ${TRV_RTL}/trv_ord_epoch.v
 ${TRV_RTL}/trv_ord_rx.v
+${TRV_RTL}/trv_ord_tx_queue.v
 ${TRV_RTL}/trv_ord_tx.v
 ${TRV_RTL}/trv_ord_peer.v
 ${TRV_RTL}/trv_ord.v
