@@ -33,12 +33,17 @@ module trv_ctn_chk (
   // ==========================================================================
   // Helpers
   // ==========================================================================
+  // Triggers that come from a flop and stop the port before its state changes
+  localparam [`TRV_TRIG_LINKDOWN-1:0] FAST_TRIGGERS = 5'b11011;
+
   wire [`TRV_TRIG_LINKDOWN-1:0] trig_inputs;
   wire                          is_contained;
   wire                          is_running;
   wire                          is_containing;
+  wire                          fast_trigger;
 
   assign trig_inputs   = {trig_txstall, trig_malformed, trig_cto, trig_nonfatal, trig_fatal};
+  assign fast_trigger  = |(trig_inputs & trig_en & FAST_TRIGGERS);
   assign is_contained  = (state == `TRV_CTN_CONTAINED);
   assign is_running    = (state == `TRV_CTN_RUNNING);
   assign is_containing = (state == `TRV_CTN_CONTAINING);
@@ -51,7 +56,7 @@ module trv_ctn_chk (
 
   a_reset_outputs :
   assert property (@(posedge clk) !rst_n |=> is_contained && link_disable && tx_stop && !running
-                   && !flush && !contain_event);
+                   && !flush && !contain_event && cause == 0);
 
   // ==========================================================================
   // Encoding and output consistency
@@ -63,7 +68,11 @@ module trv_ctn_chk (
   assert property (@(posedge clk) disable iff (!rst_n) running == is_running);
 
   a_tx_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_stop == !is_running);
+  assert property (@(posedge clk) disable iff (!rst_n) tx_stop == (!is_running || fast_trigger));
+
+  a_tx_stop_before_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   is_running && fast_trigger |-> tx_stop ##1 is_containing);
 
   a_rx_discard :
   assert property (@(posedge clk) disable iff (!rst_n) rx_discard == !is_running);
@@ -87,6 +96,11 @@ module trv_ctn_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    is_running && ((|(trig_inputs & trig_en)) || !link_up)
                    |=> is_containing && tx_stop && contain_event);
+
+  a_disabled_trigger_no_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && is_running && !(|(trig_inputs & trig_en))
+                   && !($past(link_up) && !link_up) |-> !tx_stop ##1 is_running);
 
   a_contain_event_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
