@@ -51,18 +51,20 @@ engine times are the solver's own.
 Proof              Property  Engine        Depth        Run time  Engine  Result
                                                                   time
 =================  ========  ============  ===========  ========  ======  ======
-``order_cpl``      O1-O3     abc bmc3      10           389 s     207 s   pass
-``order_write``    O1-O3     abc bmc3      10           247 s     70 s    pass
-``order_read``     O1-O3     abc bmc3      10           236 s     61 s    pass
-``counts``         C1        abc bmc3      7            240 s     58 s    pass
-``progress``       P1        abc bmc3      12           194 s     48 s    pass
-``tags``           T1-T4     abc bmc3      12           105 s     22 s    pass
-``commit``         R1-R5     smtbmc yices  induction 4  20 s      5 s     pass
+``order_cpl``      O1-O3     abc bmc3      10           585 s     202 s   pass
+``order_write``    O1-O3     abc bmc3      10           388 s     72 s    pass
+``order_read``     O1-O3     abc bmc3      10           366 s     64 s    pass
+``counts``         C1        abc bmc3      7            326 s     57 s    pass
+``progress``       P1        abc bmc3      12           276 s     47 s    pass
+``tags``           T1-T4     abc bmc3      12           159 s     20 s    pass
+``commit``         R1-R5     smtbmc yices  induction 4  30 s      4 s     pass
 =================  ========  ============  ===========  ========  ======  ======
 
-The whole set took 6 min 31 s of wall-clock time and 8 min 24 s of
+The whole set took 9 min 47 s of wall-clock time and 8 min 16 s of
 processor time. The three cover runs (``cover`` of each harness, to depth
-10) took 109 s, 9 s and 14 s and reached every cover.
+10) took 170 s, 11 s and 19 s and reached every cover. On this loaded machine
+``order_cpl`` came within 15 s of its 600 s limit, while its engine needed
+202 s.
 
 The cover statements and the step at which each is first reached are given in
 the following table. Each bounded depth is at least the step of the deepest
