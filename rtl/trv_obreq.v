@@ -138,6 +138,10 @@ module trv_obreq #(
   wire                     aw_cmd_ready;
   wire [`TRV_OB_CMD_W-1:0] aw_cmd;
   wire                     aw_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tag table keeps only some fields of the selected read
+  wire [`TRV_OB_CMD_W-1:0] rd_sel_cmd;
+  // verilator lint_on UNUSEDSIGNAL
   wire [              5:0] ar_offset;
 
   trv_obreq_decode #(
@@ -184,7 +188,7 @@ module trv_obreq #(
       .busy     (aw_busy)
   );
 
-  assign ar_offset = ar_cmd[`TRV_OB_CMD_OFFSET];
+  assign ar_offset = rd_sel_cmd[`TRV_OB_CMD_OFFSET];
 
   // Routing decisions are made in the decoders only
   assign quiesce   = rst_n && !ar_busy && !aw_busy;
@@ -200,6 +204,7 @@ module trv_obreq #(
   wire [                     6:0] rd_alloc_nbeats;
   wire                            wr_alloc_valid;
   wire [                     1:0] wr_alloc_port;
+  wire [           `TRV_S_ID_W-1:0] wr_alloc_id;
   wire                            wr_alloc_ready;
   wire                            wr_takes_port;
 
@@ -268,16 +273,22 @@ module trv_obreq #(
       .local_nbeats (rd_local_nbeats),
       .local_pop    (rd_local_pop),
       .r_done       (s_axi_rvalid && s_axi_rready && s_axi_rlast),
-      .r_done_bucket(s_axi_rid[3:0])
+      .r_done_bucket(s_axi_rid[`TRV_OB_BUCKET_W-1:0]),
+      .alloc_cmd    (rd_sel_cmd)
   );
 
   // ==========================================================================
   // Write path
   // ==========================================================================
-  wire [     NUM_PORTS-1:0] posted_push;
-  wire [   `TRV_S_ID_W-1:0] posted_id;
-  wire [     NUM_PORTS-1:0] posted_space;
   wire [     NUM_PORTS-1:0] direct_done;
+  wire                      posted_done;
+  wire                      posted_b_valid;
+  wire [   `TRV_S_ID_W-1:0] posted_b_id;
+  wire                      posted_b_pop;
+  wire                      run_b_valid;
+  wire [   `TRV_S_ID_W-1:0] run_b_id;
+  wire                      run_b_pop;
+  wire                      b_counted;
   wire                      wr_cfg_valid;
   wire                      wr_cfg_ready;
   wire [               1:0] wr_cfg_dev;
@@ -315,12 +326,17 @@ module trv_obreq #(
       .s_axi_wready (s_axi_wready),
       .alloc_valid  (wr_alloc_valid),
       .alloc_port   (wr_alloc_port),
+      .alloc_id     (wr_alloc_id),
       .alloc_ready  (wr_alloc_ready),
       .alloc_tag    (alloc_tag[wr_alloc_port*`TRV_TAG_W+:`TRV_TAG_W]),
-      .posted_push  (posted_push),
-      .posted_id    (posted_id),
-      .posted_space (posted_space),
       .direct_done  (direct_done),
+      .posted_done  (posted_done),
+      .posted_b_valid(posted_b_valid),
+      .posted_b_id  (posted_b_id),
+      .posted_b_pop (posted_b_pop),
+      .run_b_valid  (run_b_valid),
+      .run_b_id     (run_b_id),
+      .run_b_pop    (run_b_pop),
       .cfg_valid    (wr_cfg_valid),
       .cfg_ready    (wr_cfg_ready),
       .cfg_dev      (wr_cfg_dev),
@@ -331,8 +347,8 @@ module trv_obreq #(
       .local_id     (wr_local_id),
       .local_resp   (wr_local_resp),
       .local_pop    (wr_local_pop),
-      .b_done       (s_axi_bvalid && s_axi_bready),
-      .b_done_bucket(s_axi_bid[3:0]),
+      .b_done       (s_axi_bvalid && s_axi_bready && b_counted),
+      .b_done_bucket(s_axi_bid[`TRV_OB_BUCKET_W-1:0]),
       .tx_idle      (tx_idle),
       .out_valid    (wr_out_valid),
       .out_ready    (wr_out_ready),
@@ -473,9 +489,11 @@ module trv_obreq #(
   wire [                         6:0] done_free_nlines;
   wire [               NUM_PORTS-1:0] owes;
   wire [               NUM_PORTS-1:0] pool_idle;
-  wire [               NUM_PORTS-1:0] posted_done;
 
   assign rel_ready = rel_ready_port[rel_port[PORT_W-1:0]];
+
+  // Bursts finish in write order, one at most per cycle
+  assign posted_done = (direct_done != {NUM_PORTS{1'b0}}) || (txr_done && txr_end_reg);
 
   genvar port;
   generate
@@ -498,8 +516,6 @@ module trv_obreq #(
       assign write_selected = wr_alloc_valid && (wr_alloc_port == port);
       assign alloc_valid[port] = write_selected || (rd_alloc_valid && (rd_alloc_port == port));
       assign alloc_write[port] = write_selected;
-      assign posted_done[port]  = direct_done[port] ||
-          (txr_done && txr_end_reg && (txr_port_reg == port));
 
       trv_obreq_tags u_tags (
           .clk             (clk),
@@ -510,16 +526,12 @@ module trv_obreq #(
           .alloc_ready     (alloc_ready[port]),
           .alloc_write     (alloc_write[port]),
           .alloc_config    (write_selected || rd_alloc_config),
-          .alloc_id        (write_selected ? aw_cmd[`TRV_OB_CMD_ID] : ar_cmd[`TRV_OB_CMD_ID]),
+          .alloc_id        (write_selected ? wr_alloc_id : rd_sel_cmd[`TRV_OB_CMD_ID]),
           .alloc_nblocks   (write_selected ? 4'd0 : rd_alloc_nblocks),
           .alloc_nbeats    (write_selected ? 7'd0 : rd_alloc_nbeats),
-          .alloc_size      (ar_cmd[`TRV_OB_CMD_SIZE]),
+          .alloc_size      (rd_sel_cmd[`TRV_OB_CMD_SIZE]),
           .alloc_offset    (ar_offset),
           .alloc_tag       (alloc_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
-          .posted_push     (posted_push[port]),
-          .posted_id       (posted_id),
-          .posted_space    (posted_space[port]),
-          .posted_done     (posted_done[port]),
           .cpl_end_valid   (cpl_end_valid[port]),
           .cpl_end_ok      (cpl_end_ok[port]),
           .cpl_end_tag     (cpl_end_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
@@ -655,6 +667,13 @@ module trv_obreq #(
       .local_id    (wr_local_id),
       .local_resp  (wr_local_resp),
       .local_pop   (wr_local_pop),
+      .posted_valid(posted_b_valid),
+      .posted_id   (posted_b_id),
+      .posted_pop  (posted_b_pop),
+      .run_valid   (run_b_valid),
+      .run_id      (run_b_id),
+      .run_pop     (run_b_pop),
+      .b_counted   (b_counted),
       .s_axi_bid   (s_axi_bid),
       .s_axi_bresp (s_axi_bresp),
       .s_axi_bvalid(s_axi_bvalid),

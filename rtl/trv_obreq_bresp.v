@@ -23,6 +23,17 @@ module trv_obreq_bresp #(
     input  wire [            1:0] local_resp,
     output reg                    local_pop,
 
+    // Posted write answers and held runs
+    input  wire                   posted_valid,
+    input  wire [`TRV_S_ID_W-1:0] posted_id,
+    output reg                    posted_pop,
+    input  wire                   run_valid,
+    input  wire [`TRV_S_ID_W-1:0] run_id,
+    output reg                    run_pop,
+
+    // The beat on B counts in the order check (runs do not)
+    output wire                   b_counted,
+
     // s_axi B
     output wire [`TRV_S_ID_W-1:0] s_axi_bid,
     output wire [            1:0] s_axi_bresp,
@@ -30,10 +41,13 @@ module trv_obreq_bresp #(
     input  wire                   s_axi_bready
 );
 
-  localparam SOURCES = NUM_PORTS + 1;
+  localparam SOURCES = NUM_PORTS + 3;
   localparam LOCAL = NUM_PORTS;
+  localparam POSTED = NUM_PORTS + 1;
+  localparam RUN = NUM_PORTS + 2;
 
   reg                       out_valid_reg;
+  reg                       out_counted_reg;
   reg     [`TRV_S_ID_W-1:0] out_id_reg;
   reg     [            1:0] out_resp_reg;
   wire                      load;
@@ -53,8 +67,12 @@ module trv_obreq_bresp #(
       ready_sources[source] = bq_valid[source];
       flush_sources[source] = bq_valid[source] && flush[source];
     end
-    ready_sources[LOCAL] = local_valid;
-    flush_sources[LOCAL] = 1'b0;
+    ready_sources[LOCAL]  = local_valid;
+    ready_sources[POSTED] = posted_valid;
+    ready_sources[RUN]    = run_valid;
+    flush_sources[LOCAL]  = 1'b0;
+    flush_sources[POSTED] = 1'b0;
+    flush_sources[RUN]    = 1'b0;
   end
 
   // Flush answers go first
@@ -82,7 +100,9 @@ module trv_obreq_bresp #(
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
       bq_pop[source] = load && grant[source];
     end
-    local_pop = load && grant[LOCAL];
+    local_pop  = load && grant[LOCAL];
+    posted_pop = load && grant[POSTED];
+    run_pop    = load && grant[RUN];
   end
 
   // ==========================================================================
@@ -100,9 +120,16 @@ module trv_obreq_bresp #(
 
   always @(posedge clk) begin
     if (load) begin
+      out_counted_reg <= (grant_index != RUN[2:0]);
       if (grant_index == LOCAL[2:0]) begin
         out_id_reg   <= local_id;
         out_resp_reg <= local_resp;
+      end else if (grant_index == POSTED[2:0]) begin
+        out_id_reg   <= posted_id;
+        out_resp_reg <= `TRV_AXI_RESP_OKAY;
+      end else if (grant_index == RUN[2:0]) begin
+        out_id_reg   <= run_id;
+        out_resp_reg <= `TRV_AXI_RESP_OKAY;
       end else begin
         out_id_reg   <= bq_id[grant_index*`TRV_S_ID_W+:`TRV_S_ID_W];
         out_resp_reg <= bq_resp[grant_index*2+:2];
@@ -110,6 +137,7 @@ module trv_obreq_bresp #(
     end
   end
 
+  assign b_counted    = out_counted_reg;
   assign s_axi_bid    = out_id_reg;
   assign s_axi_bresp  = out_resp_reg;
   assign s_axi_bvalid = out_valid_reg;

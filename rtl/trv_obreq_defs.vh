@@ -45,8 +45,21 @@
 `define TRV_OB_MODE_POOL_DW0    2'd1
 `define TRV_OB_MODE_FILL        2'd2
 
-// Destination of a request for the per-ID order check (ports, then local)
+// ----------------------------------------------------------------------------
+// Response order per ID
+// ----------------------------------------------------------------------------
+// Destination of a request: port number, then local answers, then posted B
 `define TRV_OB_DEST_W           3
+`define TRV_OB_BUCKETS          16
+`define TRV_OB_BUCKET_W         4
+
+// Side queue of each address channel, and the posted B runs it holds
+`define TRV_OB_PARK_DEPTH       4
+`define TRV_OB_PARK_INDEX_W     2
+`define TRV_OB_PARK_COUNT_W     3
+`define TRV_OB_RUN_W            6
+`define TRV_OB_POSTED_DEPTH     32
+`define TRV_OB_POSTED_ADDR_W    5
 
 // ----------------------------------------------------------------------------
 // Posted write segment (strobe scan to TLP emitter)

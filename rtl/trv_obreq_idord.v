@@ -9,31 +9,28 @@ module trv_obreq_idord (
     input wire clk,
     input wire rst_n,
 
-    // Check a request against its ID bucket
-    input  wire [               3:0] check_bucket,
-    input  wire [`TRV_OB_DEST_W-1:0] check_dest,
-    output wire                      check_ok,
+    // Bucket state for the admission checks
+    output wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy,
+    output wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest,
 
     // Request admitted
-    input wire                      add_valid,
-    input wire [               3:0] add_bucket,
-    input wire [`TRV_OB_DEST_W-1:0] add_dest,
+    input wire                         add_valid,
+    input wire [`TRV_OB_BUCKET_W-1:0] add_bucket,
+    input wire [  `TRV_OB_DEST_W-1:0] add_dest,
 
     // Last response beat accepted
-    input wire       remove_valid,
-    input wire [3:0] remove_bucket
+    input wire                         remove_valid,
+    input wire [`TRV_OB_BUCKET_W-1:0] remove_bucket
 );
 
-  // IDs share 16 buckets by their low four bits. Two IDs of one bucket are
-  // kept in order as if they were one ID, which costs only throughput.
-  localparam BUCKETS = 16;
+  // IDs share buckets by their low bits. Two IDs of one bucket are kept in
+  // order as if they were one ID, which costs only throughput.
+  localparam BUCKETS = `TRV_OB_BUCKETS;
 
   reg     [               7:0] count_reg[0:BUCKETS-1];
   reg     [`TRV_OB_DEST_W-1:0] dest_reg [0:BUCKETS-1];
 
   integer                      bucket;
-
-  assign check_ok = (count_reg[check_bucket] == 8'd0) || (dest_reg[check_bucket] == check_dest);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -55,5 +52,13 @@ module trv_obreq_idord (
       end
     end
   end
+
+  genvar index;
+  generate
+    for (index = 0; index < BUCKETS; index = index + 1) begin : g_out
+      assign bucket_busy[index] = (count_reg[index] != 8'd0);
+      assign bucket_dest[index*`TRV_OB_DEST_W+:`TRV_OB_DEST_W] = dest_reg[index];
+    end
+  endgenerate
 
 endmodule

@@ -54,8 +54,11 @@ module trv_obreq_rdissue #(
     input  wire                   local_pop,
 
     // R handshakes for the order check
-    input wire       r_done,
-    input wire [3:0] r_done_bucket
+    input wire                         r_done,
+    input wire [`TRV_OB_BUCKET_W-1:0] r_done_bucket,
+
+    // Selected request, for the fields the tag table keeps
+    output wire [`TRV_OB_CMD_W-1:0] alloc_cmd
 );
 
   localparam PORT_W = (NUM_PORTS > 2) ? 2 : 1;
@@ -63,8 +66,28 @@ module trv_obreq_rdissue #(
   localparam HDR_W = 2 + 128 + 4;
 
   // ==========================================================================
+  // Side queue
+  // ==========================================================================
+  localparam [`TRV_OB_DEST_W-1:0] DEST_LOCAL = NUM_PORTS[`TRV_OB_DEST_W-1:0];
+
+  wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy;
+  wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest;
+  wire                                        park_valid;
+  wire [                   `TRV_OB_CMD_W-1:0] park_cmd;
+  wire                                        park_push;
+  wire                                        park_ready;
+  wire                                        bucket_parked;
+  wire                                        use_park;
+  wire                                        fire;
+  reg                                         regs_shown_reg;
+
+  // A root port header read shown to trv_regs stays until it is taken
+  assign use_park = park_valid && !regs_shown_reg;
+
+  // ==========================================================================
   // Request fields
   // ==========================================================================
+  wire [`TRV_OB_CMD_W-1:0] sel_cmd;
   wire [   `TRV_S_ID_W-1:0] id;
   wire [`TRV_OB_KIND_W-1:0] kind;
   wire [               1:0] port;
@@ -79,11 +102,12 @@ module trv_obreq_rdissue #(
   wire                      running;
   wire                      is64;
 
-  assign id        = cmd[`TRV_OB_CMD_ID];
-  assign kind      = cmd[`TRV_OB_CMD_KIND];
-  assign port      = cmd[`TRV_OB_CMD_PORT];
-  assign addr      = cmd[`TRV_OB_CMD_ADDR];
-  assign nbeats    = cmd[`TRV_OB_CMD_NBEATS];
+  assign sel_cmd   = use_park ? park_cmd : cmd;
+  assign id        = sel_cmd[`TRV_OB_CMD_ID];
+  assign kind      = sel_cmd[`TRV_OB_CMD_KIND];
+  assign port      = sel_cmd[`TRV_OB_CMD_PORT];
+  assign addr      = sel_cmd[`TRV_OB_CMD_ADDR];
+  assign nbeats    = sel_cmd[`TRV_OB_CMD_NBEATS];
   assign running   = port_running[port[PORT_W-1:0]];
   assign is_config = (kind == `TRV_OB_KIND_CFG0) || (kind == `TRV_OB_KIND_CFG1);
   assign to_tag    = running && ((kind == `TRV_OB_KIND_MEM) || is_config);
@@ -91,54 +115,98 @@ module trv_obreq_rdissue #(
   assign is64      = (addr[47:32] != 16'h0000);
 
   // ==========================================================================
-  // Admission
+  // Order check of the decoded read
   // ==========================================================================
-  wire                      order_ok;
+  wire [`TRV_OB_KIND_W-1:0] new_kind;
+  wire [               1:0] new_port;
+  wire [`TRV_OB_BUCKET_W-1:0] new_bucket;
+  wire                      new_to_tag;
+  wire [`TRV_OB_DEST_W-1:0] new_dest;
   wire [`TRV_OB_DEST_W-1:0] dest;
-  wire                      hdr_in_ready;
-  wire                      local_in_ready;
-  reg                       regs_pending_reg;
-  reg  [   `TRV_S_ID_W-1:0] regs_id_reg;
-  wire                      fire;
-  wire                      local_push;
+  wire                      new_order_ok;
+  wire                      new_valid;
 
-  assign dest = to_tag ? {1'b0, port} : NUM_PORTS[`TRV_OB_DEST_W-1:0];
+  assign new_kind = cmd[`TRV_OB_CMD_KIND];
+  assign new_port = cmd[`TRV_OB_CMD_PORT];
+  assign new_bucket = cmd[`TRV_OB_BUCKET_W-1:0];
+  assign new_to_tag = port_running[new_port[PORT_W-1:0]] &&
+      ((new_kind == `TRV_OB_KIND_MEM) || (new_kind == `TRV_OB_KIND_CFG0) ||
+       (new_kind == `TRV_OB_KIND_CFG1));
+  assign new_dest = new_to_tag ? {1'b0, new_port} : DEST_LOCAL;
+  assign new_order_ok = !bucket_parked && (!bucket_busy[new_bucket] ||
+      (bucket_dest[new_bucket*`TRV_OB_DEST_W+:`TRV_OB_DEST_W] == new_dest));
+  assign dest = to_tag ? {1'b0, port} : DEST_LOCAL;
+
+  // A read that would overtake an earlier one of its ID is parked, except a
+  // root port header read, which waits here because it is rare
+  assign park_push = cmd_valid && !new_order_ok && (new_kind != `TRV_OB_KIND_REGS);
+  assign new_valid = cmd_valid && new_order_ok && !use_park;
 
   trv_obreq_idord u_order (
       .clk          (clk),
       .rst_n        (rst_n),
-      .check_bucket (id[3:0]),
-      .check_dest   (dest),
-      .check_ok     (order_ok),
+      .bucket_busy  (bucket_busy),
+      .bucket_dest  (bucket_dest),
       .add_valid    (fire),
-      .add_bucket   (id[3:0]),
+      .add_bucket   (id[`TRV_OB_BUCKET_W-1:0]),
       .add_dest     (dest),
       .remove_valid (r_done),
       .remove_bucket(r_done_bucket)
   );
 
-  assign alloc_valid = cmd_valid && to_tag && order_ok && hdr_in_ready;
+  trv_obreq_rdpark #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_park (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .port_running(port_running),
+      .bucket_busy (bucket_busy),
+      .bucket_dest (bucket_dest),
+      .push_valid  (park_push),
+      .push_ready  (park_ready),
+      .push_cmd    (cmd),
+      .check_bucket(new_bucket),
+      .check_parked(bucket_parked),
+      .out_valid   (park_valid),
+      .out_pop     (use_park && fire),
+      .out_cmd     (park_cmd)
+  );
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+  wire                      sel_valid;
+  wire                      hdr_in_ready;
+  wire                      local_in_ready;
+  reg                       regs_pending_reg;
+  reg  [   `TRV_S_ID_W-1:0] regs_id_reg;
+  wire                      local_push;
+
+  assign sel_valid = use_park || new_valid;
+  assign alloc_valid = sel_valid && to_tag && hdr_in_ready;
   assign alloc_port = port;
   assign alloc_config = is_config;
-  assign alloc_nblocks = is_config ? 4'd1 : cmd[`TRV_OB_CMD_NBLOCKS];
+  assign alloc_nblocks = is_config ? 4'd1 : sel_cmd[`TRV_OB_CMD_NBLOCKS];
   assign alloc_nbeats = nbeats[6:0];
-  assign cfg_valid = cmd_valid && is_regs && order_ok && local_in_ready && !regs_pending_reg;
+  assign cfg_valid = sel_valid && is_regs && local_in_ready && !regs_pending_reg;
   assign cfg_dev = addr[16:15];
   assign cfg_reg = addr[11:2];
-  assign cfg_be = cmd[`TRV_OB_CMD_FBE];
+  assign cfg_be = sel_cmd[`TRV_OB_CMD_FBE];
 
   assign fire = to_tag ? (alloc_valid && alloc_ready) :
       is_regs ? (cfg_valid && cfg_ready) :
-      (cmd_valid && order_ok && local_in_ready && !regs_pending_reg);
-  assign cmd_ready = fire;
+      (sel_valid && local_in_ready && !regs_pending_reg);
+  assign cmd_ready = (fire && !use_park) || (park_push && park_ready);
   assign local_push = regs_pending_reg || (fire && !to_tag && !is_regs);
 
   // Header data arrives one cycle after the request is taken
   always @(posedge clk) begin
     if (!rst_n) begin
       regs_pending_reg <= 1'b0;
+      regs_shown_reg   <= 1'b0;
     end else begin
       regs_pending_reg <= fire && is_regs;
+      regs_shown_reg   <= cfg_valid && !cfg_ready;
     end
   end
 
@@ -166,7 +234,7 @@ module trv_obreq_rdissue #(
     answer_resp = `TRV_AXI_RESP_OKAY;
     answer_fill = 32'hffff_ffff;
     if (kind == `TRV_OB_KIND_ERR) begin
-      answer_resp = cmd[`TRV_OB_CMD_RESP];
+      answer_resp = sel_cmd[`TRV_OB_CMD_RESP];
       answer_fill = 32'h0000_0000;
     end else if ((kind == `TRV_OB_KIND_MEM) && !err_mode[port[PORT_W-1:0]]) begin
       answer_resp = `TRV_AXI_RESP_SLVERR;
@@ -226,7 +294,7 @@ module trv_obreq_rdissue #(
     dw3              = 32'h0000_0000;
     dw1[`TRV_H1_RID] = requester_id;
     dw1[`TRV_H1_TAG] = alloc_tag;
-    dw1[`TRV_H1_FBE] = cmd[`TRV_OB_CMD_FBE];
+    dw1[`TRV_H1_FBE] = sel_cmd[`TRV_OB_CMD_FBE];
     if (is_config) begin
       dw0[`TRV_H0_FMT]  = `TRV_FMT_3DW;
       dw0[`TRV_H0_TYPE] = (kind == `TRV_OB_KIND_CFG0) ? `TRV_TYPE_CFG0 : `TRV_TYPE_CFG1;
@@ -239,8 +307,8 @@ module trv_obreq_rdissue #(
     end else begin
       dw0[`TRV_H0_FMT]  = is64 ? `TRV_FMT_4DW : `TRV_FMT_3DW;
       dw0[`TRV_H0_TYPE] = `TRV_TYPE_MEM;
-      dw0[`TRV_H0_LEN]  = {2'b00, cmd[`TRV_OB_CMD_LENDW]};
-      dw1[`TRV_H1_LBE]  = cmd[`TRV_OB_CMD_LBE];
+      dw0[`TRV_H0_LEN]  = {2'b00, sel_cmd[`TRV_OB_CMD_LENDW]};
+      dw1[`TRV_H1_LBE]  = sel_cmd[`TRV_OB_CMD_LBE];
       if (is64) begin
         dw2     = {16'h0000, addr[47:32]};
         dw3     = {addr[31:2], 2'b00};
@@ -269,6 +337,7 @@ module trv_obreq_rdissue #(
       .count    (hdr_count)
   );
 
+  assign alloc_cmd   = sel_cmd;
   assign hdr_data    = hdr_out[127:0];
   assign hdr_last_dw = hdr_out[131:128];
   assign hdr_port    = hdr_out[133:132];

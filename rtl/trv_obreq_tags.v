@@ -26,12 +26,6 @@ module trv_obreq_tags (
     input  wire [            5:0] alloc_offset,
     output wire [ `TRV_TAG_W-1:0] alloc_tag,
 
-    // Posted writes waiting for their B
-    input  wire                   posted_push,
-    input  wire [`TRV_S_ID_W-1:0] posted_id,
-    output wire                   posted_space,
-    input  wire                   posted_done,
-
     // Completion arrival
     input wire                  cpl_end_valid,
     input wire                  cpl_end_ok,
@@ -73,7 +67,7 @@ module trv_obreq_tags (
     output wire [               5:0] rq_offset,
     input  wire                      rq_pop,
 
-    // Write answer at the head of the port
+    // Configuration write answer at the head of the port
     output wire                   bq_valid,
     output wire [`TRV_S_ID_W-1:0] bq_id,
     output wire [            1:0] bq_resp,
@@ -95,7 +89,7 @@ module trv_obreq_tags (
   localparam [AGE_W-1:0] AGE_EXPIRED = 3'd5;
   localparam [6:0] POOL_LINES = `TRV_CP_LINES;
   localparam [6:0] BEAT_BUDGET = `TRV_R_BEAT_BUDGET;
-  localparam BQ_W = 1 + IDX_W + `TRV_S_ID_W;
+  localparam COUNT_W = IDX_W + 1;
 
   // ==========================================================================
   // Tag table
@@ -105,6 +99,7 @@ module trv_obreq_tags (
   reg  [          TAGS-1:0] answered_reg;
   reg  [          TAGS-1:0] issued_reg;
   reg  [          TAGS-1:0] cool_reg;
+  reg  [          TAGS-1:0] error_reg;
   reg  [               3:0] queued_reg       [0:TAGS-1];
   reg  [         AGE_W-1:0] age_reg          [0:TAGS-1];
   reg  [         GEN_W-1:0] gen_reg          [0:TAGS-1];
@@ -127,7 +122,6 @@ module trv_obreq_tags (
   // Port resources
   reg  [               6:0] pool_avail_reg;
   reg  [               6:0] budget_reg;
-  reg  [               4:0] posted_count_reg;
   reg  [              31:0] tick_count_reg;
 
   wire                      err_mode;
@@ -191,11 +185,15 @@ module trv_obreq_tags (
   assign rel_fire = rel_valid && rel_ready;
   assign rel_known = alloc_reg[rel_index] && (gen_reg[rel_index] == rel_gen);
   assign rel_live = rel_known && !answered_reg[rel_index];
-  assign rel_status_error = (rel_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC) || rel_desc[`TRV_IBD_EP];
-  assign rel_error = rel_status_error || (rel_data && chain_bad);
+  // A status other than SC ends the request. Poisoned or lost data only marks
+  // it, and the answer waits for the last completion so that the tag stays
+  // expected while completions for it are due.
+  assign rel_status_error = (rel_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC);
+  assign rel_error = rel_status_error || rel_desc[`TRV_IBD_EP] || (rel_data && chain_bad) ||
+      error_reg[rel_index];
   assign rel_carried      = {(rel_desc[`TRV_IBD_LEN] == 10'd0), rel_desc[`TRV_IBD_LEN], 2'b00} -
       {6'd0, rel_desc[`TRV_IBD_LOWADDR] & 7'h03};
-  assign rel_last = rel_error || (rel_desc[`TRV_IBD_BYTECNT] <= rel_carried);
+  assign rel_last = rel_status_error || (rel_desc[`TRV_IBD_BYTECNT] <= rel_carried);
   assign rel_nlines = nlines_reg[rel_index] + (rel_data ? chain_nlines : 7'd0);
   assign rel_short = (rel_nlines != {3'd0, nblocks_reg[rel_index]});
 
@@ -247,18 +245,16 @@ module trv_obreq_tags (
   // ==========================================================================
   wire [IDX_W-1:0] rq_index;
   wire             rq_has;
-  wire [      5:0] rq_count;
-  wire [ BQ_W-1:0] bq_entry;
-  wire             bq_has;
-  wire [      4:0] bq_count;
-  wire             bq_config;
-  wire [IDX_W-1:0] bq_index;
+  wire [COUNT_W-1:0] rq_count;
+  wire               bq_has;
+  wire [COUNT_W-1:0] bq_count;
+  wire [  IDX_W-1:0] bq_index;
 
   trv_fifo #(
       .WIDTH  (IDX_W),
       .DEPTH  (TAGS),
       .ADDR_W (IDX_W),
-      .COUNT_W(6)
+      .COUNT_W(COUNT_W)
   ) u_read_order (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -272,23 +268,21 @@ module trv_obreq_tags (
   );
 
   trv_fifo #(
-      .WIDTH  (BQ_W),
-      .DEPTH  (16),
-      .ADDR_W (4),
-      .COUNT_W(5)
+      .WIDTH  (IDX_W),
+      .DEPTH  (TAGS),
+      .ADDR_W (IDX_W),
+      .COUNT_W(COUNT_W)
   ) u_write_order (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid ((alloc_fire && alloc_write) || posted_push),
+      .in_valid (alloc_fire && alloc_write),
       .in_ready (bq_in_ready),
-      .in_data  (posted_push ? {1'b0, {IDX_W{1'b0}}, posted_id} : {1'b1, free_index, alloc_id}),
+      .in_data  (free_index),
       .out_valid(bq_has),
       .out_ready(bq_pop),
-      .out_data (bq_entry),
+      .out_data (bq_index),
       .count    (bq_count)
   );
-
-  assign posted_space = bq_in_ready;
 
   assign rq_valid     = rq_has && answered_reg[rq_index];
   assign rq_id        = id_reg[rq_index];
@@ -302,11 +296,9 @@ module trv_obreq_tags (
   assign rq_size      = size_reg[rq_index];
   assign rq_offset    = offset_reg[rq_index];
 
-  assign bq_config    = bq_entry[BQ_W-1];
-  assign bq_index     = bq_entry[`TRV_S_ID_W+:IDX_W];
-  assign bq_valid     = bq_has && (bq_config ? answered_reg[bq_index] : (posted_count_reg != 5'd0));
-  assign bq_id        = bq_config ? id_reg[bq_index] : bq_entry[`TRV_S_ID_W-1:0];
-  assign bq_resp      = bq_config ? resp_reg[bq_index] : `TRV_AXI_RESP_OKAY;
+  assign bq_valid     = bq_has && answered_reg[bq_index];
+  assign bq_id        = id_reg[bq_index];
+  assign bq_resp      = resp_reg[bq_index];
 
   // ==========================================================================
   // Tag retirement
@@ -329,12 +321,13 @@ module trv_obreq_tags (
   // ==========================================================================
   // Error answers
   // ==========================================================================
-  // Configuration reads answer all-ones on every error, whatever the mode
+  // Configuration accesses answer all-ones or OKAY on every error, whatever
+  // the mode
   function [4:0] error_answer;
-    input is_read_config;
+    input is_config;
     input mode_ones;
     begin
-      if (is_read_config || mode_ones) begin
+      if (is_config || mode_ones) begin
         error_answer = {`TRV_AXI_RESP_OKAY, `TRV_OB_MODE_FILL, 1'b1};
       end else begin
         error_answer = {`TRV_AXI_RESP_SLVERR, `TRV_OB_MODE_FILL, 1'b0};
@@ -346,11 +339,11 @@ module trv_obreq_tags (
   wire [4:0] timeout_answer;
 
   assign rel_answer = (rel_error || rel_short) ? error_answer(
-      config_reg[rel_index] && !write_reg[rel_index], err_mode
+      config_reg[rel_index], err_mode
   ) : {`TRV_AXI_RESP_OKAY, (config_reg[rel_index] ? `TRV_OB_MODE_POOL_DW0 :
                             (write_reg[rel_index] ? `TRV_OB_MODE_FILL : `TRV_OB_MODE_POOL)), 1'b0};
   assign timeout_answer = error_answer(
-      config_reg[expired_index] && !write_reg[expired_index], err_mode
+      config_reg[expired_index], err_mode
   );
 
   // ==========================================================================
@@ -362,9 +355,9 @@ module trv_obreq_tags (
       answered_reg     <= {TAGS{1'b0}};
       issued_reg       <= {TAGS{1'b0}};
       cool_reg         <= {TAGS{1'b0}};
+      error_reg        <= {TAGS{1'b0}};
       pool_avail_reg   <= POOL_LINES;
       budget_reg       <= BEAT_BUDGET;
-      posted_count_reg <= 5'd0;
       tick_count_reg   <= 32'd0;
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         queued_reg[tag] <= 4'd0;
@@ -416,6 +409,7 @@ module trv_obreq_tags (
       end
       if (rel_fire && rel_live) begin
         nlines_reg[rel_index] <= rel_nlines;
+        error_reg[rel_index]  <= rel_error;
         if (rel_last) begin
           answered_reg[rel_index] <= 1'b1;
         end
@@ -425,10 +419,9 @@ module trv_obreq_tags (
       if (rq_pop) begin
         issued_reg[rq_index] <= 1'b1;
       end
-      if (bq_pop && bq_config) begin
+      if (bq_pop) begin
         issued_reg[bq_index] <= 1'b1;
       end
-      posted_count_reg <= posted_count_reg + {4'd0, posted_done} - {4'd0, bq_pop && !bq_config};
 
       // Retire, then allocate
       pool_avail_reg <= pool_avail_reg -
@@ -444,6 +437,7 @@ module trv_obreq_tags (
         answered_reg[free_index] <= 1'b0;
         issued_reg[free_index]   <= 1'b0;
         cool_reg[free_index]     <= 1'b0;
+        error_reg[free_index]    <= 1'b0;
         age_reg[free_index]      <= {AGE_W{1'b0}};
         gen_reg[free_index]      <= gen_reg[free_index] + 1'b1;
         nlines_reg[free_index]   <= 7'd0;
@@ -459,7 +453,7 @@ module trv_obreq_tags (
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         if (alloc_reg[tag] && !answered_reg[tag]) begin
           {resp_reg[tag], mode_reg[tag], ones_reg[tag]} <=
-              error_answer(config_reg[tag] && !write_reg[tag], err_mode);
+              error_answer(config_reg[tag], err_mode);
         end
       end
     end
@@ -510,7 +504,7 @@ module trv_obreq_tags (
 
   assign tag_pending = alloc_reg & ~answered_reg;
   assign owes = ((alloc_reg & ~(answered_reg & issued_reg)) != {TAGS{1'b0}}) ||
-      (rq_count != 6'd0) || (bq_count != 5'd0) || (posted_count_reg != 5'd0) || queued_any;
+      (rq_count != {COUNT_W{1'b0}}) || (bq_count != {COUNT_W{1'b0}}) || queued_any;
 
 
 endmodule

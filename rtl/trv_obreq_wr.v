@@ -30,14 +30,21 @@ module trv_obreq_wr #(
     // Tag allocation for configuration writes
     output wire                  alloc_valid,
     output wire [           1:0] alloc_port,
+    output wire [`TRV_S_ID_W-1:0] alloc_id,
     input  wire                  alloc_ready,
     input  wire [`TRV_TAG_W-1:0] alloc_tag,
 
-    // Posted writes waiting for their B
-    output wire [  NUM_PORTS-1:0] posted_push,
-    output wire [`TRV_S_ID_W-1:0] posted_id,
-    input  wire [  NUM_PORTS-1:0] posted_space,
-    output wire [  NUM_PORTS-1:0] direct_done,
+    // Posted bursts whose TLPs are all queued, in write order
+    output wire [NUM_PORTS-1:0] direct_done,
+    input  wire                 posted_done,
+
+    // Posted write answers and held runs
+    output wire                   posted_b_valid,
+    output wire [`TRV_S_ID_W-1:0] posted_b_id,
+    input  wire                   posted_b_pop,
+    output wire                   run_b_valid,
+    output wire [`TRV_S_ID_W-1:0] run_b_id,
+    input  wire                   run_b_pop,
 
     // Root port header writes
     output wire        cfg_valid,
@@ -53,9 +60,9 @@ module trv_obreq_wr #(
     output wire [            1:0] local_resp,
     input  wire                   local_pop,
 
-    // B handshakes for the order check
-    input wire       b_done,
-    input wire [3:0] b_done_bucket,
+    // B handshakes of counted answers for the order check
+    input wire                         b_done,
+    input wire [`TRV_OB_BUCKET_W-1:0] b_done_bucket,
 
     // TLP stream
     input  wire                      tx_idle,
@@ -76,6 +83,11 @@ module trv_obreq_wr #(
   localparam [2:0] STATE_CONFIG = 3'd2;
   localparam [2:0] STATE_REGS = 3'd3;
   localparam [2:0] STATE_DRAIN = 3'd4;
+  localparam [2:0] STATE_PARK = 3'd5;
+  localparam [2:0] STATE_STORED = 3'd6;
+  localparam [`TRV_OB_DEST_W-1:0] DEST_LOCAL = NUM_PORTS[`TRV_OB_DEST_W-1:0];
+  localparam integer POSTED_INDEX = NUM_PORTS + 1;
+  localparam [`TRV_OB_DEST_W-1:0] DEST_POSTED = POSTED_INDEX[`TRV_OB_DEST_W-1:0];
   localparam LOCAL_W = `TRV_S_ID_W + 2;
 
   reg  [               2:0] state_reg;
@@ -86,6 +98,8 @@ module trv_obreq_wr #(
   reg  [               8:0] beats_reg;
   reg  [               1:0] resp_reg;
   reg  [              95:0] config_hdr_reg;
+  reg  [              31:0] stored_data_reg;
+  reg  [               3:0] stored_strb_reg;
 
   // ==========================================================================
   // Request fields
@@ -111,46 +125,114 @@ module trv_obreq_wr #(
   assign is_regs   = (kind == `TRV_OB_KIND_REGS);
 
   // ==========================================================================
-  // Admission
+  // Order check
   // ==========================================================================
-  wire                      order_ok;
-  wire [`TRV_OB_DEST_W-1:0] dest;
-  wire                      idle;
-  wire                      scan_taking;
-  wire                      scan_active;
-  wire                      fire;
-  reg  [               1:0] answer_resp;
+  wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy;
+  wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest;
+  wire [              `TRV_OB_BUCKET_W-1:0] bucket;
+  wire [                `TRV_OB_DEST_W-1:0] dest;
+  wire                                        bucket_parked;
+  wire                                        run_merge;
+  wire                                        park_space;
+  wire                                        order_ok;
+  wire                                        idle;
 
-  assign dest = to_port ? {1'b0, port} : NUM_PORTS[`TRV_OB_DEST_W-1:0];
-  assign idle = (state_reg == STATE_IDLE);
+  assign bucket   = id[`TRV_OB_BUCKET_W-1:0];
+  assign dest     = is_mem ? DEST_POSTED : to_port ? {1'b0, port} : DEST_LOCAL;
+  assign order_ok = !bucket_parked &&
+      (!bucket_busy[bucket] || (bucket_dest[bucket*`TRV_OB_DEST_W+:`TRV_OB_DEST_W] == dest));
+  assign idle     = (state_reg == STATE_IDLE);
 
-  trv_obreq_idord u_order (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .check_bucket (id[3:0]),
-      .check_dest   (dest),
-      .check_ok     (order_ok),
-      .add_valid    (fire),
-      .add_bucket   (id[3:0]),
-      .add_dest     (dest),
-      .remove_valid (b_done),
-      .remove_bucket(b_done_bucket)
+  // ==========================================================================
+  // Side queue
+  // ==========================================================================
+  wire                   side_valid;
+  wire [`TRV_S_ID_W-1:0] side_id;
+  wire                   side_type1;
+  wire [            1:0] side_port;
+  wire [           25:0] side_reg;
+  wire [           31:0] side_data;
+  wire [            3:0] side_strb;
+  wire                   side_running;
+  wire                   side_fire;
+  wire                   side_local;
+  wire                   credit_valid;
+  wire [`TRV_S_ID_W-1:0] credit_id;
+  wire                   run_push;
+  wire                   cfg_push;
+
+  assign side_running = port_running[side_port[PORT_W-1:0]];
+
+  trv_obreq_wrpark #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_park (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .port_running  (port_running),
+      .bucket_busy   (bucket_busy),
+      .bucket_dest   (bucket_dest),
+      .check_id      (id),
+      .check_parked  (bucket_parked),
+      .check_merge   (run_merge),
+      .space         (park_space),
+      .run_push      (run_push),
+      .run_id        (id),
+      .credit_valid  (credit_valid),
+      .credit_id     (credit_id),
+      .cfg_push      (cfg_push),
+      .cfg_push_id   (id_reg),
+      .cfg_push_type1(config_hdr_reg[24]),
+      .cfg_push_port (port_reg),
+      .cfg_push_reg  ({config_hdr_reg[95:80], config_hdr_reg[75:66]}),
+      .cfg_push_data (lane_data),
+      .cfg_push_strb (lane_strb),
+      .cfg_valid     (side_valid),
+      .cfg_pop       (side_fire || side_local),
+      .cfg_id        (side_id),
+      .cfg_type1     (side_type1),
+      .cfg_port      (side_port),
+      .cfg_reg       (side_reg),
+      .cfg_data      (side_data),
+      .cfg_strb      (side_strb),
+      .b_valid       (run_b_valid),
+      .b_pop         (run_b_pop),
+      .b_id          (run_b_id)
   );
 
-  assign alloc_valid = idle && cmd_valid && to_port && is_config && order_ok;
-  assign alloc_port = port;
-  assign fire = idle && cmd_valid && order_ok &&
-      (is_mem ? (posted_space[port[PORT_W-1:0]] && !scan_active) :
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+  // A parked configuration write goes first. A posted write is sent at once
+  // and only its B waits when its ID has earlier answers elsewhere.
+  wire side_turn;
+  wire scan_taking;
+  wire scan_active;
+  wire posted_space;
+  wire defer;
+  wire park;
+  wire fire;
+  wire direct_fire;
+  reg  [1:0] answer_resp;
+
+  assign side_turn = idle && side_valid;
+  assign defer = is_mem && !order_ok;
+  assign park = to_port && is_config && !order_ok;
+
+  assign alloc_valid = side_turn ? side_running :
+      (idle && cmd_valid && to_port && is_config && order_ok);
+  assign alloc_port = side_turn ? side_port : port;
+  assign alloc_id = side_turn ? side_id : id;
+  assign side_fire = side_turn && side_running && alloc_ready;
+  assign side_local = side_turn && !side_running && local_in_ready;
+
+  assign fire = idle && !side_valid && cmd_valid &&
+      (is_mem ? (posted_space && !scan_active && (order_ok || run_merge || park_space)) :
+       park ? park_space :
+       !order_ok ? 1'b0 :
        (to_port && is_config) ? alloc_ready : 1'b1);
   assign cmd_ready = fire;
-
-  genvar index;
-  generate
-    for (index = 0; index < NUM_PORTS; index = index + 1) begin : g_posted
-      assign posted_push[index] = fire && is_mem && (port == index);
-    end
-  endgenerate
-  assign posted_id = id;
+  assign direct_fire = fire && !defer && !park;
+  assign run_push = fire && defer;
 
   always @* begin
     answer_resp = `TRV_AXI_RESP_OKAY;
@@ -161,26 +243,96 @@ module trv_obreq_wr #(
     end
   end
 
+  trv_obreq_idord u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bucket_busy  (bucket_busy),
+      .bucket_dest  (bucket_dest),
+      .add_valid    (direct_fire || side_fire || side_local),
+      .add_bucket   (side_turn ? side_id[`TRV_OB_BUCKET_W-1:0] : bucket),
+      .add_dest     (side_turn ? (side_running ? {1'b0, side_port} : DEST_LOCAL) : dest),
+      .remove_valid (b_done),
+      .remove_bucket(b_done_bucket)
+  );
+
+  // ==========================================================================
+  // Posted write answers
+  // ==========================================================================
+  // Entries are in write order, like the bursts that finish them. A held
+  // entry answers nothing here and moves its count to its run instead.
+  localparam POSTED_W = 1 + `TRV_S_ID_W;
+  localparam POSTED_COUNT_W = `TRV_OB_POSTED_ADDR_W + 1;
+
+  wire                      posted_has;
+  wire [      POSTED_W-1:0] posted_entry;
+  wire                      posted_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Occupancy is not needed, the ready covers it
+  wire [POSTED_COUNT_W-1:0] posted_count;
+  // verilator lint_on UNUSEDSIGNAL
+  reg  [POSTED_COUNT_W-1:0] finished_reg;
+  wire                      finished_any;
+
+  assign finished_any   = (finished_reg != {POSTED_COUNT_W{1'b0}});
+  assign posted_b_valid = posted_has && !posted_entry[POSTED_W-1] && finished_any;
+  assign posted_b_id    = posted_entry[`TRV_S_ID_W-1:0];
+  assign credit_valid   = posted_has && posted_entry[POSTED_W-1] && finished_any;
+  assign credit_id      = posted_entry[`TRV_S_ID_W-1:0];
+  assign posted_pop     = credit_valid || (posted_b_valid && posted_b_pop);
+
+  trv_fifo #(
+      .WIDTH  (POSTED_W),
+      .DEPTH  (`TRV_OB_POSTED_DEPTH),
+      .ADDR_W (`TRV_OB_POSTED_ADDR_W),
+      .COUNT_W(POSTED_COUNT_W)
+  ) u_posted (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fire && is_mem),
+      .in_ready (posted_space),
+      .in_data  ({defer, id}),
+      .out_valid(posted_has),
+      .out_ready(posted_pop),
+      .out_data (posted_entry),
+      .count    (posted_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      finished_reg <= {POSTED_COUNT_W{1'b0}};
+    end else begin
+      finished_reg <= finished_reg + {{(POSTED_COUNT_W - 1) {1'b0}}, posted_done} -
+          {{(POSTED_COUNT_W - 1) {1'b0}}, posted_pop};
+    end
+  end
+
   // ==========================================================================
   // Configuration write header
   // ==========================================================================
-  reg [31:0] dw0;
-  reg [31:0] dw1;
-  reg [31:0] dw2;
+  reg  [31:0] dw0;
+  reg  [31:0] dw1;
+  reg  [31:0] dw2;
+  wire        hdr_type1;
+  wire [ 1:0] hdr_port;
+  wire [25:0] hdr_target;
+
+  assign hdr_type1  = side_turn ? side_type1 : (kind == `TRV_OB_KIND_CFG1);
+  assign hdr_port   = side_turn ? side_port : port;
+  assign hdr_target = side_turn ? side_reg : addr[27:2];
 
   always @* begin
     dw0               = 32'h0000_0000;
     dw1               = 32'h0000_0000;
     dw2               = 32'h0000_0000;
     dw0[`TRV_H0_FMT]  = `TRV_FMT_3DW_DATA;
-    dw0[`TRV_H0_TYPE] = (kind == `TRV_OB_KIND_CFG0) ? `TRV_TYPE_CFG0 : `TRV_TYPE_CFG1;
+    dw0[`TRV_H0_TYPE] = hdr_type1 ? `TRV_TYPE_CFG1 : `TRV_TYPE_CFG0;
     dw0[`TRV_H0_LEN]  = 10'd1;
-    dw1[`TRV_H1_RID]  = {8'h00, 3'b000, port, 3'b000};
+    dw1[`TRV_H1_RID]  = {8'h00, 3'b000, hdr_port, 3'b000};
     dw1[`TRV_H1_TAG]  = alloc_tag;
-    dw2[`TRV_H2_BUS]  = addr[27:20];
-    dw2[`TRV_H2_DEV]  = addr[19:15];
-    dw2[`TRV_H2_FUNC] = addr[14:12];
-    dw2[`TRV_H2_REG]  = addr[11:2];
+    dw2[`TRV_H2_BUS]  = hdr_target[25:18];
+    dw2[`TRV_H2_DEV]  = hdr_target[17:13];
+    dw2[`TRV_H2_FUNC] = hdr_target[12:10];
+    dw2[`TRV_H2_REG]  = hdr_target[9:0];
   end
 
   // ==========================================================================
@@ -197,13 +349,18 @@ module trv_obreq_wr #(
   wire [ 3:0] slot_ptr;
   wire [ 4:0] free_ptr;
   wire        local_push;
+  wire [31:0] inject_word;
+  wire [ 3:0] inject_strb;
 
   assign last_beat = (beats_reg == 9'd1);
   assign lane_data = s_axi_wdata[32*lane_reg+:32];
   assign lane_strb = s_axi_wstrb[4*lane_reg+:4];
+  assign inject_word = (state_reg == STATE_STORED) ? stored_data_reg : lane_data;
+  assign inject_strb = (state_reg == STATE_STORED) ? stored_strb_reg : lane_strb;
 
   // The configuration TLP follows every posted TLP already segmented
-  assign inject_valid = (state_reg == STATE_CONFIG) && s_axi_wvalid && !scan_active;
+  assign inject_valid = ((state_reg == STATE_STORED) ||
+                         ((state_reg == STATE_CONFIG) && s_axi_wvalid)) && !scan_active;
   assign cfg_valid = (state_reg == STATE_REGS) && s_axi_wvalid && local_in_ready;
   assign cfg_dev = port_reg;
   assign cfg_reg = reg_index_reg;
@@ -213,10 +370,12 @@ module trv_obreq_wr #(
   assign s_axi_wready = (state_reg == STATE_SCAN) ? scan_w_ready :
       (state_reg == STATE_CONFIG) ? (inject_ready && !scan_active) :
       (state_reg == STATE_REGS) ? (cfg_ready && local_in_ready) :
-      (state_reg == STATE_DRAIN) ? (rst_n && (!last_beat || local_in_ready)) : 1'b0;
+      (state_reg == STATE_DRAIN) ? (rst_n && (!last_beat || local_in_ready)) :
+      (state_reg == STATE_PARK) ? rst_n : 1'b0;
   assign w_take = s_axi_wvalid && s_axi_wready;
-  assign local_push   = w_take && (((state_reg == STATE_DRAIN) && last_beat) ||
-      (state_reg == STATE_REGS));
+  assign local_push   = side_local || (w_take && (((state_reg == STATE_DRAIN) && last_beat) ||
+      (state_reg == STATE_REGS)));
+  assign cfg_push = w_take && (state_reg == STATE_PARK);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -229,6 +388,8 @@ module trv_obreq_wr #(
             beats_reg <= cmd[`TRV_OB_CMD_NBEATS];
             if (is_mem) begin
               state_reg <= STATE_SCAN;
+            end else if (park) begin
+              state_reg <= STATE_PARK;
             end else if (to_port) begin
               state_reg <= STATE_CONFIG;
             end else if (is_regs && (cmd[`TRV_OB_CMD_NBEATS] == 9'd1)) begin
@@ -236,6 +397,13 @@ module trv_obreq_wr #(
             end else begin
               state_reg <= STATE_DRAIN;
             end
+          end else if (side_fire) begin
+            state_reg <= STATE_STORED;
+          end
+        end
+        STATE_STORED: begin
+          if (inject_valid && inject_ready) begin
+            state_reg <= STATE_IDLE;
           end
         end
         STATE_SCAN: begin
@@ -243,7 +411,7 @@ module trv_obreq_wr #(
             state_reg <= STATE_IDLE;
           end
         end
-        STATE_CONFIG, STATE_REGS: begin
+        STATE_CONFIG, STATE_REGS, STATE_PARK: begin
           if (w_take) begin
             state_reg <= STATE_IDLE;
           end
@@ -268,6 +436,12 @@ module trv_obreq_wr #(
       lane_reg       <= addr[5:2];
       resp_reg       <= answer_resp;
       config_hdr_reg <= {dw2, dw1, dw0};
+    end else if (side_fire) begin
+      id_reg          <= side_id;
+      port_reg        <= side_port;
+      config_hdr_reg  <= {dw2, dw1, dw0};
+      stored_data_reg <= side_data;
+      stored_strb_reg <= side_strb;
     end
   end
 
@@ -337,7 +511,7 @@ module trv_obreq_wr #(
       .inject_valid (inject_valid),
       .inject_ready (inject_ready),
       .inject_port  (port_reg),
-      .inject_data  ({lane_data, config_hdr_reg | {60'd0, lane_strb, 32'd0}}),
+      .inject_data  ({inject_word, config_hdr_reg | {60'd0, inject_strb, 32'd0}}),
       .tx_idle      (tx_idle),
       .direct_done  (emit_direct),
       .direct_port  (emit_direct_port),
@@ -352,6 +526,7 @@ module trv_obreq_wr #(
       .out_burst_end(out_burst_end)
   );
 
+  genvar index;
   generate
     for (index = 0; index < NUM_PORTS; index = index + 1) begin : g_direct
       assign direct_done[index] = emit_direct && (emit_direct_port == index);
@@ -377,7 +552,8 @@ module trv_obreq_wr #(
       .rst_n    (rst_n),
       .in_valid (local_push),
       .in_ready (local_in_ready),
-      .in_data  ({id_reg, (state_reg == STATE_REGS) ? `TRV_AXI_RESP_OKAY : resp_reg}),
+      .in_data  (side_local ? {side_id, `TRV_AXI_RESP_OKAY} :
+                 {id_reg, (state_reg == STATE_REGS) ? `TRV_AXI_RESP_OKAY : resp_reg}),
       .out_valid(local_valid),
       .out_ready(local_pop),
       .out_data (local_out),

@@ -321,10 +321,6 @@ module trv_obreq_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.rq_pop |-> g_port[port].u_tags.rq_has);
 
-      a_write_order_push :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       g_port[port].u_tags.posted_push |-> g_port[port].u_tags.bq_in_ready);
-
       a_write_order_pop :
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.bq_pop |-> g_port[port].u_tags.bq_valid);
@@ -370,6 +366,27 @@ module trv_obreq_chk #(
   a_read_local_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rdissue.u_local.out_ready |-> u_rdissue.u_local.out_valid);
+
+  a_posted_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_posted.in_valid |-> u_wr.u_posted.in_ready);
+
+  // A held posted write always has a run to credit
+  a_run_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.credit_valid |-> u_wr.u_park.credit_found);
+
+  a_run_merge_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.run_push && !u_wr.u_park.check_merge |-> u_wr.u_park.space);
+
+  a_write_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.cfg_push |-> u_wr.u_park.space);
+
+  a_read_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_park.push |-> u_rdissue.u_park.push_ready);
 
   a_write_local_push :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
 
 // Monitors use blocking updates and the models mix integer widths freely.
 /* verilator lint_off BLKSEQ */
@@ -269,6 +270,7 @@ module trv_obreq_tb;
   longint np_first_cycle      [P];
   tlp_t   np_tlps             [P] [$];
   tlp_t   building;
+  longint cfgwr_cycle         [P];
   bit     in_tlp = 0;
   int     txr_ready_pct = 100;
 
@@ -291,6 +293,8 @@ module trv_obreq_tb;
       for (int d = 0; d <= last; d++) building.dw.push_back(txr_data[32*d+:32]);
       if (txr_eop) begin
         in_tlp = 0;
+        if (building.np && (building.dw[0][31:24] == {`TRV_FMT_3DW_DATA, `TRV_TYPE_CFG0}))
+          cfgwr_cycle[building.port] = cycle;
         if (building.np) begin
           np_tlps[building.port].push_back(building);
           np_first_cycle[building.port] = building.first_cycle;
@@ -335,6 +339,7 @@ module trv_obreq_tb;
     CPL_UR,
     CPL_CA,
     CPL_POISON,
+    CPL_POISON_SECOND,
     CPL_DROP,
     CPL_LATE_FAIL
   } cpl_kind_t;
@@ -350,6 +355,7 @@ module trv_obreq_tb;
   int        extra_delay         [P];
   cpl_kind_t next_kind           [P];
   int        rel_delay_max = 6;
+  int        hung_port = -1;
   int        answered_tlps = 0;
 
   function automatic int lead_bytes(input logic [3:0] be);
@@ -446,13 +452,14 @@ module trv_obreq_tb;
       kind = next_kind[p];
       next_kind[p] = CPL_NORMAL;
       answered_tlps++;
-      if (kind == CPL_DROP) continue;
+      if ((kind == CPL_DROP) || (p == hung_port)) continue;
       if (fmt_type[4:0] == `TRV_TYPE_MEM) begin
         logic [63:0] a;
         int len;
         int bytes;
         logic [63:0] cursor;
         int remaining;
+        int chunks;
         len = (t.dw[0][9:0] == 0) ? 1024 : int'(t.dw[0][9:0]);
         a = (fmt_type[7:5] == `TRV_FMT_4DW) ? {t.dw[2], t.dw[3][31:2], 2'b00} :
             {32'd0, t.dw[2][31:2], 2'b00};
@@ -466,12 +473,15 @@ module trv_obreq_tb;
           continue;
         end
         // Split on 128-byte boundaries
+        chunks = 0;
         while (remaining > 0) begin
           int chunk;
           chunk = int'(64'd128 - (cursor % 64'd128));
           if (chunk > remaining) chunk = remaining;
-          drive_completion(p, tag, `TRV_CPL_SC, (kind == CPL_POISON), 1, !(kind == CPL_LATE_FAIL),
-                           cursor, chunk, remaining, 0, 0);
+          drive_completion(p, tag, `TRV_CPL_SC,
+                           (kind == CPL_POISON) || ((kind == CPL_POISON_SECOND) && (chunks == 1)),
+                           1, !(kind == CPL_LATE_FAIL), cursor, chunk, remaining, 0, 0);
+          chunks++;
           if (kind == CPL_LATE_FAIL) break;
           cursor += 64'(chunk);
           remaining -= chunk;
@@ -533,6 +543,7 @@ module trv_obreq_tb;
   read_result_t       read_results     [256] [$];
   logic         [1:0] write_results    [256] [$];
   longint             ar_cycle;
+  longint             aw_cycle;
   int                 rready_pct = 100;
   int                 bready_pct = 100;
   read_result_t       collecting       [256];
@@ -591,6 +602,7 @@ module trv_obreq_tb;
       @(negedge clk);
       #1;
     end
+    aw_cycle = cycle;
     @(negedge clk);
     s_axi_awvalid = 1'b0;
   endtask
@@ -1035,6 +1047,47 @@ module trv_obreq_tb;
     posted_expect = {};
   endtask
 
+
+  // ==========================================================================
+  // Requests held behind a port that never answers
+  // ==========================================================================
+  longint cto_cycle[P];
+
+  always @(posedge clk) for (int p = 0; p < P; p++) if (rst_n && trig_cto[p]) cto_cycle[p] = cycle;
+
+  // A 4-byte write whose TLP is expected in posted_expect; returns the AW cycle
+  task automatic doorbell(input logic [7:0] id, input int port, input int slot,
+                          output longint at);
+    logic [511:0] data[$];
+    logic [63:0] strb[$];
+    logic [47:0] addr;
+    addr = mem_base(port) + 48'h8000 + 48'(4 * slot);
+    data = {random_line()};
+    strb = {64'hf << (4 * addr[5:2])};
+    expect_writes(port, addr, 6, data, strb, 256, posted_expect);
+    fork
+      send_aw(id, addr, 2, 0);
+      send_w(data, strb);
+    join
+    at = aw_cycle;
+  endtask
+
+  task automatic config_write_start(input logic [7:0] id, input int port);
+    logic [511:0] data[$];
+    logic [63:0] strb[$];
+    data = {random_line()};
+    strb = {64'hf};
+    fork
+      send_aw(id, ecam_addr(sec_bus(port), 5'd0, 3'd0, 10'd0), 2, 0);
+      send_w(data, strb);
+    join
+  endtask
+
+  // B results of one ID counted, and the cycle of the first one
+  function automatic int b_count(input logic [7:0] id);
+    return write_results[id].size();
+  endfunction
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1150,6 +1203,18 @@ module trv_obreq_tb;
       send_ar(8'h73, mem_base(3) + 48'h100, 6, 3);
       wait_read(8'h73, r);
       check_fill(r, 4, eresp, eword, $sformatf("poisoned completion mode %0d", mode));
+      begin
+        int unexpected_before;
+        unexpected_before = unexpected_cpls;
+        events = cpl_err_events[3];
+        next_kind[3] = CPL_POISON_SECOND;
+        send_ar(8'h74, mem_base(3) + 48'h40, 6, 7);
+        wait_read(8'h74, r);
+        check_fill(r, 8, eresp, eword, $sformatf("one poisoned completion of four mode %0d", mode));
+        check(rel_queue[3].size() == 0, "poisoned split read answered before its last release");
+        check(unexpected_cpls == unexpected_before, "completions after the poisoned one dropped");
+        check(cpl_err_events[3] == events, "ev_cpl_err for poisoned data");
+      end
     end
     program_config(0, TIMEOUT);
     config_read_case("CfgRd UR", 2, sec_bus(2), 5'd0, 10'h000, 0, CPL_UR);
@@ -1270,6 +1335,7 @@ module trv_obreq_tb;
           check(quiesce == 1'b1, "quiesce while a commit is pending");
           repeat (20) @(posedge clk);
           check(s_axi_arready == 1'b0 && s_axi_awready == 1'b0, "address channels held for commit");
+          @(negedge clk);
           commit_pending = 1'b0;
         end
       join
@@ -1306,6 +1372,148 @@ module trv_obreq_tb;
       $display("  race reads: %0d of %0d timed out, %0d late completions dropped", timeouts,
                answers, unexpected_cpls);
       read_case("read after the race", 0, mem_base(0) + 48'h100, 6, 1);
+    end
+
+
+    $display("ID order behind a port that never answers");
+    begin
+      longint start;
+      longint latency_max;
+      longint doorbell_at[$];
+      int other_reads;
+      int id3_writes;
+      int other_writes[256];
+      read_result_t held_first;
+      hung_port = 0;
+      start = cycle;
+      latency_max = 0;
+      other_reads = 0;
+      id3_writes = 0;
+      for (int id = 0; id < 256; id++) other_writes[id] = 0;
+      cto_cycle[0] = 0;
+      fork
+        // Write channel: a configuration write that is never answered, then
+        // doorbells of its ID and of others, and a parked configuration write
+        begin
+          config_write_start(8'h03, 0);
+          for (int k = 0; k < 24; k++) begin
+            longint at;
+            logic [7:0] id;
+            id = ((k % 3) == 0) ? 8'h03 : 8'(8'h04 + k % 5);
+            doorbell(id, 1 + k % 3, k, at);
+            doorbell_at.push_back(at);
+            if (id == 8'h03) id3_writes++;
+            else other_writes[id]++;
+            if (k == 6) config_write_start(8'h03, 2);
+          end
+        end
+        // Read channel: a read of ID 3 that times out, reads of ID 3 parked
+        // behind it, and reads of other IDs at full rate
+        begin
+          send_ar(8'h03, mem_base(0) + 48'h40, 6, 0);
+          for (int k = 0; k < 30; k++) begin
+            int port;
+            logic [7:0] id;
+            read_expect_t e;
+            port = 1 + k % 3;
+            id = ((k % 10) == 0) ? 8'h03 : 8'(8'h23 + port);
+            e.addr = mem_base(port) + 48'h4000 + 48'(64 * k);
+            e.size = 6;
+            e.len = 0;
+            read_expect[id].push_back(e);
+            send_ar(id, e.addr, 6, 0);
+            if (id != 8'h03) other_reads++;
+          end
+        end
+      join
+      check(cycle - start < TIMEOUT, $sformatf(
+            "requests behind the hung port took %0d cycles to be accepted", cycle - start));
+
+      // Every doorbell TLP left with its usual latency
+      repeat (40) @(posedge clk);
+      check(posted_tlps.size() == doorbell_at.size(), $sformatf(
+            "%0d doorbell TLPs before the timeout, expected %0d", posted_tlps.size(),
+            doorbell_at.size()));
+      foreach (doorbell_at[k]) begin
+        if (k < posted_tlps.size()) begin
+          if (posted_tlps[k].first_cycle - doorbell_at[k] > latency_max)
+            latency_max = posted_tlps[k].first_cycle - doorbell_at[k];
+        end
+      end
+      $display("  doorbells behind the hung port: AW to TLP at most %0d cycles", latency_max);
+      check(latency_max <= 24, $sformatf("doorbell AW to TLP %0d cycles", latency_max));
+      check_writes(posted_expect, "doorbells behind the hung port");
+      posted_expect = {};
+
+      // Other IDs were answered, ID 3 waits for the timeout
+      for (int id = 8'h24; id < 8'h27; id++) begin
+        check(read_results[id].size() == read_expect[id].size(), $sformatf(
+              "reads of id %0d answered before the timeout: %0d of %0d", id,
+              read_results[id].size(), read_expect[id].size()));
+      end
+      for (int id = 8'h04; id < 8'h09; id++)
+      check(b_count(8'(id)) == other_writes[id], $sformatf(
+            "B of id %0d before the timeout: %0d of %0d", id, b_count(8'(id)), other_writes[id]));
+      check(b_count(8'h03) == 0, "B of id 3 before the configuration write was answered");
+      check(read_results[8'h03].size() == 0, "R of id 3 before the read was answered");
+      check(cto_cycle[0] == 0, "timeout before the checks");
+      check(cfgwr_cycle[2] < start, "parked configuration write sent before the timeout");
+
+      // After the timeout: the timed-out answers first, then the held ones
+      wait_read(8'h03, held_first, 2000);
+      check(held_first.resp == `TRV_AXI_RESP_SLVERR, "first R of id 3 is the timed-out read");
+      check(cto_cycle[0] != 0, "no timeout on the hung port");
+      repeat (200) @(posedge clk);
+      check(cfgwr_cycle[2] > cto_cycle[0], "parked configuration write not sent after the timeout");
+      check(b_count(8'h03) == id3_writes + 2, $sformatf(
+            "B of id 3 after the timeout: %0d, expected %0d", b_count(8'h03), id3_writes + 2));
+      for (int id = 8'h04; id < 8'h09; id++) begin
+        while (write_results[id].size() != 0) begin
+          check(write_results[id].pop_front() == `TRV_AXI_RESP_OKAY, "doorbell BRESP");
+          other_writes[id]--;
+        end
+        check(other_writes[id] == 0, $sformatf("id %0d missing B", id));
+      end
+      while (write_results[8'h03].size() != 0)
+        check(write_results[8'h03].pop_front() == `TRV_AXI_RESP_OKAY, "id 3 BRESP");
+      drain_concurrent(2000);
+      hung_port = -1;
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the hung port case");
+      for (int id = 0; id < 256; id++) begin
+        check(read_results[id].size() == 0 && write_results[id].size() == 0, $sformatf(
+              "id %0d answered more than once (%0d R, %0d B)", id, read_results[id].size(),
+              write_results[id].size()));
+      end
+    end
+
+    $display("full read side queue");
+    begin
+      longint held_at;
+      hung_port = 1;
+      cto_cycle[1] = 0;
+      send_ar(8'h05, mem_base(1) + 48'h40, 6, 0);
+      for (int k = 0; k < `TRV_OB_PARK_DEPTH + 1; k++) begin
+        read_expect_t e;
+        e.addr = mem_base(2) + 48'h200 + 48'(64 * k);
+        e.size = 6;
+        e.len = 0;
+        read_expect[8'h05].push_back(e);
+        send_ar(8'h05, e.addr, 6, 0);
+      end
+      send_ar(8'h06, mem_base(3) + 48'h40, 6, 0);
+      wait_read(8'h06, r);
+      held_at = r.last_cycle;
+      check(cto_cycle[1] != 0 && held_at > cto_cycle[1], $sformatf(
+            "read behind a full side queue answered at %0d, timeout at %0d", held_at,
+            cto_cycle[1]));
+      check_mem_read(r, mem_base(3) + 48'h40, 6, 0, "read behind a full side queue");
+      wait_read(8'h05, r);
+      check(r.resp == `TRV_AXI_RESP_SLVERR, "first R of id 5 is the timed-out read");
+      hung_port = -1;
+      drain_concurrent(2000);
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the full side queue");
     end
 
     $display("reset under traffic");
@@ -1360,7 +1568,10 @@ module trv_obreq_tb;
       check(idle == '1, "idle after reset traffic");
     end
 
+    // The slow port answers one request at a time, so a long queue of reads
+    // for it would time out under the usual period
     $display("concurrent traffic, shared IDs");
+    program_config(0, 8 * TIMEOUT);
     txr_ready_pct = 70;
     rready_pct = 60;
     bready_pct = 60;
@@ -1379,6 +1590,7 @@ module trv_obreq_tb;
     while (threads_done != 6) @(posedge clk);
     drain_concurrent(40000);
     slow_port = -1;
+    program_config(0, TIMEOUT);
 
     $display("random mix");
     txr_ready_pct = 60;

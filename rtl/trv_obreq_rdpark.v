@@ -1,0 +1,146 @@
+// ============================================================================
+// trv_obreq_rdpark.v : side queue of reads held for ID order
+// ============================================================================
+
+`include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
+
+module trv_obreq_rdpark #(
+    parameter NUM_PORTS = 4
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_PORTS-1:0] port_running,
+
+    // Bucket state of the channel
+    input wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy,
+    input wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest,
+
+    // Read that has to wait
+    input  wire                     push_valid,
+    output wire                     push_ready,
+    input  wire [`TRV_OB_CMD_W-1:0] push_cmd,
+
+    // Parked reads of one bucket
+    input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
+    output reg                         check_parked,
+
+    // Oldest read free to go
+    output wire                     out_valid,
+    input  wire                     out_pop,
+    output wire [`TRV_OB_CMD_W-1:0] out_cmd
+);
+
+  localparam DEPTH = `TRV_OB_PARK_DEPTH;
+  localparam INDEX_W = `TRV_OB_PARK_INDEX_W;
+  localparam COUNT_W = `TRV_OB_PARK_COUNT_W;
+  localparam BUCKET_W = `TRV_OB_BUCKET_W;
+  localparam DEST_W = `TRV_OB_DEST_W;
+  localparam PORT_W = (NUM_PORTS > 2) ? 2 : 1;
+  localparam [DEST_W-1:0] DEST_LOCAL = NUM_PORTS[DEST_W-1:0];
+
+  reg     [        DEPTH-1:0] valid_reg;
+  reg     [`TRV_OB_CMD_W-1:0] cmd_reg        [0:DEPTH-1];
+  reg     [      COUNT_W-1:0] count_reg;
+
+  // ==========================================================================
+  // Entries free to go
+  // ==========================================================================
+  reg     [     BUCKET_W-1:0] entry_bucket   [0:DEPTH-1];
+  reg     [       DEST_W-1:0] entry_dest     [0:DEPTH-1];
+  reg     [        DEPTH-1:0] entry_free;
+  reg     [        DEPTH-1:0] older_same;
+  reg     [    INDEX_W-1:0] pick;
+  reg                         pick_found;
+  reg     [`TRV_OB_KIND_W-1:0] kind;
+  reg     [              1:0] port;
+  integer                     entry;
+  integer                     other;
+
+  always @* begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      kind = cmd_reg[entry][`TRV_OB_CMD_KIND];
+      port = cmd_reg[entry][`TRV_OB_CMD_PORT];
+      entry_bucket[entry] = cmd_reg[entry][BUCKET_W-1:0];
+      entry_dest[entry] = DEST_LOCAL;
+      if (port_running[port[PORT_W-1:0]] &&
+          ((kind == `TRV_OB_KIND_MEM) || (kind == `TRV_OB_KIND_CFG0) ||
+           (kind == `TRV_OB_KIND_CFG1))) begin
+        entry_dest[entry] = {1'b0, port};
+      end
+    end
+
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      older_same[entry] = 1'b0;
+      for (other = 0; other < entry; other = other + 1) begin
+        if (valid_reg[other] && (entry_bucket[other] == entry_bucket[entry])) begin
+          older_same[entry] = 1'b1;
+        end
+      end
+      entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
+          (!bucket_busy[entry_bucket[entry]] ||
+           (bucket_dest[entry_bucket[entry]*DEST_W+:DEST_W] == entry_dest[entry]));
+    end
+
+    pick_found = 1'b0;
+    pick       = {INDEX_W{1'b0}};
+    for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
+      if (entry_free[entry]) begin
+        pick_found = 1'b1;
+        pick       = entry[INDEX_W-1:0];
+      end
+    end
+
+    check_parked = 1'b0;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (valid_reg[entry] && (entry_bucket[entry] == check_bucket)) begin
+        check_parked = 1'b1;
+      end
+    end
+  end
+
+  assign out_valid  = pick_found;
+  assign out_cmd    = cmd_reg[pick];
+  assign push_ready = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
+
+  // ==========================================================================
+  // Storage, oldest first
+  // ==========================================================================
+  wire               push;
+  wire               pop;
+  wire [COUNT_W-1:0] push_slot;
+
+  assign push      = push_valid && push_ready;
+  assign pop       = out_pop && pick_found;
+  assign push_slot = count_reg - {{(COUNT_W - 1) {1'b0}}, pop};
+
+  // A pop closes the gap by moving every younger entry down one place
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {DEPTH{1'b0}};
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if (pop && (entry >= pick)) begin
+          valid_reg[entry] <= (entry + 1 < DEPTH) ? valid_reg[(entry+1)%DEPTH] : 1'b0;
+        end
+        if (push && (entry[COUNT_W-1:0] == push_slot)) begin
+          valid_reg[entry] <= 1'b1;
+        end
+      end
+      count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (pop && (entry >= pick) && (entry + 1 < DEPTH)) begin
+        cmd_reg[entry] <= cmd_reg[(entry+1)%DEPTH];
+      end
+      if (push && (entry[COUNT_W-1:0] == push_slot)) begin
+        cmd_reg[entry] <= push_cmd;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,288 @@
+// ============================================================================
+// trv_obreq_wrpark.v : side queue of writes held for ID order
+// ============================================================================
+
+`include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
+
+module trv_obreq_wrpark #(
+    parameter NUM_PORTS = 4
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_PORTS-1:0] port_running,
+
+    // Bucket state of the channel
+    input wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy,
+    input wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest,
+
+    // Checks of the decoded write
+    input  wire [`TRV_S_ID_W-1:0] check_id,
+    output reg                    check_parked,
+    output reg                    check_merge,
+    output wire                   space,
+
+    // Posted write whose B waits, and its TLPs queued
+    input wire                   run_push,
+    input wire [`TRV_S_ID_W-1:0] run_id,
+    input wire                   credit_valid,
+    input wire [`TRV_S_ID_W-1:0] credit_id,
+
+    // Configuration write that waits, with its data
+    input wire                   cfg_push,
+    input wire [`TRV_S_ID_W-1:0] cfg_push_id,
+    input wire                   cfg_push_type1,
+    input wire [            1:0] cfg_push_port,
+    input wire [           25:0] cfg_push_reg,
+    input wire [           31:0] cfg_push_data,
+    input wire [            3:0] cfg_push_strb,
+
+    // Oldest configuration write free to go
+    output wire                   cfg_valid,
+    input  wire                   cfg_pop,
+    output wire [`TRV_S_ID_W-1:0] cfg_id,
+    output wire                   cfg_type1,
+    output wire [            1:0] cfg_port,
+    output wire [           25:0] cfg_reg,
+    output wire [           31:0] cfg_data,
+    output wire [            3:0] cfg_strb,
+
+    // B of the oldest run free to answer
+    output wire                   b_valid,
+    input  wire                   b_pop,
+    output wire [`TRV_S_ID_W-1:0] b_id
+);
+
+  localparam DEPTH = `TRV_OB_PARK_DEPTH;
+  localparam INDEX_W = `TRV_OB_PARK_INDEX_W;
+  localparam COUNT_W = `TRV_OB_PARK_COUNT_W;
+  localparam BUCKET_W = `TRV_OB_BUCKET_W;
+  localparam DEST_W = `TRV_OB_DEST_W;
+  localparam RUN_W = `TRV_OB_RUN_W;
+  localparam PORT_W = (NUM_PORTS > 2) ? 2 : 1;
+  localparam [DEST_W-1:0] DEST_LOCAL = NUM_PORTS[DEST_W-1:0];
+  localparam [RUN_W-1:0] RUN_FULL = {RUN_W{1'b1}};
+
+  // ==========================================================================
+  // Entries, oldest first
+  // ==========================================================================
+  // Control state
+  reg     [      DEPTH-1:0] valid_reg;
+  reg     [      DEPTH-1:0] run_reg;
+  reg     [      RUN_W-1:0] pending_reg  [0:DEPTH-1];
+  reg     [      RUN_W-1:0] ready_reg    [0:DEPTH-1];
+  reg     [    COUNT_W-1:0] count_reg;
+
+  // Request fields
+  reg     [`TRV_S_ID_W-1:0] id_reg       [0:DEPTH-1];
+  reg                       type1_reg    [0:DEPTH-1];
+  reg     [            1:0] port_reg     [0:DEPTH-1];
+  reg     [           25:0] reg_reg      [0:DEPTH-1];
+  reg     [           31:0] data_reg     [0:DEPTH-1];
+  reg     [            3:0] strb_reg     [0:DEPTH-1];
+
+  // ==========================================================================
+  // Entries free to go
+  // ==========================================================================
+  reg     [   BUCKET_W-1:0] entry_bucket [0:DEPTH-1];
+  reg     [     DEST_W-1:0] entry_dest   [0:DEPTH-1];
+  reg     [      DEPTH-1:0] entry_free;
+  reg     [      DEPTH-1:0] older_same;
+  reg     [      DEPTH-1:0] younger_same;
+  reg     [    INDEX_W-1:0] pick;
+  reg                       pick_found;
+  reg     [    INDEX_W-1:0] credit_index;
+  reg                       credit_found;
+  reg     [    INDEX_W-1:0] merge_index;
+  reg     [   BUCKET_W-1:0] check_bucket;
+  integer                   entry;
+  integer                   other;
+
+  always @* begin
+    check_bucket = check_id[BUCKET_W-1:0];
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      entry_bucket[entry] = id_reg[entry][BUCKET_W-1:0];
+      entry_dest[entry]   = port_running[port_reg[entry][PORT_W-1:0]] ?
+          {1'b0, port_reg[entry]} : DEST_LOCAL;
+    end
+
+    // A run answers once every earlier response of its bucket has left
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      older_same[entry]   = 1'b0;
+      younger_same[entry] = 1'b0;
+      for (other = 0; other < DEPTH; other = other + 1) begin
+        if (valid_reg[other] && (entry_bucket[other] == entry_bucket[entry])) begin
+          if (other < entry) begin
+            older_same[entry] = 1'b1;
+          end
+          if (other > entry) begin
+            younger_same[entry] = 1'b1;
+          end
+        end
+      end
+      if (run_reg[entry]) begin
+        entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
+            !bucket_busy[entry_bucket[entry]] && (ready_reg[entry] != {RUN_W{1'b0}});
+      end else begin
+        entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
+            (!bucket_busy[entry_bucket[entry]] ||
+             (bucket_dest[entry_bucket[entry]*DEST_W+:DEST_W] == entry_dest[entry]));
+      end
+    end
+
+    pick_found = 1'b0;
+    pick       = {INDEX_W{1'b0}};
+    for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
+      if (entry_free[entry]) begin
+        pick_found = 1'b1;
+        pick       = entry[INDEX_W-1:0];
+      end
+    end
+
+    // TLPs are queued in write order, so a credit belongs to the oldest run
+    // of its ID that still has writes pending
+    credit_found = 1'b0;
+    credit_index = {INDEX_W{1'b0}};
+    for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
+      if (valid_reg[entry] && run_reg[entry] && (id_reg[entry] == credit_id) &&
+          (pending_reg[entry] != {RUN_W{1'b0}})) begin
+        credit_found = 1'b1;
+        credit_index = entry[INDEX_W-1:0];
+      end
+    end
+
+    // A new posted write joins the youngest entry of its bucket when that is
+    // a run of the same ID with room
+    check_parked = 1'b0;
+    check_merge  = 1'b0;
+    merge_index  = {INDEX_W{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (valid_reg[entry] && (entry_bucket[entry] == check_bucket)) begin
+        check_parked = 1'b1;
+        if (!younger_same[entry]) begin
+          merge_index = entry[INDEX_W-1:0];
+          check_merge = run_reg[entry] && (id_reg[entry] == check_id) &&
+              ((pending_reg[entry] + ready_reg[entry]) != RUN_FULL);
+        end
+      end
+    end
+  end
+
+  assign space     = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
+  assign cfg_valid = pick_found && !run_reg[pick];
+  assign b_valid   = pick_found && run_reg[pick];
+  assign cfg_id    = id_reg[pick];
+  assign cfg_type1 = type1_reg[pick];
+  assign cfg_port  = port_reg[pick];
+  assign cfg_reg   = reg_reg[pick];
+  assign cfg_data  = data_reg[pick];
+  assign cfg_strb  = strb_reg[pick];
+  assign b_id      = id_reg[pick];
+
+  // ==========================================================================
+  // Update
+  // ==========================================================================
+  reg     [  DEPTH-1:0] valid_next;
+  reg     [  DEPTH-1:0] run_next;
+  reg     [  RUN_W-1:0] pending_next [0:DEPTH-1];
+  reg     [  RUN_W-1:0] ready_next   [0:DEPTH-1];
+  reg                   remove;
+  reg                   merge;
+  reg                   append;
+  reg     [COUNT_W-1:0] slot;
+
+  always @* begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      valid_next[entry]   = valid_reg[entry];
+      run_next[entry]     = run_reg[entry];
+      pending_next[entry] = pending_reg[entry];
+      ready_next[entry]   = ready_reg[entry];
+    end
+
+    // Counts first, then the removal that closes the gap
+    if (credit_valid && credit_found) begin
+      pending_next[credit_index] = pending_next[credit_index] - 1'b1;
+      ready_next[credit_index]   = ready_next[credit_index] + 1'b1;
+    end
+    merge = run_push && check_merge;
+    if (merge) begin
+      pending_next[merge_index] = pending_next[merge_index] + 1'b1;
+    end
+    remove = 1'b0;
+    if (cfg_valid && cfg_pop) begin
+      remove = 1'b1;
+    end
+    if (b_valid && b_pop) begin
+      ready_next[pick] = ready_next[pick] - 1'b1;
+      remove = (ready_next[pick] == {RUN_W{1'b0}}) && (pending_next[pick] == {RUN_W{1'b0}});
+    end
+    if (remove) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if ((entry >= pick) && (entry + 1 < DEPTH)) begin
+          valid_next[entry]   = valid_next[(entry+1)%DEPTH];
+          run_next[entry]     = run_next[(entry+1)%DEPTH];
+          pending_next[entry] = pending_next[(entry+1)%DEPTH];
+          ready_next[entry]   = ready_next[(entry+1)%DEPTH];
+        end else if (entry >= pick) begin
+          valid_next[entry] = 1'b0;
+        end
+      end
+    end
+
+    append = (run_push && !check_merge) || cfg_push;
+    slot   = count_reg - {{(COUNT_W - 1) {1'b0}}, remove};
+    if (append) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if (entry[COUNT_W-1:0] == slot) begin
+          valid_next[entry]   = 1'b1;
+          run_next[entry]     = run_push;
+          pending_next[entry] = {{(RUN_W - 1) {1'b0}}, run_push};
+          ready_next[entry]   = {RUN_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {DEPTH{1'b0}};
+      run_reg   <= {DEPTH{1'b0}};
+      count_reg <= {COUNT_W{1'b0}};
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        pending_reg[entry] <= {RUN_W{1'b0}};
+        ready_reg[entry]   <= {RUN_W{1'b0}};
+      end
+    end else begin
+      valid_reg <= valid_next;
+      run_reg   <= run_next;
+      count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, append} -
+          {{(COUNT_W - 1) {1'b0}}, remove};
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        pending_reg[entry] <= pending_next[entry];
+        ready_reg[entry]   <= ready_next[entry];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (remove && (entry >= pick) && (entry + 1 < DEPTH)) begin
+        id_reg[entry]    <= id_reg[(entry+1)%DEPTH];
+        type1_reg[entry] <= type1_reg[(entry+1)%DEPTH];
+        port_reg[entry]  <= port_reg[(entry+1)%DEPTH];
+        reg_reg[entry]   <= reg_reg[(entry+1)%DEPTH];
+        data_reg[entry]  <= data_reg[(entry+1)%DEPTH];
+        strb_reg[entry]  <= strb_reg[(entry+1)%DEPTH];
+      end
+      if (append && (entry[COUNT_W-1:0] == slot)) begin
+        id_reg[entry]    <= run_push ? run_id : cfg_push_id;
+        type1_reg[entry] <= cfg_push_type1;
+        port_reg[entry]  <= cfg_push_port;
+        reg_reg[entry]   <= cfg_push_reg;
+        data_reg[entry]  <= cfg_push_data;
+        strb_reg[entry]  <= cfg_push_strb;
+      end
+    end
+  end
+
+endmodule
