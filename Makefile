@@ -53,6 +53,8 @@ ORD_SRC    := $(BLOCKS) rtl/trv_ord_epoch.v rtl/trv_ord_tx.v rtl/trv_ord_peer.v 
               rtl/trv_ord.v dv/checkers/trv_ord_chk.sv dv/checkers/trv_ord_tx_chk.sv \
               dv/checkers/trv_ord_rx_chk.sv dv/checkers/trv_ord_peer_chk.sv dv/checkers/trv_ord_bind.sv \
               $(UNIT_CHK) dv/unit/trv_ord_tb.sv
+# Smaller tag tables for the proofs, for example +define+TRV_TAG_IDX_W=2
+OBREQ_DEFINES ?=
 OBREQ_SRC  := $(BLOCKS) $(sort $(wildcard rtl/trv_obreq_*.v)) rtl/trv_obreq.v \
               dv/checkers/trv_obreq_chk.sv dv/checkers/trv_obreq_bind.sv $(UNIT_CHK) dv/unit/trv_obreq_tb.sv
 
@@ -79,7 +81,7 @@ $(BUILD)/unit/trv_obreq_tb/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_obreq_tb, log in $(@D)/build.log"
 	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_obreq_tb \
-	  --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
+	  $(OBREQ_DEFINES) --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 golden-check:
 	@bash dv/scripts/golden_check.sh $(BUILD)/golden

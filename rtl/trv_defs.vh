@@ -46,8 +46,8 @@
 `ifndef TRV_TAG_IDX_W
 `define TRV_TAG_IDX_W       5
 `endif
-`define TRV_TAG_GEN_W       3
 `define TRV_TAG_W           8
+`define TRV_TAG_GEN_W       (`TRV_TAG_W - `TRV_TAG_IDX_W)
 `define TRV_PB_LINES        128
 `define TRV_PB_LINE_W       7
 `define TRV_PB_NLINES_W     4

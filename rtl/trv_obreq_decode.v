@@ -109,11 +109,13 @@ module trv_obreq_decode #(
       sec_equal[index] = (bus == port_cfg[index][`TRV_CFG_SEC_BUS]);
       sub_inside[index] = (bus > port_cfg[index][`TRV_CFG_SEC_BUS]) &&
           (bus <= port_cfg[index][`TRV_CFG_SUB_BUS]);
-      window_hit[index] = ((s1_addr_reg[47:32] == 16'h0000) &&
-                           (s1_addr_reg[31:20] >= port_cfg[index][`TRV_CFG_MEM_BASE]) &&
-                           (s1_addr_reg[31:20] <= port_cfg[index][`TRV_CFG_MEM_LIMIT])) ||
-          ((pref_page >= port_cfg[index][`TRV_CFG_PREF_BASE]) &&
-           (pref_page <= port_cfg[index][`TRV_CFG_PREF_LIMIT]));
+      // Memory Space Enable clear turns both windows into a decode miss
+      window_hit[index] = port_cfg[index][`TRV_CFG_MEM_EN] &&
+          (((s1_addr_reg[47:32] == 16'h0000) &&
+            (s1_addr_reg[31:20] >= port_cfg[index][`TRV_CFG_MEM_BASE]) &&
+            (s1_addr_reg[31:20] <= port_cfg[index][`TRV_CFG_MEM_LIMIT])) ||
+           ((pref_page >= port_cfg[index][`TRV_CFG_PREF_BASE]) &&
+            (pref_page <= port_cfg[index][`TRV_CFG_PREF_LIMIT])));
     end
   end
 

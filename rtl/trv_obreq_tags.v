@@ -249,6 +249,13 @@ module trv_obreq_tags (
   wire               bq_has;
   wire [COUNT_W-1:0] bq_count;
   wire [  IDX_W-1:0] bq_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // Every write answer here is a configuration write, as the bound tag
+  // answer checker expects to be told
+  wire               bq_config;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign bq_config = 1'b1;
 
   trv_fifo #(
       .WIDTH  (IDX_W),

@@ -100,6 +100,9 @@ module trv_obreq_wr #(
   reg  [              95:0] config_hdr_reg;
   reg  [              31:0] stored_data_reg;
   reg  [               3:0] stored_strb_reg;
+  wire [              31:0] lane_data;
+  wire [               3:0] lane_strb;
+  wire                      local_in_ready;
 
   // ==========================================================================
   // Request fields
@@ -341,11 +344,8 @@ module trv_obreq_wr #(
   wire        scan_w_ready;
   wire        inject_ready;
   wire        inject_valid;
-  wire        local_in_ready;
   wire        w_take;
   wire        last_beat;
-  wire [31:0] lane_data;
-  wire [ 3:0] lane_strb;
   wire [ 3:0] slot_ptr;
   wire [ 4:0] free_ptr;
   wire        local_push;

@@ -177,6 +177,7 @@ module trv_obreq_tb;
       one[`TRV_CFG_CPL_TIMEOUT] = 32'(timeout);
       one[`TRV_CFG_MPS] = `TRV_MPS_256;
       one[`TRV_CFG_ERR_MODE] = 1'(mode);
+      one[`TRV_CFG_MEM_EN] = 1'b1;
       cfg_all[p*`TRV_CFG_W+:`TRV_CFG_W] = one;
     end
   endtask
@@ -385,8 +386,9 @@ module trv_obreq_tb;
     epoch = reset_epoch;
 
     // The receive side drops a completion that is not expected
-    if (!tag_pending[p*TAGS+int'(tag[4:0])] ||
-        (tag_gen[(p*TAGS+int'(tag[4:0]))*`TRV_TAG_GEN_W+:`TRV_TAG_GEN_W] != tag[7:5])) begin
+    if (!tag_pending[p*TAGS+int'(tag[`TRV_TAG_IDX_W-1:0])] ||
+        (tag_gen[(p*TAGS+int'(tag[`TRV_TAG_IDX_W-1:0]))*`TRV_TAG_GEN_W+:`TRV_TAG_GEN_W] !=
+         tag[`TRV_TAG_W-1:`TRV_TAG_IDX_W])) begin
       unexpected_cpls++;
       return;
     end
@@ -1168,6 +1170,21 @@ module trv_obreq_tb;
     local_read_case("WRAP read", mem_base(0), 6, 3, `TRV_AXI_RESP_SLVERR, 0, `TRV_AXI_BURST_WRAP);
     local_write_case("write miss", 48'h0000_0800_0000, 1, `TRV_AXI_RESP_DECERR);
     local_read_case("read of 65 beats", mem_base(1), 2, 64, `TRV_AXI_RESP_SLVERR, 0);
+    begin
+      int sent;
+      sent = answered_tlps + np_tlps[1].size();
+      cfg_all[1*`TRV_CFG_W+`TRV_CFG_MEM_EN] = 1'b0;
+      local_read_case("read with memory space disabled", mem_base(1) + 48'h40, 6, 1,
+                      `TRV_AXI_RESP_DECERR, 0);
+      local_read_case("prefetchable read with memory space disabled", pref_base(1), 2, 0,
+                      `TRV_AXI_RESP_DECERR, 0);
+      local_write_case("write with memory space disabled", mem_base(1) + 48'h80, 0,
+                       `TRV_AXI_RESP_DECERR);
+      repeat (10) @(posedge clk);
+      check(answered_tlps + np_tlps[1].size() == sent && posted_tlps.size() == 0,
+            "TLP sent with memory space disabled");
+      cfg_all[1*`TRV_CFG_W+`TRV_CFG_MEM_EN] = 1'b1;
+    end
     begin
       logic [511:0] data[$];
       logic [ 63:0] strb[$];
