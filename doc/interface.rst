@@ -350,7 +350,8 @@ The outcomes where two requests meet on one address are the following.
 Each s_axi request is decoded by its start address as given in the
 following table. The ECAM window is the 256 MB at ``ECAM_BASE << 28``, with bus
 in address bits 27:20, device in 19:15, function in 14:12 and the register
-DW in 11:2.
+DW in 11:2. A port's memory and prefetchable windows decode only while the
+Memory Space Enable bit of its active header is set.
 
 ===================================================== ===========================================
 Address                                               Outcome
@@ -361,35 +362,77 @@ ECAM, bus equal to a port's secondary bus, device 0   Type 0 configuration reque
 ECAM, bus equal to a port's secondary bus, device >0  Reads all-ones, writes OKAY, no TLP
 ECAM, bus above secondary and up to subordinate       Type 1 configuration request to that port
 ECAM, bus claimed by no port                          Reads all-ones, writes OKAY, no TLP
-Memory or prefetchable window of a port               Memory request to that port
+Memory or prefetchable window, Memory Space Enable    Memory request to that port
+Memory or prefetchable window, Memory Space Enable    DECERR, no TLP
+clear
 Anything else                                         DECERR
 ===================================================== ===========================================
 
-A request to a port that is not RUNNING sends no TLP and is answered at
-once with the port's error response (all-ones for configuration reads).
+When windows of two ports overlap, or bus ranges do, the lowest port
+claims the request. A request to a port that is not RUNNING sends no TLP
+and is answered at once with the port's error response (all-ones for
+configuration reads, OKAY for configuration writes).
 
 9.2 Requests
 ------------
 
 Outbound TLPs carry the port's Requester ID, TC 0, attributes 0 and a
-3-DW header below 4 GB, 4 DW above. The tag is ``{generation[2:0], index[4:0]}``
-with 32 indexes per port. A write becomes one or more MWr TLPs, split at the
-port's maximum payload size and wherever the strobes of a beat can't be
-expressed with first and last byte enables. Its B response (OKAY) is given
-once every TLP of the write is in the transmit queue. A read becomes one MRd
-of the bytes it spans. A configuration read or write becomes a CfgRd or
-CfgWr of one DW, and a configuration write is answered when its completion
-returns.
+3-DW header below 4 GB, 4 DW above. The tag is ``{generation, index}`` with 32
+indexes per port (index in bits 4:0, generation in bits 7:5). A write
+becomes one or more MWr TLPs, split at the port's maximum payload size and
+wherever the strobes of a beat can't be expressed with first and last byte
+enables. Its B response (OKAY) is given once every TLP of the write is in
+the transmit queue. A read becomes one MRd of the bytes it spans. A
+configuration read or write becomes a CfgRd or CfgWr of one DW, and a
+configuration write is answered when its completion returns.
 
-Reads longer than 512 bytes, reads of more than 64 beats, WRAP and FIXED
-bursts, and writes with a strobe pattern that would need more than one TLP
-per beat are answered SLVERR with no TLP. Responses with one AXI ID return
-in request order, and responses with different IDs may return in any order.
-A read or configuration write whose ID has requests outstanding at another
-port waits until they are answered. Posted writes are sent at once and only
-their B responses keep ID order.
+The requests in the following list are answered locally with no TLP:
 
-9.3 Transmit order
+* reads longer than 512 bytes, and reads of more than 64 beats (SLVERR)
+* WRAP and FIXED bursts, and bursts with AxSIZE above 6 (SLVERR)
+* ECAM accesses of more than one beat (SLVERR)
+* writes whose strobe pattern would need more than one TLP per beat (SLVERR)
+
+9.3 Response order
+------------------
+
+Responses with one AXI ID return in request order (R per ARID, B per AWID),
+and responses with different IDs may return in any order. IDs that are
+equal in bits 3:0 are ordered as if they were one ID. For each ID and
+channel the block knows where the responses still owed will come from: a
+port, the local answers, or on the write channel the posted write answers.
+A request from another source than its ID's owed responses, or whose ID
+already has a parked request, must wait. Its outcome is given in the
+following table.
+
+==================================================== ==========================================
+Request that must wait                               Outcome
+==================================================== ==========================================
+Read, except a root port header read                 Parked in the read side queue
+Configuration write to a port                        Parked with its data in the write side
+                                                     queue
+Posted write to a running port                       TLPs sent at once, only its B is held in
+                                                     the write side queue
+Root port header access, or a write answered         Waits at the head of its address channel
+locally
+==================================================== ==========================================
+
+Each side queue holds 4 requests. Consecutive held posted writes of one ID
+share one entry, up to 63 B responses. Requests of other IDs pass the
+parked ones. Only a request that must wait while its side queue is full
+holds its address channel. At most 32 posted writes wait for their B
+responses, and a further posted write waits at the head of the write
+address channel.
+
+A parked request leaves once every earlier response of its ID has been
+given, or once those still owed come from its own destination. It is then
+issued as if it had just arrived, so a port that has stopped running by
+then answers it at once. Parked requests of one ID leave in request order.
+A port that holds a request unanswered, such as a drive that has hung with
+its link up, therefore delays only the IDs that have responses owed by
+that port, until the completion timeout or the containment flush answers.
+
+9.4 Transmit order
 ------------------
 
 Each port's transmit stream keeps three classes. A non-posted request or a
@@ -404,23 +447,33 @@ is therefore seen by the device in that order.
 
 A read is answered when its last completion has been received and every
 earlier write of that port is complete (completions obey section 8). R data
-is in address lanes, one beat per 64-byte block of the AXI transfer. Byte
-count and lower address of each completion are checked, and a completion
-that does not match is treated as malformed.
+is in address lanes, one beat per 64-byte block of the AXI transfer. Each
+completion must carry the byte count still owed and the lower address
+(bits 6:0) of the next byte owed, which for a configuration request are 4
+and 0.
 
 The port's error response (ERR_MODE) decides how an error is answered: SLVERR
 (mode 0), or all-ones data with OKAY (mode 1). Configuration reads always get
 all-ones data with OKAY on an error, and configuration writes OKAY. The error
 cases are given in the following table.
 
-==================================== ======================================
+==================================== =============================================================
 Case                                 Answer
-==================================== ======================================
-Completion status UR, CA or CRS      Error response, CPL_ERR logged
-Poisoned CplD                        Error response, POISONED logged
+==================================== =============================================================
+Completion status UR, CA or CRS      Error response at that completion, CPL_ERR logged
+Byte count or lower address wrong    Error response at that completion, CPL_ERR logged
+Poisoned CplD                        Error response at the release of the last completion,
+                                     POISONED logged
 Completion timeout                   Error response, CPL_TIMEOUT logged, containment when enabled
 Port contained with the read pending Error response
-==================================== ======================================
+==================================== =============================================================
+
+A completion with status UR, CA or CRS, or with a wrong byte count or lower
+address, ends its request, and later completions for it are unexpected. A
+poisoned completion does not, and the completions that follow it for the same read
+are taken and counted as usual, not as unexpected. The read is answered
+once, when its last completion is released, so its tag stays expected while
+a completion for it is due.
 
 Every tag is answered exactly once. The completion timer runs from the cycle
 the request is queued to the cycle its last completion arrives, with the

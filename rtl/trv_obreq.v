@@ -512,10 +512,12 @@ module trv_obreq #(
       wire [LINE_W-1:0] dead_free_tail;
       wire [       6:0] dead_free_nlines;
       wire              write_selected;
+      wire              alloc_config_any;
 
       assign write_selected = wr_alloc_valid && (wr_alloc_port == port);
       assign alloc_valid[port] = write_selected || (rd_alloc_valid && (rd_alloc_port == port));
       assign alloc_write[port] = write_selected;
+      assign alloc_config_any = write_selected || rd_alloc_config;
 
       trv_obreq_tags u_tags (
           .clk             (clk),
@@ -525,12 +527,14 @@ module trv_obreq #(
           .alloc_valid     (alloc_valid[port]),
           .alloc_ready     (alloc_ready[port]),
           .alloc_write     (alloc_write[port]),
-          .alloc_config    (write_selected || rd_alloc_config),
+          .alloc_config    (alloc_config_any),
           .alloc_id        (write_selected ? wr_alloc_id : rd_sel_cmd[`TRV_OB_CMD_ID]),
           .alloc_nblocks   (write_selected ? 4'd0 : rd_alloc_nblocks),
           .alloc_nbeats    (write_selected ? 7'd0 : rd_alloc_nbeats),
           .alloc_size      (rd_sel_cmd[`TRV_OB_CMD_SIZE]),
           .alloc_offset    (ar_offset),
+          .alloc_bytes     (alloc_config_any ? 10'd4 : rd_sel_cmd[`TRV_OB_CMD_BYTES]),
+          .alloc_lowaddr   (alloc_config_any ? 7'd0 : rd_sel_cmd[`TRV_OB_CMD_LOWADDR]),
           .alloc_tag       (alloc_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
           .cpl_end_valid   (cpl_end_valid[port]),
           .cpl_end_ok      (cpl_end_ok[port]),

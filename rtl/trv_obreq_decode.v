@@ -190,6 +190,7 @@ module trv_obreq_decode #(
   reg [              3:0] s2_lbe_reg;
   reg [              7:0] s2_lendw_reg;
   reg [              3:0] s2_nblocks_reg;
+  reg [              9:0] s2_bytes_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,6 +219,7 @@ module trv_obreq_decode #(
       s2_lbe_reg        <= lbe;
       s2_lendw_reg      <= dw_span[7:0];
       s2_nblocks_reg    <= block_span[3:0];
+      s2_bytes_reg      <= byte_count[9:0];
     end
   end
 
@@ -317,6 +319,7 @@ module trv_obreq_decode #(
     out_cmd[`TRV_OB_CMD_LBE]     = s2_lbe_reg;
     out_cmd[`TRV_OB_CMD_LENDW]   = s2_lendw_reg;
     out_cmd[`TRV_OB_CMD_NBLOCKS] = s2_nblocks_reg;
+    out_cmd[`TRV_OB_CMD_BYTES]   = s2_bytes_reg;
     out_cmd[`TRV_OB_CMD_NBEATS]  = {1'b0, s2_len_reg} + 9'd1;
     out_cmd[`TRV_OB_CMD_MPS]     = port_mps[1:0];
   end

@@ -8,12 +8,13 @@
 // ----------------------------------------------------------------------------
 // Decoded s_axi request
 // ----------------------------------------------------------------------------
-`define TRV_OB_CMD_W            105
+`define TRV_OB_CMD_W            115
 `define TRV_OB_CMD_ID           7:0
 `define TRV_OB_CMD_KIND         10:8
 `define TRV_OB_CMD_PORT         12:11
 `define TRV_OB_CMD_ADDR         60:13
 `define TRV_OB_CMD_OFFSET       18:13
+`define TRV_OB_CMD_LOWADDR      19:13
 `define TRV_OB_CMD_LEN          68:61
 `define TRV_OB_CMD_SIZE         71:69
 `define TRV_OB_CMD_RESP         73:72
@@ -23,6 +24,7 @@
 `define TRV_OB_CMD_NBLOCKS      93:90
 `define TRV_OB_CMD_NBEATS       102:94
 `define TRV_OB_CMD_MPS          104:103
+`define TRV_OB_CMD_BYTES        114:105
 
 // Request kind
 `define TRV_OB_KIND_W           3

@@ -24,6 +24,8 @@ module trv_obreq_tags (
     input  wire [            6:0] alloc_nbeats,
     input  wire [            2:0] alloc_size,
     input  wire [            5:0] alloc_offset,
+    input  wire [            9:0] alloc_bytes,
+    input  wire [            6:0] alloc_lowaddr,
     output wire [ `TRV_TAG_W-1:0] alloc_tag,
 
     // Completion arrival
@@ -118,6 +120,8 @@ module trv_obreq_tags (
   reg                       ones_reg         [0:TAGS-1];
   reg  [        LINE_W-1:0] head_reg         [0:TAGS-1];
   reg  [        LINE_W-1:0] tail_reg         [0:TAGS-1];
+  reg  [              12:0] remain_reg       [0:TAGS-1];
+  reg  [               6:0] next_addr_reg    [0:TAGS-1];
 
   // Port resources
   reg  [               6:0] pool_avail_reg;
@@ -171,6 +175,7 @@ module trv_obreq_tags (
   wire                  rel_known;
   wire                  rel_live;
   wire                  rel_status_error;
+  wire                  rel_mismatch;
   wire                  rel_error;
   wire [          12:0] rel_carried;
   wire                  rel_last;
@@ -189,11 +194,17 @@ module trv_obreq_tags (
   // it, and the answer waits for the last completion so that the tag stays
   // expected while completions for it are due.
   assign rel_status_error = (rel_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC);
-  assign rel_error = rel_status_error || rel_desc[`TRV_IBD_EP] || (rel_data && chain_bad) ||
-      error_reg[rel_index];
+  assign rel_error = rel_status_error || rel_mismatch || rel_desc[`TRV_IBD_EP] ||
+      (rel_data && chain_bad) || error_reg[rel_index];
   assign rel_carried      = {(rel_desc[`TRV_IBD_LEN] == 10'd0), rel_desc[`TRV_IBD_LEN], 2'b00} -
       {6'd0, rel_desc[`TRV_IBD_LOWADDR] & 7'h03};
-  assign rel_last = rel_status_error || (rel_desc[`TRV_IBD_BYTECNT] <= rel_carried);
+  assign rel_last = rel_status_error || rel_mismatch ||
+      (rel_desc[`TRV_IBD_BYTECNT] <= rel_carried);
+
+  // Each completion must continue its read where the previous one ended
+  assign rel_mismatch = !rel_status_error &&
+      ((rel_desc[`TRV_IBD_BYTECNT] != remain_reg[rel_index]) ||
+       (rel_desc[`TRV_IBD_LOWADDR] != next_addr_reg[rel_index]));
   assign rel_nlines = nlines_reg[rel_index] + (rel_data ? chain_nlines : 7'd0);
   assign rel_short = (rel_nlines != {3'd0, nblocks_reg[rel_index]});
 
@@ -205,7 +216,7 @@ module trv_obreq_tags (
   assign dead_free_head = chain_head;
   assign dead_free_tail = chain_tail;
   assign dead_free_nlines = chain_nlines;
-  assign ev_cpl_err = rel_fire && rel_status_error;
+  assign ev_cpl_err = rel_fire && rel_live && (rel_status_error || rel_mismatch);
 
   // ==========================================================================
   // Completion timer
@@ -471,6 +482,8 @@ module trv_obreq_tags (
       if (rel_last) begin
         {resp_reg[rel_index], mode_reg[rel_index], ones_reg[rel_index]} <= rel_answer;
       end
+      remain_reg[rel_index]    <= remain_reg[rel_index] - rel_carried;
+      next_addr_reg[rel_index] <= next_addr_reg[rel_index] + rel_carried[6:0];
       if (rel_data) begin
         tail_reg[rel_index] <= chain_tail;
         if (nlines_reg[rel_index] == 7'd0) begin
@@ -486,6 +499,8 @@ module trv_obreq_tags (
       nbeats_reg[free_index]  <= alloc_nbeats;
       size_reg[free_index]    <= alloc_size;
       offset_reg[free_index]  <= alloc_offset;
+      remain_reg[free_index]    <= {3'd0, alloc_bytes};
+      next_addr_reg[free_index] <= alloc_lowaddr;
     end
   end
 

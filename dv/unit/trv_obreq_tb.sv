@@ -341,6 +341,7 @@ module trv_obreq_tb;
     CPL_CA,
     CPL_POISON,
     CPL_POISON_SECOND,
+    CPL_BAD_COUNT,
     CPL_DROP,
     CPL_LATE_FAIL
   } cpl_kind_t;
@@ -482,7 +483,8 @@ module trv_obreq_tb;
           if (chunk > remaining) chunk = remaining;
           drive_completion(p, tag, `TRV_CPL_SC,
                            (kind == CPL_POISON) || ((kind == CPL_POISON_SECOND) && (chunks == 1)),
-                           1, !(kind == CPL_LATE_FAIL), cursor, chunk, remaining, 0, 0);
+                           1, !(kind == CPL_LATE_FAIL), cursor, chunk,
+                           remaining + (((kind == CPL_BAD_COUNT) && (chunks == 1)) ? 4 : 0), 0, 0);
           chunks++;
           if (kind == CPL_LATE_FAIL) break;
           cursor += 64'(chunk);
@@ -1231,6 +1233,15 @@ module trv_obreq_tb;
         check(rel_queue[3].size() == 0, "poisoned split read answered before its last release");
         check(unexpected_cpls == unexpected_before, "completions after the poisoned one dropped");
         check(cpl_err_events[3] == events, "ev_cpl_err for poisoned data");
+        events = cpl_err_events[2];
+        next_kind[2] = CPL_BAD_COUNT;
+        send_ar(8'h75, mem_base(2) + 48'h40, 6, 7);
+        wait_read(8'h75, r);
+        check_fill(r, 8, eresp, eword, $sformatf("completion with a wrong byte count mode %0d",
+                                                 mode));
+        check(cpl_err_events[2] == events + 1, "ev_cpl_err for a wrong byte count");
+        repeat (100) @(posedge clk);
+        check(idle[2] == 1'b1, "lines of a read ended by a wrong byte count freed");
       end
     end
     program_config(0, TIMEOUT);
