@@ -370,7 +370,7 @@ module trv_obreq #(
 
   // A request shown to trv_regs stays until it is taken
   assign cfg_pick_write = cfg_locked_reg ? cfg_owner_write_reg : wr_cfg_valid;
-  assign cfg_req_valid  = cfg_pick_write ? wr_cfg_valid : rd_cfg_valid;
+  assign cfg_req_valid  = rst_n && (cfg_pick_write ? wr_cfg_valid : rd_cfg_valid);
   assign cfg_req_write  = cfg_pick_write;
   assign cfg_req_dev    = cfg_pick_write ? wr_cfg_dev : rd_cfg_dev;
   assign cfg_req_reg    = cfg_pick_write ? wr_cfg_reg : rd_cfg_reg;
@@ -451,7 +451,9 @@ module trv_obreq #(
     end
   end
 
-  assign txr_valid   = txr_valid_reg;
+  // Every valid leaving the unit is gated with the reset, so nothing is
+  // offered in the first reset cycle while registers hold random values
+  assign txr_valid   = rst_n && txr_valid_reg;
   assign txr_port    = txr_port_reg;
   assign txr_np      = txr_np_reg;
   assign txr_sop     = txr_sop_reg;

@@ -216,7 +216,7 @@ module trv_obreq_tags (
   assign dead_free_head = chain_head;
   assign dead_free_tail = chain_tail;
   assign dead_free_nlines = chain_nlines;
-  assign ev_cpl_err = rel_fire && rel_live && (rel_status_error || rel_mismatch);
+  assign ev_cpl_err = rst_n && rel_fire && rel_live && (rel_status_error || rel_mismatch);
 
   // ==========================================================================
   // Completion timer
@@ -249,7 +249,7 @@ module trv_obreq_tags (
   assign timeout_fire = expired_found && !flush &&
       !(arrival && (arrival_index == expired_index)) &&
       !(rel_fire && (rel_index == expired_index));
-  assign trig_cto = timeout_fire;
+  assign trig_cto = rst_n && timeout_fire;
 
   // ==========================================================================
   // Answer queues

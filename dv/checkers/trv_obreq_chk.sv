@@ -109,19 +109,12 @@ module trv_obreq_chk #(
   assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
                    && !rel_ready);
 
-  // Outputs are checked from the second reset edge on. The flag starts clear,
-  // because $past would return a random value at the first edge.
-  /* verilator lint_off PROCASSINIT */
-  reg reset_held_reg = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk) begin
-    reset_held_reg <= !rst_n;
-  end
-
+  // Checked from the first reset edge, while registers still hold their
+  // random initial values
   a_reset_valid :
-  assert property (@(posedge clk) !rst_n && reset_held_reg |-> !s_axi_bvalid && !s_axi_rvalid && !txr_valid && !cfg_req_valid && (trig_cto == 0) &&
-      (ev_cpl_err == 0));
+  assert property (@(posedge clk) !rst_n |-> !s_axi_bvalid && !s_axi_rvalid && !txr_valid &&
+                   !cfg_req_valid && (trig_cto == 0) && (ev_cpl_err == 0) && (idle == 0) &&
+                   !quiesce);
 
   // ==========================================================================
   // Output handshakes hold until taken
