@@ -1544,6 +1544,49 @@ module trv_obreq_tb;
       check(idle == '1, "idle after the full side queue");
     end
 
+    $display("flush releases parked requests");
+    begin
+      read_result_t first;
+      int cfgwr_before;
+      hung_port = 1;
+      send_ar(8'h07, mem_base(1) + 48'h40, 6, 0);
+      begin
+        read_expect_t e;
+        e.addr = mem_base(2) + 48'h600;
+        e.size = 6;
+        e.len = 1;
+        read_expect[8'h07].push_back(e);
+        send_ar(8'h07, e.addr, 6, 1);
+      end
+      // A configuration write parked behind a hung one, to a port that stops
+      // before it leaves, is answered without a TLP
+      config_write_start(8'h0a, 1);
+      config_write_start(8'h0a, 3);
+      repeat (30) @(posedge clk);
+      check(read_results[8'h07].size() == 0 && write_results[8'h0a].size() == 0,
+            "answers before the flush");
+      cfgwr_before = cfgwr_cycle[3];
+      port_running[3] = 1'b0;
+      flush[1] = 1'b1;
+      port_running[1] = 1'b0;
+      wait_read(8'h07, first, 500);
+      check(first.resp == `TRV_AXI_RESP_SLVERR, "flushed read answered first");
+      drain_concurrent(500);
+      wait_write(8'h0a, resp, 500);
+      check(resp == `TRV_AXI_RESP_OKAY, "flushed configuration write BRESP");
+      wait_write(8'h0a, resp, 500);
+      check(resp == `TRV_AXI_RESP_OKAY, "parked configuration write to a stopped port BRESP");
+      check(cfgwr_cycle[3] == cfgwr_before, "parked configuration write to a stopped port sent");
+      repeat (20) @(posedge clk);
+      check(idle[1] == 1'b1, "idle after flushing the hung port");
+      flush[1] = 1'b0;
+      port_running[1] = 1'b1;
+      port_running[3] = 1'b1;
+      hung_port = -1;
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the parked flush case");
+    end
+
     $display("reset under traffic");
     begin
       fork
