@@ -362,9 +362,8 @@ ECAM, bus equal to a port's secondary bus, device 0   Type 0 configuration reque
 ECAM, bus equal to a port's secondary bus, device >0  Reads all-ones, writes OKAY, no TLP
 ECAM, bus above secondary and up to subordinate       Type 1 configuration request to that port
 ECAM, bus claimed by no port                          Reads all-ones, writes OKAY, no TLP
-Memory or prefetchable window, Memory Space Enable    Memory request to that port
-Memory or prefetchable window, Memory Space Enable    DECERR, no TLP
-clear
+Memory or prefetchable window, memory space enabled   Memory request to that port
+Memory or prefetchable window, memory space disabled  DECERR, no TLP
 Anything else                                         DECERR
 ===================================================== ===========================================
 
@@ -413,8 +412,7 @@ Configuration write to a port                        Parked with its data in the
                                                      queue
 Posted write to a running port                       TLPs sent at once, only its B is held in
                                                      the write side queue
-Root port header access, or a write answered         Waits at the head of its address channel
-locally
+Root port header access, or a write answered locally Waits at the head of its address channel
 ==================================================== ==========================================
 
 Each side queue holds 4 requests. Consecutive held posted writes of one ID
