@@ -421,8 +421,7 @@ The requests in the following list are answered locally with no TLP:
 ------------------
 
 Responses with one AXI ID return in request order (R per ARID, B per AWID),
-and responses with different IDs may return in any order. IDs that are
-equal in bits 3:0 are ordered as if they were one ID. For each ID and
+and responses with different IDs may return in any order. For each ID and
 channel the block knows where the responses still owed will come from: a
 port, the local answers, or on the write channel the posted write answers.
 A request from another source than its ID's owed responses, or whose ID

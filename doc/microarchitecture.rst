@@ -256,7 +256,7 @@ trv_obreq_wrpark   Write side queue (4 entries, configuration writes with their
                    data or runs of held posted B responses)
 trv_obreq_wscan    Strobe scan of posted bursts into TLP segments
 trv_obreq_wemit    Write buffer (16 beats) and MWr emitter
-trv_obreq_idord    Per-bucket count and destination of owed responses, one per
+trv_obreq_idord    Per-ID count and destination of owed responses, one per
                    channel
 trv_obreq_tags     Per-port tag table, timers, read and configuration write
                    answer order
@@ -265,13 +265,13 @@ trv_obreq_rresp    R channel, flush answers first
 trv_obreq_bresp    B channel, flush answers first
 ================== ==============================================================
 
-Each channel keeps, for the 16 ID buckets (ID bits 3:0), a count of
-responses owed and their destination. A read port, the local answer queue
+Each channel keeps, for each of the 256 AXI IDs, a count of responses owed
+and their destination. A read port, the local answer queue
 and, on the write channel, the posted B queue each answer in request order,
-so responses of one bucket stay in order as long as all that are owed come
-from one destination. A decoded request that would break this is pushed
+so responses of one ID stay in order as long as all that are owed come from
+one destination. A decoded request that would break this is pushed
 into its side queue instead of being admitted. The side queue offers its
-oldest entry that is the oldest of its bucket and whose destination matches,
+oldest entry that is the oldest of its ID and whose destination matches,
 and that entry is admitted ahead of the decoder. A root port header read
 shown to trv_regs keeps the decoder's turn until it is taken.
 
@@ -279,8 +279,8 @@ A held posted write is admitted into the emitter like any other, but its
 entry in the posted B queue is marked. When the marked entry reaches the
 head with its burst finished, it moves one count to the oldest run of its
 ID in the write side queue instead of answering. A run answers on B once
-nothing older of its bucket is owed, and its B beats are not counted in the
-bucket. Bursts finish in write order (``posted_done``, at most one per
+nothing older of its ID is owed, and its B beats are not counted for the
+ID. Bursts finish in write order (``posted_done``, at most one per
 cycle), which lets one counter serve the whole posted B queue.
 
 The tag table marks a read whose completion is poisoned or has lost pool

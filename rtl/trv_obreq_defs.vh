@@ -52,8 +52,8 @@
 // ----------------------------------------------------------------------------
 // Destination of a request: port number, then local answers, then posted B
 `define TRV_OB_DEST_W           3
-`define TRV_OB_BUCKETS          16
-`define TRV_OB_BUCKET_W         4
+`define TRV_OB_BUCKETS          256
+`define TRV_OB_BUCKET_W         8
 
 // Side queue of each address channel, and the posted B runs it holds
 `define TRV_OB_PARK_DEPTH       4

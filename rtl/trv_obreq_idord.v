@@ -23,8 +23,8 @@ module trv_obreq_idord (
     input wire [`TRV_OB_BUCKET_W-1:0] remove_bucket
 );
 
-  // IDs share buckets by their low bits. Two IDs of one bucket are kept in
-  // order as if they were one ID, which costs only throughput.
+  // One bucket per AXI ID, so an ID held behind a port that does not answer
+  // never holds another ID with it
   localparam BUCKETS = `TRV_OB_BUCKETS;
 
   reg     [               7:0] count_reg[0:BUCKETS-1];

@@ -1444,7 +1444,8 @@ module trv_obreq_tb;
             logic [7:0] id;
             read_expect_t e;
             port = 1 + k % 3;
-            id = ((k % 10) == 0) ? 8'h03 : 8'(8'h23 + port);
+            // The other IDs share their low bits with ID 3
+            id = ((k % 10) == 0) ? 8'h03 : 8'(8'h03 + 8'h10 * port);
             e.addr = mem_base(port) + 48'h4000 + 48'(64 * k);
             e.size = 6;
             e.len = 0;
@@ -1474,7 +1475,7 @@ module trv_obreq_tb;
       posted_expect = {};
 
       // Other IDs were answered, ID 3 waits for the timeout
-      for (int id = 8'h24; id < 8'h27; id++) begin
+      for (int id = 8'h13; id < 8'h34; id += 8'h10) begin
         check(read_results[id].size() == read_expect[id].size(), $sformatf(
               "reads of id %0d answered before the timeout: %0d of %0d", id,
               read_results[id].size(), read_expect[id].size()));
