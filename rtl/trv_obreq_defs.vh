@@ -8,12 +8,13 @@
 // ----------------------------------------------------------------------------
 // Decoded s_axi request
 // ----------------------------------------------------------------------------
-`define TRV_OB_CMD_W            105
+`define TRV_OB_CMD_W            115
 `define TRV_OB_CMD_ID           7:0
 `define TRV_OB_CMD_KIND         10:8
 `define TRV_OB_CMD_PORT         12:11
 `define TRV_OB_CMD_ADDR         60:13
 `define TRV_OB_CMD_OFFSET       18:13
+`define TRV_OB_CMD_LOWADDR      19:13
 `define TRV_OB_CMD_LEN          68:61
 `define TRV_OB_CMD_SIZE         71:69
 `define TRV_OB_CMD_RESP         73:72
@@ -23,6 +24,7 @@
 `define TRV_OB_CMD_NBLOCKS      93:90
 `define TRV_OB_CMD_NBEATS       102:94
 `define TRV_OB_CMD_MPS          104:103
+`define TRV_OB_CMD_BYTES        114:105
 
 // Request kind
 `define TRV_OB_KIND_W           3
@@ -45,8 +47,21 @@
 `define TRV_OB_MODE_POOL_DW0    2'd1
 `define TRV_OB_MODE_FILL        2'd2
 
-// Destination of a request for the per-ID order check (ports, then local)
+// ----------------------------------------------------------------------------
+// Response order per ID
+// ----------------------------------------------------------------------------
+// Destination of a request: port number, then local answers, then posted B
 `define TRV_OB_DEST_W           3
+`define TRV_OB_BUCKETS          256
+`define TRV_OB_BUCKET_W         8
+
+// Side queue of each address channel, and the posted B runs it holds
+`define TRV_OB_PARK_DEPTH       4
+`define TRV_OB_PARK_INDEX_W     2
+`define TRV_OB_PARK_COUNT_W     3
+`define TRV_OB_RUN_W            6
+`define TRV_OB_POSTED_DEPTH     32
+`define TRV_OB_POSTED_ADDR_W    5
 
 // ----------------------------------------------------------------------------
 // Posted write segment (strobe scan to TLP emitter)
