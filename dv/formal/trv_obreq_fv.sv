@@ -22,9 +22,8 @@ module trv_obreq_fv #(
     input wire [            6:0] alloc_nbeats,
     input wire [            2:0] alloc_size,
     input wire [            5:0] alloc_offset,
-    input wire                   posted_offer,
-    input wire [`TRV_S_ID_W-1:0] posted_id,
-    input wire                   posted_done_offer,
+    input wire [            9:0] alloc_bytes,
+    input wire [            6:0] alloc_lowaddr,
 
     // Completions from the link and their release by the ordering engine
     input wire                  cpl_end_valid,
@@ -63,9 +62,6 @@ module trv_obreq_fv #(
   // ==========================================================================
   wire                  alloc_ready;
   wire [`TRV_TAG_W-1:0] alloc_tag;
-  wire                  posted_push;
-  wire                  posted_space;
-  wire                  posted_done;
   wire                  rel_valid;
   wire                  rel_ready;
   reg  [`TRV_IBD_W-1:0] rel_desc;
@@ -90,11 +86,9 @@ module trv_obreq_fv #(
       .alloc_nbeats    (alloc_nbeats),
       .alloc_size      (alloc_size),
       .alloc_offset    (alloc_offset),
+      .alloc_bytes     (alloc_bytes),
+      .alloc_lowaddr   (alloc_lowaddr),
       .alloc_tag       (alloc_tag),
-      .posted_push     (posted_push),
-      .posted_id       (posted_id),
-      .posted_space    (posted_space),
-      .posted_done     (posted_done),
       .cpl_end_valid   (cpl_end_valid),
       .cpl_end_ok      (cpl_end_ok),
       .cpl_end_tag     (cpl_end_tag),
@@ -159,7 +153,6 @@ module trv_obreq_fv #(
   // The parser passes only completions for a pending tag of the right
   // generation, and the ordering engine has room for every one of them
   reg  [        2:0] cpl_count_reg;
-  reg  [        3:0] posted_open_reg;
 
   always @(*) begin
     if (arrival) begin
@@ -167,7 +160,6 @@ module trv_obreq_fv #(
       assume (arrival_upper == tag_gen[arrival_index*GEN_W+:GEN_W]);
       assume (cpl_count_reg < CPL_DEPTH);
     end
-    assume (!(posted_offer && alloc_valid && alloc_write));
   end
 
   // Completions leave the ordering engine in arrival order
@@ -199,19 +191,9 @@ module trv_obreq_fv #(
     end
   end
 
-  // Answers are taken only when offered, posted writes only when there is room
-  assign rq_pop      = rq_take && rq_valid;
-  assign bq_pop      = bq_take && bq_valid;
-  assign posted_push = posted_offer && posted_space;
-  assign posted_done = posted_done_offer && (posted_open_reg != 4'd0);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      posted_open_reg <= 4'd0;
-    end else begin
-      posted_open_reg <= posted_open_reg + posted_push - posted_done;
-    end
-  end
+  // Answers are taken only when offered
+  assign rq_pop = rq_take && rq_valid;
+  assign bq_pop = bq_take && bq_valid;
 
   // ==========================================================================
   // Watched allocation
