@@ -51,20 +51,20 @@ engine times are the solver's own.
 Proof              Property  Engine        Depth        Run time  Engine  Result
                                                                   time
 =================  ========  ============  ===========  ========  ======  ======
-``order_cpl``      O1-O3     abc bmc3      10           585 s     202 s   pass
-``order_write``    O1-O3     abc bmc3      10           388 s     72 s    pass
-``order_read``     O1-O3     abc bmc3      10           366 s     64 s    pass
-``counts``         C1        abc bmc3      7            326 s     57 s    pass
-``progress``       P1        abc bmc3      12           276 s     47 s    pass
-``tags``           T1-T4     abc bmc3      12           159 s     20 s    pass
-``commit``         R1-R5     smtbmc yices  induction 4  30 s      4 s     pass
+``order_cpl``      O1-O3     abc bmc3      10           437 s     210 s   pass
+``order_write``    O1-O3     abc bmc3      10           273 s     73 s    pass
+``order_read``     O1-O3     abc bmc3      10           266 s     71 s    pass
+``counts``         C1        abc bmc3      7            237 s     62 s    pass
+``progress``       P1        abc bmc3      12           200 s     51 s    pass
+``tags``           T1-T4     abc bmc3      12           57 s      13 s    pass
+``commit``         R1-R5     smtbmc yices  induction 4  20 s      6 s     pass
 =================  ========  ============  ===========  ========  ======  ======
 
-The whole set took 9 min 47 s of wall-clock time and 8 min 16 s of
+The whole set took 7 min 18 s of wall-clock time and 8 min 41 s of
 processor time. The three cover runs (``cover`` of each harness, to depth
-10) took 170 s, 11 s and 19 s and reached every cover. On this loaded machine
-``order_cpl`` came within 15 s of its 600 s limit, while its engine needed
-202 s.
+10) took 97 s, 9 s and 14 s and reached every cover. The longest proof,
+``order_cpl``, needed 210 s of engine time. In an earlier run on the same
+machine under heavier load it came within 15 s of its 600 s limit.
 
 The cover statements and the step at which each is first reached are given in
 the following table. Each bounded depth is at least the step of the deepest
@@ -97,11 +97,12 @@ A read decoded under the sets of a later commit        trv_regs_fv   6
 3.1 Instance and environment
 ----------------------------
 
-The proof is run on trv_obreq_tags with 4 tags. Each port has its own tag
-table and shares no tag state with the others, so one table stands for every
-port. The configuration (timeout period, error mode), the flush, allocation
-requests and their fields, and the fields of each released completion
-(status, poison, length, byte count, data) are free in every cycle.
+The proof is run on trv_obreq_tags with 4 tags, so the tag field carries a
+6-bit generation. Each port has its own tag table and shares no tag state
+with the others, so one table stands for every port. The configuration
+(timeout period, error mode), the flush, allocation requests and their
+fields, and the fields of each released completion (status, poison, length,
+byte count, lower address, data) are free in every cycle.
 
 The environment is restricted by the rules in the following table.
 
@@ -116,9 +117,6 @@ Completion release                 In arrival order, at most 4 completions
                                    waiting in the ordering engine, each
                                    released when the solver chooses.
 ``rq_pop``, ``bq_pop``             Only when the answer is offered.
-``posted_push``                    Only with room, never in a cycle that
-                                   allocates a configuration write.
-``posted_done``                    Only for a posted write still open.
 =================================  ===========================================
 
 3.2 Properties
