@@ -20,7 +20,10 @@ class trv_tests;
       "ob_read":  return 80000;
       "ecam_hdr": return 60000;
       "main_mix": return 600000;
-      default:    return area_budget(name);
+      default: begin
+        if (name.len() >= 12 && name.substr(0, 11) == "ib_read_rate") return 150000;
+        return area_budget(name);
+      end
     endcase
   endfunction
 
@@ -56,7 +59,10 @@ class trv_tests;
       "ob_read":  ob_read();
       "ecam_hdr": ecam_hdr();
       "main_mix": main_mix();
-      default:    run_area(name);
+      default: begin
+        if (name.len() >= 12 && name.substr(0, 11) == "ib_read_rate") ib_read_rate(name);
+        else run_area(name);
+      end
     endcase
   endtask
 
@@ -255,13 +261,6 @@ class trv_tests;
     bit [7:0] tags[3];
     int mps[PORTS];
     bit rcb[PORTS];
-    longint beats_start[PORTS];
-    longint beats_end[PORTS];
-    longint window_start[PORTS];
-    longint window_end[PORTS];
-    int reads_base[PORTS];
-    bit [PORTS-1:0] sampled;
-    int waited;
 
     mps = '{1, 2, 2, 1};
     rcb = '{0, 1, 0, 1};
@@ -319,48 +318,131 @@ class trv_tests;
     end
     env.drain(40000);
 
-    // Throughput: 512-byte reads at 400-cycle latency on every port, measured
-    // between the 50th and the 150th read answered so that ramp-up is left out
+    // Throughput with the port settings above, aligned reads
+    measure_read_rate("ib_read", mps, rcb, 0);
+  endtask
+
+  // ==========================================================================
+  // ib_read_rate
+  // ==========================================================================
+  // Maximum payload size code and RCB bit of each port, one mix per variant.
+  // Across the three mixes every MPS meets both RCB values.
+  static function void rate_mix(int mix, output int mps[PORTS], output bit rcb[PORTS]);
+    case (mix)
+      1: begin
+        mps = '{1, 2, 0, 0};
+        rcb = '{1, 0, 1, 0};
+      end
+      2: begin
+        mps = '{2, 0, 1, 1};
+        rcb = '{0, 0, 0, 1};
+      end
+      default: begin
+        mps = '{0, 1, 2, 2};
+        rcb = '{0, 1, 0, 1};
+      end
+    endcase
+  endfunction
+
+  task ib_read_rate(string name);
+    int mps[PORTS];
+    bit rcb[PORTS];
+    int mix;
+    bit unaligned;
+    string digits;
+
+    // Variant from the name, plusargs override it
+    mix = int'(name.getc(name.len() - 1)) - 48;
+    unaligned = name.len() > 22 && name.substr(13, 21) == "unaligned";
+    rate_mix(mix, mps, rcb);
+    if ($value$plusargs("RATE_MPS=%s", digits) && digits.len() == PORTS)
+      foreach (mps[p]) mps[p] = int'(digits.getc(p)) - 48;
+    if ($value$plusargs("RATE_RCB=%s", digits) && digits.len() == PORTS)
+      foreach (rcb[p]) rcb[p] = digits.getc(p) == "1";
+    if ($test$plusargs("RATE_UNALIGNED")) unaligned = 1;
+
+    env.bring_up(4'b1111, mps, rcb);
+    measure_read_rate(name, mps, rcb, unaligned);
+  endtask
+
+  // Every port streams 512-byte reads as fast as its link and credits take
+  // them, with a fixed 400-cycle read latency on both masters. Each port's
+  // completion beats are counted between its 60th and 240th read answered,
+  // so ramp-up and tail are left out, and compared with its link beat slots.
+  task measure_read_rate(string name, int mps[PORTS], bit rcb[PORTS], bit unaligned);
+    localparam int READS = 300;
+    localparam int FIRST = 60;
+    localparam int LAST  = 240;
+    longint beats_start[PORTS];
+    longint beats_end[PORTS];
+    longint window_start[PORTS];
+    longint window_end[PORTS];
+    int reads_base[PORTS];
+    bit [PORTS-1:0] started;
+    bit [PORTS-1:0] sampled;
+    int jitter;
+    int waited;
+
+    if (!$value$plusargs("READ_JITTER=%d", jitter)) jitter = 0;
     foreach (env.mem[m]) begin
       env.mem[m].r_valid_pct = 100;
       env.mem[m].ar_ready_pct = 100;
       env.mem[m].r_latency = 400;
+      env.mem[m].jitter = jitter;
+      env.mem[m].max_reads_out = 0;
     end
+
+    // Sequential 512-byte reads, each port starting on its own master
     for (int p = 0; p < PORTS; p++) reads_base[p] = env.sb.reads_done[p];
-    for (int n = 0; n < 200; n++) begin
+    for (int n = 0; n < READS; n++) begin
       for (int p = 0; p < PORTS; p++) begin
         bit [63:0] addr;
         addr = DMA_BASE + (64'(p) << 24) + 64'h50_0000 + 64'(n) * 64'h200 + (64'(p % 2) << 12);
+        if (unaligned) begin
+          addr += 64'(4 * rand_range(1, 15));
+          if (addr[11:0] > 12'hE00) addr = {addr[63:12], 12'hE00} - 64'(4 * rand_range(1, 15));
+        end
         env.ib_send(p, trv_tlp::mem_read(addr, 512, device_rid(p), env.tag(p)));
       end
     end
+
     waited = 0;
-    while (sampled != 4'b1111 && waited < 100000) begin
+    while (sampled != '1 && waited < 200000) begin
       env.cycles(1);
       waited++;
       for (int p = 0; p < PORTS; p++) begin
         int done;
         done = env.sb.reads_done[p] - reads_base[p];
-        if (done >= 50 && window_start[p] == 0) begin
+        if (done >= FIRST && !started[p]) begin
+          started[p] = 1;
           window_start[p] = cycle;
           beats_start[p] = env.dll[p].tx_beats_total;
         end
-        if (done >= 150 && !sampled[p]) begin
+        if (done >= LAST && !sampled[p]) begin
           sampled[p] = 1;
           window_end[p] = cycle;
           beats_end[p] = env.dll[p].tx_beats_total;
         end
       end
     end
+    tb_check(sampled == '1, $sformatf("%s: reads of ports %b never reached %0d answered", name,
+                                      ~sampled, LAST));
     env.drain(60000);
+
     for (int p = 0; p < PORTS; p++) begin
       real rate;
-      rate = 100.0 * 1.73 * real'(beats_end[p] - beats_start[p]) /
-          real'(window_end[p] - window_start[p] + 1);
-      figure($sformatf("ib_read.cpl_link_rate_p%0d", p), rate, "percent", "(target at least 90)");
+      string label;
+      if (!sampled[p]) continue;
+      rate = 100.0 * real'(beats_end[p] - beats_start[p]) * 1.73 /
+          real'(window_end[p] - window_start[p]);
+      label = $sformatf("%s.p%0d_mps%0d_rcb%0d%s", name, p, 128 << mps[p], rcb[p] ? 128 : 64,
+                        unaligned ? "_unaligned" : "");
+      figure(label, rate, "percent", "(target at least 90)");
+      tb_check(rate >= 90.0, $sformatf("port %0d completions at %0.1f %% of its link beat slots", p,
+                                       rate));
     end
     foreach (env.mem[m])
-      figure($sformatf("ib_read.max_reads_out_m%0d", m), real'(env.mem[m].max_reads_out), "reads",
+      figure($sformatf("%s.max_reads_out_m%0d", name, m), real'(env.mem[m].max_reads_out), "reads",
              "(limit 64)");
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
