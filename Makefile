@@ -24,7 +24,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test elab model formal synth pnr clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 elab model formal synth pnr clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
@@ -68,6 +68,15 @@ $(TB_BIN): FORCE
 
 test: $(TB_BIN) $(UNIT_BINS) golden-check
 	@bash dv/scripts/run_tests.sh $(BUILD) $(UNIT_TESTS) $(TESTS)
+
+# Every top-level test once more, its seed and random initial state moved by
+# SEED2_OFFSET, outside CI
+SEED2_OFFSET ?= 1000
+TESTS_SEED2  := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null | \
+                  awk -F: -v offset=$(SEED2_OFFSET) '{print $$1 ":" $$2 + offset}')
+
+test-seed2: $(TB_BIN)
+	@bash dv/scripts/run_tests.sh $(BUILD) $(TESTS_SEED2)
 
 $(BUILD)/unit/trv_ord_tb/Vsim: FORCE
 	@mkdir -p $(@D)

@@ -8,7 +8,7 @@ shift
 out=$build/tests
 mkdir -p "$out"
 known_file=dv/tests/known_failures.txt
-jobs=$(nproc)
+jobs=${TEST_JOBS:-$(nproc)}
 
 if [ $# -eq 0 ]; then
   echo "run_tests: no test listed"

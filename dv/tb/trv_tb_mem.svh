@@ -23,6 +23,7 @@ class trv_mem_write;
   longint                 due;
   longint                 b_cycle;
   bit                     matched;
+  bit [1:0]               resp;
 endclass
 
 class trv_mem_read;
@@ -33,6 +34,8 @@ class trv_mem_read;
   int                     beat;
   bit [`TRV_DATA_W-1:0]   beats[$];
   longint                 last_cycle;
+  int                     error_beat = -1;
+  bit [1:0]               error_resp;
 endclass
 
 class trv_axi_mem;
@@ -49,6 +52,10 @@ class trv_axi_mem;
   int     b_valid_pct = 90;
   int     r_valid_pct = 90;
   bit [1:0] bresp = `TRV_AXI_RESP_OKAY;
+
+  // Error responses drawn per burst, in percent
+  int     bresp_error_pct;
+  int     rresp_error_pct;
 
   // Storage and state
   bit [7:0]       mem[bit [63:0]];
@@ -181,6 +188,10 @@ class trv_axi_mem;
       read.ar.user = vif.aruser;
       read.ar_cycle = cycle;
       read.due = cycle + longint'(r_latency) + longint'(rand_range(0, jitter));
+      if (rresp_error_pct > 0 && chance(rresp_error_pct)) begin
+        read.error_beat = rand_range(0, int'(read.ar.len));
+        read.error_resp = chance(50) ? `TRV_AXI_RESP_SLVERR : `TRV_AXI_RESP_DECERR;
+      end
       check_addr("AR", read.ar);
       tb_check(read.ar.len <= 8, $sformatf("m_axi%0d AR len %0d above 512 bytes", master,
                                            read.ar.len));
@@ -220,6 +231,7 @@ class trv_axi_mem;
                  $sformatf("m_axi%0d WLAST wrong on beat %0d of %0d", master, i, write.aw.len + 1));
       end
       write.due = cycle + longint'(b_latency) + longint'(rand_range(0, jitter));
+      write.resp = (bresp_error_pct > 0 && chance(bresp_error_pct)) ? `TRV_AXI_RESP_SLVERR : bresp;
       b_pending[write.aw.id].push_back(write);
       write_log.push_back(write);
     end
@@ -249,7 +261,7 @@ class trv_axi_mem;
     if (b_current != null) begin
       vif.bvalid <= 1'b1;
       vif.bid <= b_current.aw.id;
-      vif.bresp <= bresp;
+      vif.bresp <= b_current.resp;
     end else vif.bvalid <= 1'b0;
   endfunction
 
@@ -303,7 +315,8 @@ class trv_axi_mem;
       vif.rvalid <= 1'b1;
       vif.rid <= r_current.ar.id;
       vif.rdata <= r_current.beats[r_current.beat];
-      vif.rresp <= `TRV_AXI_RESP_OKAY;
+      vif.rresp <= (r_current.error_beat >= 0 && r_current.beat >= r_current.error_beat) ?
+          r_current.error_resp : `TRV_AXI_RESP_OKAY;
       vif.rlast <= (r_current.beat == int'(r_current.ar.len));
     end else vif.rvalid <= 1'b0;
   endfunction

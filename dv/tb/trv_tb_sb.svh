@@ -14,6 +14,8 @@ class trv_ib_write;
   bit [`TRV_DATA_W-1:0] data[$];
   bit [`TRV_STRB_W-1:0] strb[$];
   trv_mem_write         seen;
+  bit                   must_write;
+  bit                   may_write;
 
   function bit complete_before(longint limit);
     return seen != null && seen.b_cycle != 0 && seen.b_cycle < limit;
@@ -27,6 +29,7 @@ class trv_ib_read;
   trv_tlp cpls[$];
   int     next;
   longint first_cycle;
+  bit     rresp_error;
 endclass
 
 class trv_ob_write;
@@ -82,6 +85,19 @@ class trv_scoreboard;
   int            resp_delay_max = 120;
   int            split_pct = 30;
 
+  // Error completions and poisoned data from the endpoint, in percent
+  int            cpl_error_pct;
+  int            poison_pct;
+
+  // Work of a contained port that may still reach memory, and the s_axi
+  // requests that may be answered either normally or with the error response
+  trv_ib_write   ghost_writes[$];
+  trv_ib_read    ghost_reads[$];
+  trv_cpu_req    either_req[$];
+  bit [1:0]      either_resp[$];
+  bit            either_ones[$];
+  bit            intx_cleared[PORTS];
+
   // Transmit log for golden comparisons
   bit            keep_log;
   trv_tlp        tx_log[PORTS][$];
@@ -93,6 +109,9 @@ class trv_scoreboard;
   int            ob_tlps_checked;
   int            cpu_checked;
   int            intx_checked;
+  int            rresp_error_cpls;
+  int            error_cpls_sent;
+  int            poisoned_sent;
   int            reads_done[PORTS];
   longint        cpl_bytes[PORTS];
   longint        cpl_first_cycle[PORTS];
@@ -197,6 +216,7 @@ class trv_scoreboard;
         break;
       end
     end
+    if (found < 0 && match_ghost(seen)) return;
     if (found < 0) begin
       string detail;
       detail = "no write of the port expected";
@@ -218,6 +238,27 @@ class trv_scoreboard;
              $sformatf("port %0d write AWUSER %04x, expected %04x", port, seen.aw.user,
                        write.tlp.requester));
     check_write_order(write);
+  endfunction
+
+  // A write of a contained port that arrives after the port was forgotten
+  function bit match_ghost(trv_mem_write seen);
+    foreach (ghost_writes[i]) begin
+      trv_ib_write write;
+      write = ghost_writes[i];
+      if (write.master != seen.master || write.port != int'(seen.aw.id) ||
+          write.aw_addr != seen.aw.addr || write.beats != int'(seen.aw.len) + 1 ||
+          !image_equal(write, seen))
+        continue;
+      if (!write.may_write)
+        tb_error($sformatf("port %0d write %0d reached memory though received after the cutoff",
+                           write.port, write.seq));
+      write.seen = seen;
+      seen.matched = 1;
+      writes_checked++;
+      ghost_writes.delete(i);
+      return 1;
+    end
+    return 0;
   endfunction
 
   function bit image_equal(trv_ib_write write, trv_mem_write seen);
@@ -286,19 +327,30 @@ class trv_scoreboard;
   function void check_read_burst(trv_mem_read seen);
     bit [63:0] first;
     bit [63:0] last;
+    bit served;
     first = seen.ar.addr;
     last = seen.ar.addr + (64'(seen.ar.len) + 1) * 64 - 1;
+    served = 0;
     foreach (rd_wait[p]) begin
       foreach (rd_wait[p][i]) begin
-        trv_tlp tlp;
-        tlp = rd_wait[p][i].tlp;
-        if (tlp.is_mrd() && tlp.requester == seen.ar.user && !(tlp.length == 1 && tlp.fbe == 0) &&
-            tlp.addr <= last && tlp.addr + 64'(tlp.length_dws() * 4) > first)
-          return;
+        if (read_overlaps(rd_wait[p][i], seen.ar.user, first, last)) begin
+          served = 1;
+          if (seen.error_beat >= 0) rd_wait[p][i].rresp_error = 1;
+        end
       end
     end
+    foreach (ghost_reads[i]) served |= read_overlaps(ghost_reads[i], seen.ar.user, first, last);
+    if (served) return;
     tb_error($sformatf("m_axi%0d AR at %h len %0d ARUSER %04x serves no open read", seen.master,
                        seen.ar.addr, seen.ar.len, seen.ar.user));
+  endfunction
+
+  function bit read_overlaps(trv_ib_read read, bit [15:0] user, bit [63:0] first,
+                             bit [63:0] last);
+    trv_tlp tlp;
+    tlp = read.tlp;
+    return tlp.is_mrd() && tlp.requester == user && !(tlp.length == 1 && tlp.fbe == 0) &&
+        tlp.addr <= last && tlp.addr + 64'(tlp.length_dws() * 4) > first;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -334,6 +386,20 @@ class trv_scoreboard;
     end
     read = rd_wait[port][found];
     want = read.cpls[read.next];
+
+    // An RRESP error ends the read with CA or UR for the bytes still owed
+    if (read.rresp_error && tlp.status != `TRV_CPL_SC && want.status == `TRV_CPL_SC) begin
+      tb_check((tlp.status == `TRV_CPL_CA || tlp.status == `TRV_CPL_UR) && tlp.data.size() == 0 &&
+               tlp.byte_count == want.byte_count && tlp.completer == want.completer,
+               $sformatf("port %0d read %0d ended by an RRESP error with %s, expected CA or UR for %0d bytes",
+                         port, read.seq, tlp.show(), want.byte_count));
+      cpls_checked++;
+      rresp_error_cpls++;
+      rd_wait[port].delete(found);
+      reads_checked++;
+      reads_done[port]++;
+      return;
+    end
     problem = compare_completion(read, tlp, want);
     if (problem != "")
       tb_error($sformatf("port %0d completion %0d of read %0d: %s (got %s, expected %s)", port,
@@ -505,6 +571,10 @@ class trv_scoreboard;
     trv_tlp request;
     trv_tlp cpls[$];
     request = read.sent;
+    if (cpl_error_pct > 0 && chance(cpl_error_pct)) begin
+      respond_error(port, read);
+      return;
+    end
     if (request.is_cfg()) begin
       byte_queue_t bytes;
       if (request.has_data()) begin
@@ -548,6 +618,12 @@ class trv_scoreboard;
         dw_addr = next;
       end
       read.req.exp_resp = `TRV_AXI_RESP_OKAY;
+      if (poison_pct > 0 && chance(poison_pct)) begin
+        cpls[$].ep = 1;
+        poisoned_sent++;
+        read.req.exp_resp = model.error_resp(port);
+        read.req.exp_all_ones = model.active[port].err_mode;
+      end
     end
     read.cpl_count = cpls.size();
     foreach (cpls[i]) begin
@@ -555,6 +631,33 @@ class trv_scoreboard;
       resp_due.push_back(cycle + longint'(rand_range(resp_delay_min, resp_delay_max)));
       cpls[i].port = port;
     end
+    read.req.exp_known = 1;
+  endfunction
+
+  // One completion with status UR or CA answers the whole request
+  function void respond_error(int port, trv_ob_read read);
+    trv_tlp request;
+    trv_tlp cpl;
+    byte_queue_t none;
+    int count;
+    bit [6:0] low;
+    request = read.sent;
+    count = request.is_cfg() ? 4 : request.enabled_bytes();
+    low = request.is_cfg() ? 7'd0 : 7'(request.addr[6:0] + 64'(request.first_offset()));
+    cpl = trv_tlp::completion(request, device_rid(port), chance(50) ? `TRV_CPL_UR : `TRV_CPL_CA,
+                              count, low, none);
+    cpl.port = port;
+    if (request.is_cfg()) begin
+      read.req.exp_resp = `TRV_AXI_RESP_OKAY;
+      read.req.exp_all_ones = !request.has_data();
+    end else begin
+      read.req.exp_resp = model.error_resp(port);
+      read.req.exp_all_ones = model.active[port].err_mode;
+    end
+    read.cpl_count = 1;
+    error_cpls_sent++;
+    resp_queue.push_back(cpl);
+    resp_due.push_back(cycle + longint'(rand_range(resp_delay_min, resp_delay_max)));
     read.req.exp_known = 1;
   endfunction
 
@@ -675,6 +778,7 @@ class trv_scoreboard;
         break;
       end
     end
+    if (answered_either(req)) return;
     if (!req.exp_known) begin
       tb_error($sformatf("%s answered before its TLP was seen", name));
       return;
@@ -716,6 +820,37 @@ class trv_scoreboard;
     end
   endfunction
 
+  // The error response is accepted in place of the normal answer
+  function bit answered_either(trv_cpu_req req);
+    int index;
+    bit ones;
+    index = -1;
+    foreach (either_req[i]) begin
+      if (either_req[i] == req) begin
+        index = i;
+        break;
+      end
+    end
+    if (index < 0) return 0;
+    ones = either_ones[index];
+    if (req.resp != either_resp[index]) begin
+      either_req.delete(index);
+      either_resp.delete(index);
+      either_ones.delete(index);
+      return 0;
+    end
+    either_req.delete(index);
+    either_resp.delete(index);
+    either_ones.delete(index);
+    if (req.write || !ones) return 1;
+    for (bit [63:0] a = req.span_start(); a < req.span_end(); a++) begin
+      int beat;
+      beat = int'((a >> 6) - (req.span_start() >> 6));
+      if (beat >= req.rdata.size() || req.rdata[beat][8*int'(a[5:0])+:8] != 8'hFF) return 0;
+    end
+    return 1;
+  endfunction
+
   // An INTx level changes only after the writes before its message
   function void check_intx();
     foreach (intx_seen[p, pin]) begin
@@ -723,6 +858,10 @@ class trv_scoreboard;
       level = dll[p].vif.irq_intx[pin];
       if (level == intx_seen[p][pin]) continue;
       intx_seen[p][pin] = level;
+      if (intx_cleared[p] && !level) begin
+        intx_wait[p][pin].delete();
+        continue;
+      end
       if (intx_wait[p][pin].size() == 0) begin
         tb_error($sformatf("port %0d INT%c went %0d with no message", p, 8'("A" + pin), level));
         continue;
@@ -765,6 +904,49 @@ class trv_scoreboard;
           i--;
         end
       end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Containment of a port with a cutoff known to lie in [t_low, t_high]
+  // --------------------------------------------------------------------------
+  // Writes whose eop beat was taken before cycle t_low + 3 must reach memory,
+  // those taken from cycle t_high + 3 on, or never sent, must not.
+  function void contain_port(int port, longint t_low, longint t_high);
+    foreach (wr_hist[port][i]) begin
+      trv_ib_write write;
+      longint taken;
+      write = wr_hist[port][i];
+      if (write.route != ROUTE_MEM && write.route != ROUTE_MSI) continue;
+      taken = write.tlp.last_cycle;
+      write.must_write = taken != 0 && taken < t_low + 3;
+      write.may_write = taken != 0 && taken < t_high + 3;
+      if (write.seen != null && !write.may_write)
+        tb_error($sformatf("port %0d write %0d reached memory though received after the cutoff",
+                           port, write.seq));
+    end
+    for (int m = 0; m < MASTERS; m++) begin
+      foreach (wr_wait[m][port][i]) begin
+        trv_ib_write write;
+        write = wr_wait[m][port][i];
+        write.route = ROUTE_DROP;
+        ghost_writes.push_back(write);
+        if (!write.must_write) begin
+          for (int b = 0; b < write.tlp.length_dws() * 4; b++)
+            if (write.tlp.byte_enabled(b)) model.host.delete(write.tlp.addr + 64'(b));
+        end
+      end
+      wr_wait[m][port].delete();
+    end
+    foreach (rd_wait[port][i]) ghost_reads.push_back(rd_wait[port][i]);
+    rd_wait[port].delete();
+  endfunction
+
+  function void report_ghosts();
+    foreach (ghost_writes[i]) begin
+      if (ghost_writes[i].must_write)
+        tb_error($sformatf("port %0d write %0d received before the cutoff never reached memory",
+                           ghost_writes[i].port, ghost_writes[i].seq));
     end
   endfunction
 

@@ -13,13 +13,14 @@ class trv_tests;
   // Cycle budget of each test for the watchdog
   static function int budget_of(string name);
     case (name)
-      "bringup":  return 30000;
-      "ib_write": return 150000;
-      "ib_read":  return 150000;
-      "ob_write": return 80000;
-      "ob_read":  return 80000;
-      "ecam_hdr": return 60000;
-      "main_mix": return 600000;
+      "bringup":                return 30000;
+      "ib_write":               return 150000;
+      "ib_write_no_ro_relaxed": return 100000;
+      "ib_write_no_ro_default": return 200000;
+      "ib_read":                return 150000;
+      "ob_write":               return 80000;
+      "ob_read":                return 80000;
+      "ecam_hdr":               return 60000;
       default: begin
         if (name.len() >= 12 && name.substr(0, 11) == "ib_read_rate") return 150000;
         return area_budget(name);
@@ -30,7 +31,8 @@ class trv_tests;
   // Tests kept in the area files
   static function int area_budget(string name);
     int cycles;
-    cycles = trv_tests_ord::budget_of(name);
+    cycles = trv_tests_rand::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_ord::budget_of(name);
     if (cycles == 0) cycles = trv_tests_out::budget_of(name);
     if (cycles == 0) cycles = trv_tests_ctn::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
@@ -40,11 +42,14 @@ class trv_tests;
     trv_tests_ord ord_tests;
     trv_tests_out out_tests;
     trv_tests_ctn ctn_tests;
+    trv_tests_rand rand_tests;
     bit handled;
+    rand_tests = new(env);
     ord_tests = new(env);
     out_tests = new(env);
     ctn_tests = new(env);
-    ord_tests.run(name, handled);
+    rand_tests.run(name, handled);
+    if (!handled) ord_tests.run(name, handled);
     if (!handled) out_tests.run(name, handled);
     if (!handled) ctn_tests.run(name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
@@ -52,13 +57,14 @@ class trv_tests;
 
   task run(string name);
     case (name)
-      "bringup":  bringup();
-      "ib_write": ib_write();
-      "ib_read":  ib_read();
-      "ob_write": ob_write();
-      "ob_read":  ob_read();
-      "ecam_hdr": ecam_hdr();
-      "main_mix": main_mix();
+      "bringup":                bringup();
+      "ib_write":               ib_write();
+      "ib_write_no_ro_relaxed": ib_write_no_ro(1);
+      "ib_write_no_ro_default": ib_write_no_ro(0);
+      "ib_read":                ib_read();
+      "ob_write":               ob_write();
+      "ob_read":                ob_read();
+      "ecam_hdr":               ecam_hdr();
       default: begin
         if (name.len() >= 12 && name.substr(0, 11) == "ib_read_rate") ib_read_rate(name);
         else run_area(name);
@@ -168,8 +174,7 @@ class trv_tests;
     string names[3];
     bit [63:0] addrs[3];
     int seeds[3];
-    longint w_start[MASTERS];
-    longint w_beats[MASTERS];
+    real busy[MASTERS];
     int mps[PORTS];
 
     // A 256-byte write that starts off a DW boundary carries 65 DW, so these
@@ -218,29 +223,110 @@ class trv_tests;
     env.check_host_memory();
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
 
-    // Throughput: every port offers RO 256-byte writes at link rate
+    // Throughput with RO set in the default mode
+    measure_write_rate("ib_write", 200, 3'b010, 0, busy);
+    foreach (busy[m])
+      tb_check(busy[m] >= 90.0, $sformatf("W channel of m_axi%0d busy %0.1f %%", m, busy[m]));
+  endtask
+
+  // ==========================================================================
+  // ib_write_no_ro_relaxed and ib_write_no_ro_default
+  // ==========================================================================
+  task ib_write_no_ro(bit relaxed);
+    int mps[PORTS];
+    real busy[MASTERS];
+    longint took;
+
+    mps = '{2, 2, 2, 2};
+    env.bring_up(4'b1111, mps);
+    if (relaxed) begin
+      for (int p = 0; p < PORTS; p++) env.configure_port(p, 2, 0, 1);
+      env.commit(4'b1111, took);
+      measure_write_rate("ib_write_no_ro_relaxed", 200, 3'b000, 0, busy);
+      foreach (busy[m])
+        tb_check(busy[m] >= 90.0, $sformatf("W channel of m_axi%0d busy %0.1f %% in relaxed mode",
+                                            m, busy[m]));
+      return;
+    end
+
+    // Every write changes master, so each one waits for the B of the one before
+    measure_write_rate("ib_write_no_ro_default", 40, 3'b000, 0, busy);
+
+    // Sequential writes change master once per 4 KB
+    measure_write_rate("ib_write_no_ro_default_sequential", 160, 3'b000, 1, busy);
+  endtask
+
+  // Every port offers 256-byte writes at link rate, with B returned after 300
+  // to 360 cycles and out of order. W beats of each master are counted from
+  // the cycle every port has sent a fifth of its writes to the cycle the first
+  // port has sent four fifths, so all four ports offer load over the window.
+  task measure_write_rate(string name, int count, bit [2:0] attr, bit sequential,
+                          output real busy[MASTERS]);
+    int sent_base[PORTS];
+    longint w_start[MASTERS];
+    longint window_start;
+    longint window_end;
+    int waited;
+    string target;
+
     foreach (env.mem[m]) begin
       env.mem[m].aw_ready_pct = 100;
       env.mem[m].w_ready_pct = 100;
+      env.mem[m].b_valid_pct = 100;
       env.mem[m].b_latency = 300;
-      w_start[m] = env.mem[m].w_beats;
-      env.mem[m].first_w_cycle = 0;
+      env.mem[m].max_writes_out = 0;
     end
-    for (int n = 0; n < 96; n++) begin
+    for (int p = 0; p < PORTS; p++) sent_base[p] = env.dll[p].rx_sent.size();
+    for (int n = 0; n < count; n++) begin
       for (int p = 0; p < PORTS; p++) begin
         bit [63:0] addr;
-        addr = DMA_BASE + (64'(p) << 24) + 64'h80_0000 + 64'(n) * 64'h1000 + 64'(n % 16) * 64'h100;
-        env.ib_send(p, trv_tlp::mem_write(addr, pattern(n, 256), device_rid(p), env.tag(p), 3'b010));
+        addr = DMA_BASE + (64'(p) << 24);
+        if (sequential) addr += 64'hC0_0000 + 64'(n) * 64'h100 + (64'(p % 2) << 12);
+        else addr += 64'h80_0000 + 64'(n) * 64'h1000 + 64'(n % 16) * 64'h100;
+        env.ib_send(p, trv_tlp::mem_write(addr, pattern(n + p, 256), device_rid(p), env.tag(p),
+                                          attr));
       end
     end
-    env.drain(60000);
+
+    // Window over which every port is still offering writes
+    window_start = 0;
+    window_end = 0;
+    waited = 0;
+    while (window_end == 0 && waited < 400000) begin
+      int least;
+      int most;
+      env.cycles(1);
+      waited++;
+      least = count;
+      most = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        int sent;
+        sent = env.dll[p].rx_sent.size() - sent_base[p];
+        if (sent < least) least = sent;
+        if (sent > most) most = sent;
+      end
+      if (window_start == 0 && least >= count / 5) begin
+        window_start = cycle;
+        foreach (env.mem[m]) w_start[m] = env.mem[m].w_beats;
+      end
+      if (window_start != 0 && most >= 4 * count / 5) begin
+        window_end = cycle;
+        foreach (env.mem[m]) busy[m] = 100.0 * real'(env.mem[m].w_beats - w_start[m]) /
+            real'(window_end - window_start);
+      end
+    end
+    tb_check(window_end > window_start, $sformatf("%s: no window with every port offering writes",
+                                                  name));
+    $display("%s: window of %0d cycles from cycle %0d, W beats %0d and %0d", name,
+             window_end - window_start, window_start, longint'(busy[0] * real'(window_end - window_start) / 100.0),
+             longint'(busy[1] * real'(window_end - window_start) / 100.0));
+    env.drain(100000);
+
+    target = (attr[1] || name == "ib_write_no_ro_relaxed") ? "(target at least 90)" :
+        "(no target, one B latency per change of master)";
     foreach (env.mem[m]) begin
-      real busy;
-      w_beats[m] = env.mem[m].w_beats - w_start[m];
-      busy = 100.0 * real'(w_beats[m]) /
-          real'(env.mem[m].last_w_cycle - env.mem[m].first_w_cycle + 1);
-      figure($sformatf("ib_write.w_busy_m%0d", m), busy, "percent", "(target at least 90)");
-      figure($sformatf("ib_write.max_writes_out_m%0d", m), real'(env.mem[m].max_writes_out),
+      figure($sformatf("%s.w_busy_m%0d", name, m), busy[m], "percent", target);
+      figure($sformatf("%s.max_writes_out_m%0d", name, m), real'(env.mem[m].max_writes_out),
              "writes", "(limit 128)");
     end
     env.check_host_memory();
@@ -392,7 +478,7 @@ class trv_tests;
       env.mem[m].max_reads_out = 0;
     end
 
-    // Sequential 512-byte reads, each port starting on its own master
+    // Sequential 512-byte reads, ports 0 and 2 starting on master 0, 1 and 3 on master 1
     for (int p = 0; p < PORTS; p++) reads_base[p] = env.sb.reads_done[p];
     for (int n = 0; n < READS; n++) begin
       for (int p = 0; p < PORTS; p++) begin
@@ -583,6 +669,10 @@ class trv_tests;
     end
     figure("ob_read.ar_to_first_tlp_beat", real'(ar_to_tlp_max), "cycles", "(target at most 10)");
     figure("ob_read.last_cpl_beat_to_r", real'(cpl_to_r_max), "cycles", "(target at most 8)");
+    tb_check(ar_to_tlp_max <= 10, $sformatf("4-byte read took %0d cycles from AR to its MRd",
+                                            ar_to_tlp_max));
+    tb_check(cpl_to_r_max <= 8, $sformatf("4-byte read took %0d cycles from its completion to R",
+                                          cpl_to_r_max));
     env.sb.auto_respond[0] = 1;
     env.cpu.valid_pct = 85;
     env.cpu.ready_pct = 85;
@@ -694,131 +784,6 @@ class trv_tests;
     for (int p = 0; p < PORTS; p++)
       env.cpu_issue(trv_cpu_req::make_read(8'h31, ECAM_ADDR + (48'(p) << 15) + 48'h3C, 4));
     env.drain(5000);
-  endtask
-
-  // ==========================================================================
-  // main_mix
-  // ==========================================================================
-  task main_mix();
-    int mps[PORTS];
-    bit rcb[PORTS];
-    bit [63:0] write_next[PORTS];
-    bit [63:0] msi_next[PORTS];
-    int issued;
-
-    mps = '{1, 2, 2, 1};
-    rcb = '{0, 1, 0, 1};
-    env.dll[1].set_finite_credits(4, 40, 2, 2);
-    env.bring_up(4'b1111, mps, rcb);
-    foreach (env.mem[m]) begin
-      env.mem[m].b_latency = 300;
-      env.mem[m].r_latency = 400;
-      env.mem[m].jitter = 200;
-      env.mem[m].aw_ready_pct = 70;
-      env.mem[m].w_ready_pct = 75;
-      env.mem[m].ar_ready_pct = 70;
-      env.mem[m].b_valid_pct = 70;
-      env.mem[m].r_valid_pct = 75;
-    end
-    foreach (env.dll[p]) begin
-      env.dll[p].rx_rate_num = (p == 3) ? 50 : 100;
-      env.dll[p].tx_rate_num = (p == 2) ? 60 : 100;
-      write_next[p] = DMA_BASE + (64'(p) << 24);
-      msi_next[p] = MSI_ADDR + 64'(p) * 64'h4000;
-    end
-    env.cpu.valid_pct = 70;
-    env.cpu.ready_pct = 60;
-    env.sb.split_pct = 50;
-    for (int p = 0; p < PORTS; p++) env.reg_write(port_reg(p, REG_INTX_INT_EN), 32'hF);
-
-    issued = 0;
-    for (int n = 0; n < 2400; n++) begin
-      int p;
-      int kind;
-      p = rand_range(0, PORTS - 1);
-      kind = rand_range(0, 99);
-      if (kind < 35) begin
-        // Inbound write to fresh memory
-        int size;
-        bit [2:0] attr;
-        size = chance(50) ? 256 : rand_range(1, 256);
-        if (int'(write_next[p][11:0]) + size > 4096) write_next[p] = (write_next[p] | 64'hFFF) + 1;
-        if (int'(write_next[p][1:0]) + size > (128 << mps[p])) size = (128 << mps[p]) - int'(write_next[p][1:0]);
-        attr = {chance(10), chance(30), 1'b0};
-        env.ib_send(p, trv_tlp::mem_write(write_next[p], pattern(n, size),
-                                          device_rid(p, rand_range(0, 3)), env.tag(p), attr));
-        write_next[p] += 64'(size + rand_range(0, 70));
-      end else if (kind < 55) begin
-        // Inbound read of written or never written memory
-        int size;
-        bit [63:0] addr;
-        bit [63:0] written;
-        size = chance(40) ? 512 : rand_range(1, 512);
-        written = write_next[p] - DMA_BASE - (64'(p) << 24);
-        if (chance(60) && written > 64'(size))
-          addr = DMA_BASE + (64'(p) << 24) + 64'(rand_range(0, int'(written) - size));
-        else addr = DMA_BASE + (64'(p) << 24) + 64'h80_0000 + 64'(rand_range(0, 'h8_0000));
-        if (int'(addr[11:0]) + size > 4096) addr = addr - 64'(size);
-        env.ib_send(p, trv_tlp::mem_read(addr, size, device_rid(p, rand_range(0, 3)), env.tag(p),
-                                         {chance(10), chance(20), 1'b0}));
-      end else if (kind < 58) begin
-        env.ib_send(p, trv_tlp::mem_read(write_next[p] - 64'd8, 0, device_rid(p), env.tag(p)));
-      end else if (kind < 61) begin
-        // MSI write behind the data
-        env.ib_send(p, trv_tlp::mem_write(msi_next[p], pattern(n, 4), device_rid(p), env.tag(p)));
-        msi_next[p] += 64'h104;
-      end else if (kind < 63) begin
-        int pin;
-        pin = rand_range(0, 3);
-        env.ib_send(p, trv_tlp::message(env.sb.intx_level[p][pin] ? 8'(`TRV_MSG_DEASSERT_INTA + pin) :
-                                        8'(`TRV_MSG_ASSERT_INTA + pin), device_rid(p), 3'b100));
-      end else if (kind < 75) begin
-        int size;
-        bit [47:0] addr;
-        size = rand_range(1, 512);
-        addr = 48'(chance(50) ? mem_window(p) : pref_window(p)) + 48'(n) * 48'h1000 +
-            48'(rand_range(0, 4096 - size));
-        env.cpu_issue(trv_cpu_req::make_write(8'(rand_range(0, 15)), addr, pattern(n, size)));
-      end else if (kind < 92) begin
-        int size;
-        bit [47:0] addr;
-        size = chance(30) ? 4 : rand_range(1, 512);
-        addr = 48'(chance(50) ? mem_window(p) : pref_window(p)) + 48'(n) * 48'h1000 +
-            48'(rand_range(0, 4096 - size));
-        if (size <= 4) addr[1:0] = 0;
-        env.cpu_issue(trv_cpu_req::make_read(8'(rand_range(0, 15)), addr, size));
-      end else if (kind < 96) begin
-        env.cpu_issue(trv_cpu_req::make_read(8'(rand_range(0, 15)),
-                                             ECAM_ADDR + (48'(sec_bus(p)) << 20) + 48'(4 * rand_range(0, 63)), 4));
-      end else begin
-        env.cpu_issue(trv_cpu_req::make_read(8'(rand_range(0, 15)),
-                                             ECAM_ADDR + (48'(p) << 15) + 48'(4 * rand_range(0, 28)), 4));
-      end
-
-      // Keep the queues of the models bounded
-      issued++;
-      if (issued % 16 == 0) begin
-        int waited;
-        waited = 0;
-        while (env.sb.open_items() > 160 && waited < 20000) begin
-          env.cycles(8);
-          waited += 8;
-        end
-        env.cycles(rand_range(0, 40));
-      end
-    end
-    env.drain(100000);
-    env.check_host_memory();
-    for (int p = 0; p < PORTS; p++) env.check_credits(p);
-    foreach (env.mem[m]) begin
-      figure($sformatf("main_mix.max_writes_out_m%0d", m), real'(env.mem[m].max_writes_out), "writes",
-             "(limit 128)");
-      figure($sformatf("main_mix.max_reads_out_m%0d", m), real'(env.mem[m].max_reads_out), "reads",
-             "(limit 64)");
-    end
-    $display("main_mix: %0d writes, %0d reads, %0d completions, %0d outbound TLPs, %0d s_axi responses, %0d INTx changes checked",
-             env.sb.writes_checked, env.sb.reads_checked, env.sb.cpls_checked,
-             env.sb.ob_tlps_checked, env.sb.cpu_checked, env.sb.intx_checked);
   endtask
 
   // ==========================================================================

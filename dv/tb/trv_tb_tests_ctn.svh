@@ -28,6 +28,8 @@ class trv_tests_ctn;
 
   // Transmit and link activity seen at the pins
   longint last_tx_valid[PORTS];
+  longint last_tx_cross[PORTS];
+  longint disable_rise[PORTS];
   longint link_fall[PORTS];
   bit     monitor_started;
 
@@ -39,7 +41,7 @@ class trv_tests_ctn;
   static function int budget_of(string name);
     case (name)
       "ctn_linkdown_split_read":  return 60000;
-      "ctn_target":               return 120000;
+      "ctn_target":               return 200000;
       "ctn_each_trigger":         return 200000;
       "commit_queued_old_window": return 80000;
       "reset_mid_traffic":        return 80000;
@@ -155,15 +157,17 @@ class trv_tests_ctn;
   // ctn_target
   // ==========================================================================
   task containment_target();
+    localparam longint RAMP   = 2500;
+    localparam longint WINDOW = 4000;
+    localparam int     PAIRS  = 900;
     int mps[PORTS];
     trv_cpu_req reads[$];
     trv_tlp fatal;
     longint took;
     longint trigger;
-    longint beats_pre[PORTS];
-    longint beats_post[PORTS];
+    longint history[PORTS][$];
+    longint history_start;
     longint last_answer;
-    real worst_loss;
     real quiet;
     bit saw_containing;
     int waited;
@@ -188,8 +192,8 @@ class trv_tests_ctn;
       env.mem[m].r_latency = 400;
     end
 
-    // Writes and reads streaming on every port
-    for (int n = 0; n < 300; n++) begin
+    // Writes and reads streaming on every port, more than the windows use
+    for (int n = 0; n < PAIRS; n++) begin
       for (int p = 0; p < PORTS; p++) begin
         bit [63:0] base;
         base = DMA_BASE + (64'(p) << 24);
@@ -199,8 +203,9 @@ class trv_tests_ctn;
                                          env.tag(p)));
       end
     end
+    history_start = cycle;
 
-    // 32 reads held by the device, 60 R beats owed, IDs shared
+    // 32 reads held by the device, at most 64 R beats owed, IDs shared
     beats_owed = 0;
     for (int i = 0; i < 32; i++) begin
       trv_cpu_req req;
@@ -211,34 +216,44 @@ class trv_tests_ctn;
       env.cpu_issue(req);
       reads.push_back(req);
     end
-    wait_requests(1, 32);
     tb_check(beats_owed <= 64, $sformatf("%0d R beats owed, above the flush budget", beats_owed));
 
-    // Equal windows before and after the trigger
-    env.cycles(1500);
-    for (int p = 0; p < PORTS; p++) beats_pre[p] = port_beats(p);
-    env.cycles(1000);
-    for (int p = 0; p < PORTS; p++) beats_pre[p] = port_beats(p) - beats_pre[p];
+    // Ramp-up and the window before the trigger
+    while (cycle - history_start < RAMP + WINDOW) begin
+      env.cycles(1);
+      for (int p = 0; p < PORTS; p++) history[p].push_back(port_beats(p));
+    end
+    tb_check(env.sb.np_seen[1].size() == 32,
+             $sformatf("port 1 sent %0d of its 32 requests before the trigger", env.sb.np_seen[1].size()));
 
+    // ERR_FATAL next on port 1, cycle 0 is its eop beat taken
     fatal = trv_tlp::message(`TRV_MSG_ERR_FATAL, device_rid(1));
     fatal.port = 1;
     env.sb.expect_inbound(1, fatal);
     env.dll[1].rx_queue.push_front(fatal);
-    for (int p = 0; p < PORTS; p++) beats_post[p] = port_beats(p);
     waited = 0;
     while (fatal.last_cycle == 0 && waited < 1000) begin
       env.cycles(1);
       waited++;
+      for (int p = 0; p < PORTS; p++) history[p].push_back(port_beats(p));
     end
     tb_check(fatal.last_cycle != 0, "ERR_FATAL never left the DLL model");
     trigger = fatal.last_cycle;
     owe_error(1);
-    env.cycles(1000 - waited);
-    for (int p = 0; p < PORTS; p++) beats_post[p] = port_beats(p) - beats_post[p];
+    while (cycle < trigger + WINDOW + 1) begin
+      env.cycles(1);
+      for (int p = 0; p < PORTS; p++) history[p].push_back(port_beats(p));
+    end
 
-    // Figures
-    quiet = (last_tx_valid[1] >= trigger) ? real'(last_tx_valid[1] - trigger + 1) : 0.0;
-    figure("ctn_target.trigger_to_tx_quiet", quiet, "cycles", "(target at most 3)");
+    // Transmit stop, counted over accepted beats other than a nullified eop
+    quiet = (last_tx_cross[1] > trigger) ? real'(last_tx_cross[1] - trigger) : 0.0;
+    figure("ctn_target.last_tx_beat_after_trigger", quiet, "cycles", "(target at most 3)");
+    tb_check(quiet <= 3.0, $sformatf("port 1 transmitted a beat %0.0f cycles after ERR_FATAL", quiet));
+    figure("ctn_target.last_tx_valid_after_trigger",
+           (last_tx_valid[1] > trigger) ? real'(last_tx_valid[1] - trigger) : 0.0, "cycles",
+           "(no target, the nullified eop included)");
+
+    // Flush of the 32 outstanding reads
     last_answer = 0;
     foreach (reads[i]) begin
       tb_check(reads[i].done, $sformatf("outstanding read %0d never answered", i));
@@ -246,24 +261,35 @@ class trv_tests_ctn;
         last_answer = reads[i].resp_cycle - trigger;
     end
     figure("ctn_target.reads_answered", real'(last_answer), "cycles", "(target at most 100)");
-    worst_loss = 0.0;
-    for (int p = 0; p < PORTS; p++) begin
-      real loss;
-      if (p == 1) continue;
-      loss = 100.0 * (1.0 - real'(beats_post[p]) / real'(beats_pre[p]));
-      $display("ctn_target: port %0d moved %0d beats before and %0d after the trigger", p,
-               beats_pre[p], beats_post[p]);
-      if (loss > worst_loss) worst_loss = loss;
-    end
-    figure("ctn_target.other_port_loss", worst_loss, "percent", "(target below 5)");
-    tb_check(quiet <= 3.0, $sformatf("port 1 transmitted %0.0f cycles after ERR_FATAL", quiet));
     tb_check(last_answer <= 100, $sformatf("32 reads answered in %0d cycles", last_answer));
-    tb_check(worst_loss < 5.0, $sformatf("other ports lost %0.1f %% throughput", worst_loss));
+
+    // Other ports, equal windows before and after the trigger at full load
+    for (int p = 0; p < PORTS; p++) begin
+      longint at_trigger;
+      longint moved_before;
+      longint moved_after;
+      real loss;
+      int index;
+      int span;
+      if (p == 1) continue;
+      index = int'(trigger - history_start) - 1;
+      at_trigger = history[p][index];
+      span = int'(WINDOW);
+      moved_before = at_trigger - history[p][index-span];
+      moved_after = history[p][index+span] - at_trigger;
+      loss = 100.0 * (1.0 - real'(moved_after) / real'(moved_before));
+      $display("ctn_target: port %0d moved %0d beats in the %0d cycles before the trigger and %0d after",
+               p, moved_before, WINDOW, moved_after);
+      figure($sformatf("ctn_target.loss_p%0d", p), loss, "percent", "(target below 5)");
+      tb_check(loss < 5.0, $sformatf("port %0d lost %0.1f %% throughput", p, loss));
+      tb_check(env.dll[p].rx_queue.size() > 0,
+               $sformatf("port %0d ran out of traffic inside the window after the trigger", p));
+    end
 
     wait_contained(1, 4000, saw_containing);
     check_contained_regs(1, 1 << TRIG_FATAL, 1 << EV_ERR_FATAL);
     forget_port(1);
-    env.drain(60000);
+    env.drain(100000);
     env.check_host_memory();
     for (int p = 0; p < PORTS; p++) if (p != 1) env.check_credits(p);
 
@@ -777,12 +803,18 @@ class trv_tests_ctn;
 
   task monitor();
     bit was_up[PORTS];
+    bit was_disabled[PORTS];
     forever begin
       @(posedge env.clock_vif.clk);
       foreach (env.dll[p]) begin
         if (env.dll[p].vif.tx_valid === 1'b1) last_tx_valid[p] = cycle;
+        if (env.dll[p].vif.tx_valid === 1'b1 && env.dll[p].vif.tx_ready === 1'b1 &&
+            (env.dll[p].vif.tx_sop === 1'b1 || !(env.dll[p].vif.tx_eop && env.dll[p].vif.tx_nullify)))
+          last_tx_cross[p] = cycle;
         if (was_up[p] && env.dll[p].vif.link_up !== 1'b1 && link_fall[p] == 0) link_fall[p] = cycle;
         was_up[p] = env.dll[p].vif.link_up === 1'b1;
+        if (!was_disabled[p] && env.dll[p].vif.link_disable === 1'b1) disable_rise[p] = cycle;
+        was_disabled[p] = env.dll[p].vif.link_disable === 1'b1;
       end
     end
   endtask
