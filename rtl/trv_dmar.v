@@ -93,6 +93,7 @@ module trv_dmar #(
   wire [            SLOT_W-1:0] slot_value;
   wire [         NUM_PORTS-1:0] issue_idle;
   wire [         NUM_PORTS-1:0] cpl_idle;
+  wire [         NUM_PORTS-1:0] backed_up;
 
   // AR channels
   wire [                   1:0] ar_valid;
@@ -166,6 +167,7 @@ module trv_dmar #(
       .ar_addr      (ar_addr),
       .ar_len       (ar_len),
       .ar_user      (ar_user),
+      .backed_up    (backed_up),
       .idle         (issue_idle)
   );
 
@@ -315,6 +317,7 @@ module trv_dmar #(
           .txc_last_dw  (txc_last_dw[port*`TRV_LAST_DW_W+:`TRV_LAST_DW_W]),
           .txc_ro       (txc_ro[port]),
           .rresp_err    (rresp_err[port]),
+          .backed_up    (backed_up[port]),
           .idle         (cpl_idle[port])
       );
     end

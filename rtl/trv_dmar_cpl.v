@@ -58,6 +58,7 @@ module trv_dmar_cpl #(
     output wire                      txc_ro,
 
     output wire rresp_err,
+    output wire backed_up,
     output wire idle
 );
 
@@ -74,112 +75,116 @@ module trv_dmar_cpl #(
   localparam ST_PLAN = 2'd1;
   localparam ST_LAUNCH = 2'd2;
 
-  localparam REQ_W = 72;
-  localparam HDR_W = 115;
-  localparam RUN_W = 22;
+  // Entry fields
+  localparam KIND_W = 2;
+  localparam DW_W = 10;
+  localparam EDGE_W = DW_W + 1;
+  localparam BYTE_W = 2;
+  localparam MPS_W = 2;
+  localparam RID_W = 16;
+  localparam TC_W = 3;
+  localparam ATTR_W = 3;
+  localparam HDR_DW_W = 32;
+  localparam LINE_DW_W = 4;
+  localparam BEAT_W = 4;
+  localparam TABLE_W = 10;
+
+  localparam REQ_W = KIND_W + 1 + DW_W + 2 * EDGE_W + 2 * BYTE_W + MPS_W + 1 + RID_W +
+      `TRV_TAG_W + TC_W + ATTR_W;
+  localparam HDR_W = 3 * HDR_DW_W + LINE_DW_W + 2 * BEAT_W + `TRV_LAST_DW_W + 3;
+  localparam RUN_W = SLOT_W + TABLE_W + BEAT_W + 2;
 
   localparam [4:0] DEVICE = PORT;
   localparam [15:0] COMPLETER_ID = {8'h00, DEVICE, 3'b000};
 
   // Request queue head
-  wire                      req_valid;
-  wire                      req_pop;
-  wire [         REQ_W-1:0] req_entry;
-  wire [         REQ_W-1:0] head;
-  wire [               1:0] head_kind;
-  wire                      head_master;
-  wire [               9:0] head_start;
-  wire [              10:0] head_end;
-  wire [              10:0] head_chunk_end;
-  wire [               1:0] head_lead;
-  wire [               1:0] head_trail;
-  wire [               1:0] head_mps;
-  wire                      head_rcb;
-  wire [              15:0] head_rid;
-  wire [               7:0] head_tag;
-  wire [               2:0] head_tc;
-  wire [               2:0] head_attr;
+  wire                     req_valid;
+  wire                     req_pop;
+  wire [        REQ_W-1:0] req_entry;
+  wire [        REQ_W-1:0] head;
+  wire [       KIND_W-1:0] head_kind;
+  wire                     head_master;
+  wire [         DW_W-1:0] head_start;
+  wire [       EDGE_W-1:0] head_end;
+  wire [       EDGE_W-1:0] head_chunk_end;
+  wire [       BYTE_W-1:0] head_lead;
+  wire [       BYTE_W-1:0] head_trail;
+  wire [        MPS_W-1:0] head_mps;
+  wire                     head_rcb;
+  wire [        RID_W-1:0] head_rid;
+  wire [   `TRV_TAG_W-1:0] head_tag;
+  wire [         TC_W-1:0] head_tc;
+  wire [       ATTR_W-1:0] head_attr;
 
   // Queue levels are not needed beyond valid and ready
-  wire [               5:0] req_count_unused;
-  wire                      slot_ready_unused;
-  wire [          SLOT_W:0] slot_count_unused;
-  wire [               2:0] hdr_count_unused;
+  wire [              5:0] req_count_unused;
+  wire                     slot_ready_unused;
+  wire [         SLOT_W:0] slot_count_unused;
 
   // Slot queue
-  wire                      slot_valid;
-  wire                      slot_pop;
-  wire [        SLOT_W-1:0] slot_head;
+  wire                     slot_valid;
+  wire                     slot_pop;
+  wire [       SLOT_W-1:0] slot_head;
 
   // Planner
-  reg  [               1:0] state_reg;
-  reg  [               3:0] cs_line_reg;
-  reg  [              10:0] ce_reg;
-  reg  [              10:0] d_reg;
-  reg                       first_reg;
-  reg                       discard_reg;
-  reg                       slot_loaded_reg;
-  reg  [        SLOT_W-1:0] slot_reg;
-  reg  [               9:0] slot_base_reg;
-  reg  [              10:0] dn_reg;
-  reg  [               3:0] b0_reg;
-  reg  [               3:0] b1_reg;
-  reg  [               3:0] chunk_last_reg;
-  reg  [               7:0] len_reg;
-  reg  [              11:0] bytecount_reg;
-  reg  [               6:0] lowaddr_reg;
-  reg                       rresp_err_reg;
+  reg  [              1:0] state_reg;
+  reg  [              3:0] chunk_line_reg;
+  reg  [             10:0] chunk_end_reg;
+  reg  [             10:0] cpl_start_reg;
+  reg                      first_cpl_reg;
+  reg                      discard_reg;
+  reg                      slot_loaded_reg;
+  reg  [       SLOT_W-1:0] slot_reg;
+  reg  [              9:0] slot_base_reg;
+  reg  [             10:0] cpl_end_reg;
+  reg  [              3:0] first_beat_reg;
+  reg  [              3:0] last_beat_reg;
+  reg  [              3:0] chunk_last_beat_reg;
+  reg  [              7:0] length_reg;
+  reg  [             11:0] byte_count_reg;
+  reg  [              6:0] lower_addr_reg;
+  reg                      rresp_err_reg;
+  reg                      backed_up_reg;
 
-  wire [              10:0] mps_dw;
-  wire [              10:0] mps_limit;
-  wire [              10:0] rest;
-  wire                      fits;
-  wire [              10:0] dn;
-  wire [               3:0] chunk_last;
-  wire [               3:0] mps_last;
-  wire [              11:0] start_byte;
-  wire [              11:0] end_byte;
-  wire [              10:0] next_ce;
-  wire [               3:0] rcv;
-  wire                      err;
-  wire [               3:0] err_beat;
-  wire                      decerr;
-  wire                      all_arrived;
-  wire                      chunk_arrived;
-  wire                      err_hit;
-  wire                      chunk_done;
-  wire                      launch_data;
-  wire                      launch_error;
-  wire                      launch_discard;
-  wire                      launch_direct;
+  wire [             10:0] mps_dw;
+  wire [             10:0] mps_limit;
+  wire [             10:0] rest;
+  wire                     fits;
+  wire [             10:0] cpl_end;
+  wire [              3:0] chunk_last_beat;
+  wire [              3:0] mps_last_beat;
+  wire [             11:0] start_byte;
+  wire [             11:0] end_byte;
+  wire [             10:0] next_chunk_end;
+  wire [              3:0] received;
+  wire                     err;
+  wire [              3:0] err_beat;
+  wire                     decerr;
+  wire                     all_arrived;
+  wire                     chunk_arrived;
+  wire                     err_hit;
+  wire                     chunk_done;
+  wire                     launch_data;
+  wire                     launch_error;
+  wire                     launch_discard;
+  wire                     launch_direct;
 
   // Header and run queues
-  wire                      hdr_push;
-  wire                      hdr_in_ready;
-  reg  [         HDR_W-1:0] hdr_entry;
-  wire                      hdr_valid;
-  wire                      hdr_pop;
-  wire [         HDR_W-1:0] hdr_head;
-  wire [               1:0] run_push;
-  wire [               1:0] run_in_ready;
-  reg  [         RUN_W-1:0] run_entry;
-  wire                      run_ready;
+  wire                     hdr_push;
+  wire                     hdr_in_ready;
+  reg  [        HDR_W-1:0] hdr_entry;
+  wire [              1:0] run_push;
+  wire [              1:0] run_in_ready;
+  reg  [        RUN_W-1:0] run_entry;
+  wire                     run_ready;
 
   // Per master walkers and line buffers
-  wire [ 2*`TRV_DATA_W-1:0] peek0;
-  wire [ 2*`TRV_DATA_W-1:0] peek1;
-  wire [               5:0] line_count;
-  wire [               3:0] line_pop;
-  wire [               1:0] walk_idle;
-
-  // Formatter
-  reg  [               3:0] beat_reg;
-  reg                       out_valid_reg;
-  reg                       out_sop_reg;
-  reg                       out_eop_reg;
-  reg  [   `TRV_DATA_W-1:0] out_data_reg;
-  reg  [`TRV_LAST_DW_W-1:0] out_last_dw_reg;
-  reg                       out_ro_reg;
+  wire [2*`TRV_DATA_W-1:0] peek0;
+  wire [2*`TRV_DATA_W-1:0] peek1;
+  wire [              5:0] line_count;
+  wire [              3:0] line_pop;
+  wire [              1:0] walk_idle;
+  wire                     fmt_idle;
 
   // ==========================================================================
   // Request and slot queues
@@ -278,26 +283,26 @@ module trv_dmar_cpl #(
   endfunction
 
   assign mps_dw = (head_mps == 2'd0) ? 11'd32 : (head_mps == 2'd1) ? 11'd64 : 11'd128;
-  assign mps_limit = floor_rcb(d_reg + mps_dw, head_rcb);
-  assign rest = ce_reg - d_reg;
+  assign mps_limit = floor_rcb(cpl_start_reg + mps_dw, head_rcb);
+  assign rest = chunk_end_reg - cpl_start_reg;
   assign fits = (rest <= mps_dw);
-  assign dn = fits ? ce_reg : mps_limit;
-  assign chunk_last = ce_reg[7:4] - cs_line_reg - {3'b000, (ce_reg[3:0] == 4'd0)};
-  assign mps_last = mps_limit[7:4] - cs_line_reg - 4'd1;
+  assign cpl_end = fits ? chunk_end_reg : mps_limit;
+  assign chunk_last_beat = chunk_end_reg[7:4] - chunk_line_reg - {3'b000, (chunk_end_reg[3:0] == 4'd0)};
+  assign mps_last_beat = mps_limit[7:4] - chunk_line_reg - 4'd1;
   // Byte offsets are kept modulo 4 KB, which is also the byte count encoding
-  assign start_byte = {d_reg[9:0], 2'b00} + (first_reg ? {10'd0, head_lead} : 12'd0);
+  assign start_byte = {cpl_start_reg[9:0], 2'b00} + (first_cpl_reg ? {10'd0, head_lead} : 12'd0);
   assign end_byte = {head_end[9:0], 2'b00} - {10'd0, head_trail};
-  assign next_ce = chunk_end(ce_reg, head_end, head_rcb);
+  assign next_chunk_end = chunk_end(chunk_end_reg, head_end, head_rcb);
 
   // Status of the current slot
-  assign rcv = slot_rcv[{head_master, slot_reg, 2'b00}+:4];
+  assign received = slot_rcv[{head_master, slot_reg, 2'b00}+:4];
   assign err = slot_err[{head_master, slot_reg}];
   assign err_beat = slot_err_beat[{head_master, slot_reg, 2'b00}+:4];
   assign decerr = slot_decerr[{head_master, slot_reg}];
 
-  assign all_arrived = (rcv > b1_reg);
-  assign chunk_arrived = (rcv > chunk_last_reg);
-  assign err_hit = err && (err_beat <= b1_reg);
+  assign all_arrived = (received > last_beat_reg);
+  assign chunk_arrived = (received > chunk_last_beat_reg);
+  assign err_hit = err && (err_beat <= last_beat_reg);
 
   // Launch decisions
   assign launch_direct = (state_reg == ST_IDLE) && req_valid && (head_kind != KIND_MRD) &&
@@ -307,9 +312,9 @@ module trv_dmar_cpl #(
       (hdr_in_ready || !port_running);
   assign launch_data = (state_reg == ST_LAUNCH) && !discard_reg && !err_hit && all_arrived &&
       run_ready && (hdr_in_ready || !port_running);
-  assign chunk_done = launch_discard || (launch_data && (dn_reg == ce_reg));
+  assign chunk_done = launch_discard || (launch_data && (cpl_end_reg == chunk_end_reg));
 
-  assign req_pop = launch_direct || (chunk_done && (ce_reg == head_end));
+  assign req_pop = launch_direct || (chunk_done && (chunk_end_reg == head_end));
   assign slot_pop = (state_reg == ST_PLAN) && !slot_loaded_reg && slot_valid;
 
   always @(posedge clk) begin
@@ -339,7 +344,7 @@ module trv_dmar_cpl #(
             discard_reg <= 1'b1;
           end
           if (chunk_done) begin
-            state_reg       <= (ce_reg == head_end) ? ST_IDLE : ST_PLAN;
+            state_reg       <= (chunk_end_reg == head_end) ? ST_IDLE : ST_PLAN;
             slot_loaded_reg <= 1'b0;
           end else if (launch_data) begin
             state_reg <= ST_PLAN;
@@ -352,33 +357,33 @@ module trv_dmar_cpl #(
   always @(posedge clk) begin
     case (state_reg)
       ST_IDLE: begin
-        cs_line_reg <= head_start[7:4];
-        d_reg       <= {1'b0, head_start};
-        ce_reg      <= head_chunk_end;
-        first_reg   <= 1'b1;
+        chunk_line_reg <= head_start[7:4];
+        cpl_start_reg  <= {1'b0, head_start};
+        chunk_end_reg  <= head_chunk_end;
+        first_cpl_reg  <= 1'b1;
       end
       ST_PLAN: begin
         if (slot_pop) begin
           slot_reg      <= slot_head;
           slot_base_reg <= {1'b0, slot_head, 3'b000} + {4'b0000, slot_head};
         end
-        dn_reg         <= dn;
-        b0_reg         <= d_reg[7:4] - cs_line_reg;
-        b1_reg         <= fits ? chunk_last : mps_last;
-        chunk_last_reg <= chunk_last;
-        len_reg        <= fits ? rest[7:0] : mps_limit[7:0] - d_reg[7:0];
-        bytecount_reg  <= end_byte - start_byte;
-        lowaddr_reg    <= start_byte[6:0];
+        cpl_end_reg         <= cpl_end;
+        first_beat_reg      <= cpl_start_reg[7:4] - chunk_line_reg;
+        last_beat_reg       <= fits ? chunk_last_beat : mps_last_beat;
+        chunk_last_beat_reg <= chunk_last_beat;
+        length_reg          <= fits ? rest[7:0] : mps_limit[7:0] - cpl_start_reg[7:0];
+        byte_count_reg      <= end_byte - start_byte;
+        lower_addr_reg      <= start_byte[6:0];
       end
       default: begin
         if (chunk_done) begin
-          cs_line_reg <= ce_reg[7:4];
-          d_reg       <= ce_reg;
-          ce_reg      <= next_ce;
-          first_reg   <= 1'b0;
+          chunk_line_reg <= chunk_end_reg[7:4];
+          cpl_start_reg  <= chunk_end_reg;
+          chunk_end_reg  <= next_chunk_end;
+          first_cpl_reg  <= 1'b0;
         end else if (launch_data) begin
-          d_reg     <= dn_reg;
-          first_reg <= 1'b0;
+          cpl_start_reg <= cpl_end_reg;
+          first_cpl_reg <= 1'b0;
         end
       end
     endcase
@@ -392,10 +397,10 @@ module trv_dmar_cpl #(
   // Header entry: DW0, DW1, DW2, first DW offset, lines, beats, last DW,
   // payload from lines, relaxed ordering, master
   wire [3:0] data_beats;
-  wire [7:0] len_plus;
+  wire [7:0] length_plus;
 
-  assign len_plus   = len_reg + 8'd2;
-  assign data_beats = len_plus[7:4] + 4'd1;
+  assign length_plus = length_reg + 8'd2;
+  assign data_beats  = length_plus[7:4] + 4'd1;
 
   always @(*) begin
     if (state_reg == ST_IDLE) begin
@@ -445,11 +450,11 @@ module trv_dmar_cpl #(
         COMPLETER_ID,
         decerr ? `TRV_CPL_UR : `TRV_CPL_CA,
         1'b0,
-        bytecount_reg,
+        byte_count_reg,
         head_rid,
         head_tag,
         1'b0,
-        lowaddr_reg,
+        lower_addr_reg,
         4'd0,
         4'd0,
         4'd1,
@@ -460,19 +465,19 @@ module trv_dmar_cpl #(
       };
     end else begin
       hdr_entry = {
-        header_dw0(1'b1, head_tc, head_attr, {2'b00, len_reg}),
+        header_dw0(1'b1, head_tc, head_attr, {2'b00, length_reg}),
         COMPLETER_ID,
         `TRV_CPL_SC,
         1'b0,
-        bytecount_reg,
+        byte_count_reg,
         head_rid,
         head_tag,
         1'b0,
-        lowaddr_reg,
-        d_reg[3:0],
-        b1_reg - b0_reg + 4'd1,
+        lower_addr_reg,
+        cpl_start_reg[3:0],
+        last_beat_reg - first_beat_reg + 4'd1,
         data_beats,
-        len_plus[3:0],
+        length_plus[3:0],
         1'b1,
         head_attr[1],
         head_master
@@ -483,33 +488,16 @@ module trv_dmar_cpl #(
   always @(*) begin
     run_entry = {
       slot_reg,
-      slot_base_reg + {6'd0, b0_reg},
-      (discard_reg ? chunk_last_reg : b1_reg) - b0_reg,
+      slot_base_reg + {6'd0, first_beat_reg},
+      (discard_reg ? chunk_last_beat_reg : last_beat_reg) - first_beat_reg,
       discard_reg || !port_running,
-      discard_reg || (b1_reg == chunk_last_reg)
+      discard_reg || (last_beat_reg == chunk_last_beat_reg)
     };
   end
 
   assign hdr_push  = port_running && (launch_direct || launch_error || launch_data);
   assign run_ready = head_master ? run_in_ready[1] : run_in_ready[0];
   assign run_push  = (launch_discard || launch_data) ? {head_master, !head_master} : 2'b00;
-
-  trv_fifo #(
-      .WIDTH  (HDR_W),
-      .DEPTH  (4),
-      .ADDR_W (2),
-      .COUNT_W(3)
-  ) u_hdr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (hdr_push),
-      .in_ready (hdr_in_ready),
-      .in_data  (hdr_entry),
-      .out_valid(hdr_valid),
-      .out_ready(hdr_pop),
-      .out_data (hdr_head),
-      .count    (hdr_count_unused)
-  );
 
   // ==========================================================================
   // Walkers
@@ -545,106 +533,51 @@ module trv_dmar_cpl #(
   // ==========================================================================
   // Formatter
   // ==========================================================================
-  wire [  31:0] hdr_dw0;
-  wire [  31:0] hdr_dw1;
-  wire [  31:0] hdr_dw2;
-  wire [   3:0] hdr_offset;
-  wire [   3:0] hdr_lines;
-  wire [   3:0] hdr_beats;
-  wire [   3:0] hdr_last_dw;
-  wire          hdr_has_lines;
-  wire          hdr_ro;
-  wire          hdr_master;
-  wire [ 511:0] head_peek0;
-  wire [ 511:0] head_peek1;
-  wire [   2:0] head_count;
-  wire [   1:0] head_pop;
-  wire          lead_in;
-  wire          low_real;
-  wire          high_exists;
-  wire [   1:0] need;
-  wire          last_beat;
-  wire          lines_ready;
-  wire          out_free;
-  wire          emit;
-  wire [   3:0] shift;
-  wire [1023:0] window;
-  wire [ 511:0] rotated;
-  wire [ 511:0] beat_data;
+  trv_dmar_fmt #(
+      .HDR_W(HDR_W)
+  ) u_fmt (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hdr_push   (hdr_push),
+      .hdr_ready  (hdr_in_ready),
+      .hdr_entry  (hdr_entry),
+      .peek0      (peek0),
+      .peek1      (peek1),
+      .line_count (line_count),
+      .line_pop   (line_pop),
+      .txc_valid  (txc_valid),
+      .txc_ready  (txc_ready),
+      .txc_sop    (txc_sop),
+      .txc_eop    (txc_eop),
+      .txc_data   (txc_data),
+      .txc_last_dw(txc_last_dw),
+      .txc_ro     (txc_ro),
+      .idle       (fmt_idle)
+  );
 
-  assign {hdr_dw0, hdr_dw1, hdr_dw2, hdr_offset, hdr_lines, hdr_beats, hdr_last_dw,
-          hdr_has_lines, hdr_ro, hdr_master} = hdr_head;
-
-  // Lines of one completion all come from the master of its AR
-  assign head_peek0 = hdr_master ? peek0[`TRV_DATA_W+:`TRV_DATA_W] : peek0[0+:`TRV_DATA_W];
-  assign head_peek1 = hdr_master ? peek1[`TRV_DATA_W+:`TRV_DATA_W] : peek1[0+:`TRV_DATA_W];
-  assign head_count = hdr_master ? line_count[5:3] : line_count[2:0];
-  assign line_pop = hdr_master ? {head_pop, 2'b00} : {2'b00, head_pop};
-
-  // A payload that starts in DW 0 to 2 of its first line fits the first beat
-  // beside the header, so that beat reads only one line.
-  assign lead_in = (hdr_offset < 4'd3);
-  assign low_real = !(lead_in && (beat_reg == 4'd0));
-  assign high_exists = ({1'b0, beat_reg} + 5'd1) < ({1'b0, hdr_lines} + {4'd0, lead_in});
-  assign need = {1'b0, low_real} + {1'b0, high_exists};
-  assign last_beat = (beat_reg == (hdr_beats - 4'd1));
-  assign lines_ready = !hdr_has_lines || (head_count >= {1'b0, need});
-  assign out_free = !out_valid_reg || txc_ready;
-  assign emit = hdr_valid && lines_ready && out_free;
-  assign hdr_pop = emit && last_beat;
-  assign head_pop = (emit && hdr_has_lines) ? (last_beat ? need : {1'b0, low_real}) : 2'd0;
-
-  assign shift = hdr_offset + 4'd13;
-  assign window = low_real ? {head_peek1, head_peek0} : {head_peek0, head_peek0};
-  genvar dword;
-  generate
-    for (dword = 0; dword < 16; dword = dword + 1) begin : g_rotate
-      wire [4:0] source;
-      assign source = {1'b0, shift} + dword;
-      assign rotated[dword*32+:32] = window[source*32+:32];
-    end
-  endgenerate
-
-  assign beat_data = !hdr_has_lines ? {416'd0, hdr_dw2, hdr_dw1, hdr_dw0} :
-      (beat_reg == 4'd0) ? {rotated[511:96], hdr_dw2, hdr_dw1, hdr_dw0} : rotated;
-
+  // ==========================================================================
+  // Link backpressure
+  // ==========================================================================
+  // Set while the transmit queue holds the completion stream back, cleared
+  // when the planner waits for data or the port runs dry, so data that only
+  // waits behind an earlier read of the port never counts as held by the link.
   always @(posedge clk) begin
     if (!rst_n) begin
-      beat_reg      <= 4'd0;
-      out_valid_reg <= 1'b0;
-    end else begin
-      if (emit) begin
-        beat_reg <= last_beat ? 4'd0 : beat_reg + 4'd1;
-      end
-      if (emit) begin
-        out_valid_reg <= 1'b1;
-      end else if (txc_ready) begin
-        out_valid_reg <= 1'b0;
-      end
+      backed_up_reg <= 1'b0;
+    end else if (txc_valid && !txc_ready) begin
+      backed_up_reg <= 1'b1;
+    end else if (((state_reg == ST_LAUNCH) && !discard_reg && !err_hit && !all_arrived) ||
+                 fmt_idle) begin
+      backed_up_reg <= 1'b0;
     end
   end
 
-  always @(posedge clk) begin
-    if (emit) begin
-      out_sop_reg     <= (beat_reg == 4'd0);
-      out_eop_reg     <= last_beat;
-      out_data_reg    <= beat_data;
-      out_last_dw_reg <= last_beat ? hdr_last_dw : 4'd15;
-      out_ro_reg      <= hdr_ro;
-    end
-  end
-
-  assign txc_valid = rst_n && out_valid_reg;
-  assign txc_sop = out_sop_reg;
-  assign txc_eop = out_eop_reg;
-  assign txc_data = out_data_reg;
-  assign txc_last_dw = out_last_dw_reg;
-  assign txc_ro = out_ro_reg;
+  assign backed_up = backed_up_reg;
 
   // ==========================================================================
   // Idle
   // ==========================================================================
-  assign idle = !req_valid && !slot_valid && (state_reg == ST_IDLE) && !hdr_valid &&
-      (walk_idle == 2'b11) && !out_valid_reg;
+  assign idle = !req_valid && !slot_valid && (state_reg == ST_IDLE) && fmt_idle &&
+      (walk_idle == 2'b11);
 
 endmodule

@@ -53,6 +53,9 @@ module trv_dmar_issue #(
     output wire [               15:0] ar_len,
     output wire [2*`TRV_M_USER_W-1:0] ar_user,
 
+    // Completion stream of the port held by its link
+    input wire [NUM_PORTS-1:0] backed_up,
+
     // Nothing of the port accepted and not yet released
     output wire [NUM_PORTS-1:0] idle
 );
@@ -65,7 +68,7 @@ module trv_dmar_issue #(
   localparam AR_W = SLOT_W + `TRV_M_ADDR_W + 8 + `TRV_M_USER_W;
   localparam PORT_SLOTS = `TRV_AR_SLOTS / 2;
   localparam PORT_LINES = `TRV_ROB_LINES / 2;
-  localparam PARK_LIMIT = 64;
+  localparam PARK_LIMIT = 128;
 
   localparam KIND_MRD = 2'd0;
   localparam KIND_ZERO = 2'd1;
@@ -295,12 +298,14 @@ module trv_dmar_issue #(
       wire master;
       assign master = hold_page_reg[port][0];
 
-      // A port whose data waits in the buffer beyond the park limit issues no
-      // new read, so a slowly drained port cannot hold the lines and slots
-      // that the other ports need to cover the memory latency.
+      // A port whose link holds its completions and whose data waits in the
+      // buffer beyond the park limit issues no new read, so a slow port
+      // cannot take the slots and lines that the others need. A port that
+      // waits on memory keeps issuing, because holding it would only open a
+      // gap in its completions one memory latency later.
       assign eligible[port] = hold_ready_reg[port] && req_ready[port] &&
           ((hold_kind_reg[port] != KIND_MRD) ||
-           (engine_free && (parked_reg[port] < PARK_LIMIT) &&
+           (engine_free && (!backed_up[port] || (parked_reg[port] < PARK_LIMIT)) &&
             ({3'b000, hold_chunks_reg[port]} <= free_slots_reg[master]) &&
             ({3'b000, hold_lines_reg[port]} <= free_lines_reg[master]) &&
             (({1'b0, port_slots_reg[port*2+master]} + {2'b00, hold_chunks_reg[port]}) <=

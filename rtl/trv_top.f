@@ -18,6 +18,7 @@ ${TRV_RTL}/trv_dmar_freelist.v
 ${TRV_RTL}/trv_dmar_rob.v
 ${TRV_RTL}/trv_dmar_issue.v
 ${TRV_RTL}/trv_dmar_walk.v
+${TRV_RTL}/trv_dmar_fmt.v
 ${TRV_RTL}/trv_dmar_cpl.v
 ${TRV_RTL}/trv_dmar.v
 ${TRV_RTL}/trv_obreq_decode.v

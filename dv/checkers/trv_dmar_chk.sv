@@ -239,7 +239,7 @@ module trv_dmar_chk #(
 
       a_hdr_no_underflow :
       assert property (@(posedge clk) disable iff (!rst_n)
-          g_cpl[port].u_cpl.hdr_pop |-> g_cpl[port].u_cpl.hdr_valid);
+          g_cpl[port].u_cpl.u_fmt.hdr_pop |-> g_cpl[port].u_cpl.u_fmt.hdr_valid);
 
       a_run_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -391,5 +391,173 @@ module trv_dmar_chk #(
   a_rob1_beat_in_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_rob1.beat_store |-> (u_rob1.beat_index < 4'd9));
+
+  // ==========================================================================
+  // Read rate counters
+  // ==========================================================================
+  // Printed at the end of the run with +DMAR_STATS. The counts cover the
+  // last busy stretch of each port, restarting after 1000 idle cycles.
+  bit stats_on;
+  initial stats_on = $test$plusargs("DMAR_STATS");
+
+  genvar stat_port;
+  generate
+    for (stat_port = 0; stat_port < NUM_PORTS; stat_port = stat_port + 1) begin : g_stats
+      longint busy;
+      longint slots_sum;
+      longint lines_sum;
+      longint parked_sum;
+      longint at_slot_cap;
+      longint at_line_cap;
+      longint at_park_cap;
+      longint engine_wait;
+      longint issue_wait;
+      longint rob_wait;
+      longint launch_wait;
+      longint format_idle;
+      longint format_line_wait;
+      longint txc_stall;
+      longint txc_beats;
+      longint np_wait;
+      longint pool_slot;
+      longint pool_line;
+      int master;
+      int chunks;
+      int lines;
+      int quiet;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          quiet <= 1000;
+        end else if (idle[stat_port]) begin
+          if (quiet < 1000) quiet <= quiet + 1;
+        end else begin
+          quiet <= 0;
+        end
+        if (!idle[stat_port] && quiet >= 1000) begin
+          busy <= 0;
+          slots_sum <= 0;
+          lines_sum <= 0;
+          parked_sum <= 0;
+          at_slot_cap <= 0;
+          at_line_cap <= 0;
+          at_park_cap <= 0;
+          engine_wait <= 0;
+          issue_wait <= 0;
+          rob_wait <= 0;
+          launch_wait <= 0;
+          format_idle <= 0;
+          format_line_wait <= 0;
+          txc_stall <= 0;
+          txc_beats <= 0;
+          np_wait <= 0;
+          pool_slot <= 0;
+          pool_line <= 0;
+        end else if (rst_n && stats_on && !idle[stat_port]) begin
+          master = int'(u_issue.hold_page_reg[stat_port][0]);
+          chunks = int'(u_issue.hold_chunks_reg[stat_port]);
+          lines  = int'(u_issue.hold_lines_reg[stat_port]);
+          busy <= busy + 1;
+          slots_sum <= slots_sum + longint'(u_issue.port_slots_reg[stat_port*2]) +
+              longint'(u_issue.port_slots_reg[stat_port*2+1]);
+          lines_sum <= lines_sum + longint'(u_issue.port_lines_reg[stat_port*2]) +
+              longint'(u_issue.port_lines_reg[stat_port*2+1]);
+          parked_sum <= parked_sum + longint'(u_issue.parked_reg[stat_port]);
+          if (u_issue.hold_ready_reg[stat_port]) begin
+            if (int'(u_issue.port_slots_reg[stat_port*2+master]) + chunks > SLOTS / 2)
+              at_slot_cap <= at_slot_cap + 1;
+            if (int'(u_issue.port_lines_reg[stat_port*2+master]) + lines > `TRV_ROB_LINES / 2)
+              at_line_cap <= at_line_cap + 1;
+            if (u_issue.backed_up[stat_port] &&
+                (u_issue.parked_reg[stat_port] >= 10'(u_issue.PARK_LIMIT)))
+              at_park_cap <= at_park_cap + 1;
+            if (!u_issue.engine_free) engine_wait <= engine_wait + 1;
+            if (int'(u_issue.free_slots_reg[master]) < chunks) pool_slot <= pool_slot + 1;
+            if (int'(u_issue.free_lines_reg[master]) < lines) pool_line <= pool_line + 1;
+          end
+          if (u_issue.eligible_reg[stat_port] && !(u_issue.take && u_issue.grant[stat_port]))
+            issue_wait <= issue_wait + 1;
+          if ((u_rob0.rd_req[stat_port] && !u_rob0.rd_grant[stat_port]) ||
+              (u_rob1.rd_req[stat_port] && !u_rob1.rd_grant[stat_port]))
+            rob_wait <= rob_wait + 1;
+          if (g_cpl[stat_port].u_cpl.state_reg == g_cpl[stat_port].u_cpl.ST_LAUNCH && !g_cpl[stat_port].u_cpl.launch_data &&
+              !g_cpl[stat_port].u_cpl.launch_error && !g_cpl[stat_port].u_cpl.launch_discard)
+            launch_wait <= launch_wait + 1;
+          if (!g_cpl[stat_port].u_cpl.u_fmt.hdr_valid) format_idle <= format_idle + 1;
+          if (g_cpl[stat_port].u_cpl.u_fmt.hdr_valid && !g_cpl[stat_port].u_cpl.u_fmt.lines_ready)
+            format_line_wait <= format_line_wait + 1;
+          if (txc_valid[stat_port] && !txc_ready[stat_port]) txc_stall <= txc_stall + 1;
+          if (txc_valid[stat_port] && txc_ready[stat_port]) txc_beats <= txc_beats + 1;
+          if (np_valid[stat_port] && !np_ready[stat_port]) np_wait <= np_wait + 1;
+        end
+      end
+
+      final begin
+        if (stats_on && busy > 0) begin
+          $display("DMAR_STATS port %0d busy %0d beats %0d slots %0.1f lines %0.1f parked %0.1f",
+                   stat_port, busy, txc_beats, real'(slots_sum) / real'(busy),
+                   real'(lines_sum) / real'(busy), real'(parked_sum) / real'(busy));
+          $display(
+              "DMAR_STATS port %0d cap_slot %0d cap_line %0d cap_park %0d pool_slot %0d pool_line %0d engine %0d issue_wait %0d np_wait %0d",
+              stat_port, at_slot_cap, at_line_cap, at_park_cap, pool_slot, pool_line, engine_wait,
+              issue_wait, np_wait);
+          $display(
+              "DMAR_STATS port %0d rob_wait %0d launch_wait %0d format_idle %0d format_line_wait %0d txc_stall %0d",
+              stat_port, rob_wait, launch_wait, format_idle, format_line_wait, txc_stall);
+        end
+      end
+    end
+  endgenerate
+
+  // Per master: R beats, slots and lines in use, cycles with no free slot,
+  // restarting after 1000 cycles with every port idle
+  int all_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      all_quiet <= 1000;
+    end else if (idle == '1) begin
+      if (all_quiet < 1000) all_quiet <= all_quiet + 1;
+    end else begin
+      all_quiet <= 0;
+    end
+  end
+
+  genvar stat_master;
+  generate
+    for (stat_master = 0; stat_master < 2; stat_master = stat_master + 1) begin : g_master_stats
+      longint cycles;
+      longint r_beats;
+      longint slots_sum;
+      longint lines_sum;
+      longint slots_empty;
+
+      always_ff @(posedge clk) begin
+        if ((idle != '1) && (all_quiet >= 1000)) begin
+          cycles <= 0;
+          r_beats <= 0;
+          slots_sum <= 0;
+          lines_sum <= 0;
+          slots_empty <= 0;
+        end else if (rst_n && stats_on && (idle != '1)) begin
+          cycles <= cycles + 1;
+          if (r_valid[stat_master] && r_ready[stat_master]) r_beats <= r_beats + 1;
+          slots_sum <= slots_sum + longint'(SLOTS - int'(u_issue.free_slots_reg[stat_master]));
+          lines_sum <= lines_sum +
+              longint'(`TRV_ROB_LINES - int'(u_issue.free_lines_reg[stat_master]));
+          if (u_issue.free_slots_reg[stat_master] == '0) slots_empty <= slots_empty + 1;
+        end
+      end
+
+      final begin
+        if (stats_on && cycles > 0) begin
+          $display(
+              "DMAR_STATS master %0d cycles %0d r_busy %0.1f slots %0.1f lines %0.1f no_slot %0d",
+              stat_master, cycles, 100.0 * real'(r_beats) / real'(cycles),
+              real'(slots_sum) / real'(cycles), real'(lines_sum) / real'(cycles), slots_empty);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
