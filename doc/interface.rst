@@ -265,15 +265,17 @@ is split into bursts of at most 512 bytes. ARID is chosen by the block and has
 no meaning outside it. ARUSER is the Requester ID, ARCACHE 4'b0011 and ARPROT
 3'b000.
 
-Completions of one request return in address order. Each completion carries
-at most the port's maximum payload size and ends on a read completion
-boundary (RCB, 64 or 128 bytes per port) unless it is the last. The block
-sends the largest completion these rules allow. Header fields follow the
-PCI Express Base Specification. The Completer ID is the port's Requester ID,
-the Requester ID, tag, TC and attributes (RO, IDO, NS) are the request's,
-status is SC, byte count is the number of bytes still to be returned
-including this completion, and lower address is the address of the first
-enabled byte of this completion (bits 6:0).
+Completions of one request return in address order, and the completions of a
+port return in the order in which its reads were released, even when the
+reads use both masters. Each completion carries at most the port's maximum
+payload size and ends on a read completion boundary (RCB, 64 or 128 bytes
+per port) unless it is the last. The block sends the largest completion
+these rules allow. Header fields follow the PCI Express Base Specification.
+The Completer ID is the port's Requester ID, the Requester ID, tag, TC and
+attributes (RO, IDO, NS) are the request's, status is SC, byte count is the
+number of bytes still to be returned including this completion, and lower
+address is the address of the first enabled byte of this completion (bits
+6:0).
 
 An RRESP of SLVERR ends the request with a completion with status CA for the
 remaining bytes, and DECERR with status UR. Data already sent stays valid.
@@ -292,12 +294,13 @@ memory writes and need no support beyond the MSI window ordering rule.
 ================
 
 Both masters follow AXI4. The block keeps at most 128 writes and 64 reads
-outstanding per master. The block relies on one property of the SoC
-interconnect: writes with the same AWID on one master are observed in
-memory in the order they were issued (ordered write observation). B
-responses of one AWID return in order, and B responses of different AWIDs and
-R data of different ARIDs may return in any order. Each master must accept
-W beats before their AW and must not make AW wait for W, or W for AW.
+outstanding per master, and at most 32 of the reads of a master belong to
+one root port. The block relies on one property of the SoC interconnect:
+writes with the same AWID on one master are observed in memory in the order
+they were issued (ordered write observation). B responses of one AWID return
+in order, and B responses of different AWIDs and R data of different ARIDs
+may return in any order. Each master must accept W beats before their AW and
+must not make AW wait for W, or W for AW.
 
 8 Inbound Ordering
 ==================

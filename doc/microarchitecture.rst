@@ -191,6 +191,106 @@ completions for each port in request order on ``txc`` (header and payload as
 one TLP stream per port, ``txc_ro`` on the sop beat). The Completer ID is the
 port's own ID. Completions toward a port that is not running are dropped.
 
+The unit is built from the modules in the following table.
+
+================= ==================== ==============================================
+Module            Instances            Job
+================= ==================== ==============================================
+trv_dmar_issue    one                  Descriptor hold per port, reservations, issue
+                                       arbiter, AR engine and AR queues
+trv_dmar_rob      per master           Slots, R intake, line table, reorder buffer and
+                                       its read arbiter
+trv_dmar_freelist per master           Free list of the 512 reorder lines
+trv_dmar_cpl      per port             Request and slot queues, completion planner
+trv_dmar_walk     per port and master  Line reads of planned completions, four-line
+                                       buffer
+trv_dmar_fmt      per port             Header queue and beat formatter
+================= ==================== ==============================================
+
+A read is taken by the round-robin issue arbiter only when its master has
+free slots for every AR of the read and free lines for every 64-byte block it
+touches, and when the port stays within 32 slots and 256 lines of that
+master. The AR engine then emits one AR per cycle, each of at most 512 bytes,
+and every AR takes the lowest free slot. Lines are popped from the free list
+as R beats arrive and are recorded in a line table indexed by slot and beat.
+A line returns to the free list when its data is read for a completion, and
+a slot returns at the read of its last line, so both return as the data
+leaves for the transmit queue. The read port of the reorder buffer is shared
+by the walkers of its master, one per port, and granted round-robin, one line
+per cycle.
+
+The planner of a port takes its requests and their slots in issue order, so
+the completions of a port follow its request order whichever master holds the
+data. It computes each completion (MPS and RCB split, length, byte count,
+lower address) one cycle ahead and launches it when every line of it has
+arrived. The wait for the last line is needed because an RRESP error must be
+known before the header leaves. A launch pushes the header into the
+formatter's four-entry queue and the line run into the walker of the master,
+which holds two runs, so the next completions are planned and launched while
+the current one streams. An RRESP error launches a CA or UR header for the
+remaining bytes instead, and the rest of the request is read and discarded.
+UR completions and zero-length reads are answered by the planner directly,
+without a slot.
+
+A port whose completion stream is held by the transmit queue, and which has
+128 or more lines arrived and not yet read, issues no new read. The held
+state (``backed_up``) is set when ``txc_valid`` is high and ``txc_ready`` low,
+and cleared when the planner waits for data or the port has nothing left to
+send. A slow port therefore stops taking slots and lines, while a port whose
+lines wait only for an earlier read of its own keeps issuing.
+
+The read rate was limited by an earlier form of this rule, which stopped a
+port at 64 parked lines whatever the reason. Lines parked behind a late
+earlier read (the memory model spreads latency over 60 cycles) stopped issue,
+and each stop came back as a gap in the port's completions one memory latency
+later. Counts from the checker (``+DMAR_STATS``) over the 512-byte phase of
+``ib_read`` on seed 1 are given in the following table, per port, in cycles out
+of about 6,000 busy cycles.
+
+============================================ ====== ====== ====== ======
+Count (earlier rule)                         Port 0 Port 1 Port 2 Port 3
+============================================ ====== ====== ====== ======
+Issue stopped by the park limit              684    806    1031   970
+Issue waiting for a free slot of the master  1478   1487   1479   1453
+Completion stream held by the transmit queue 254    63     103    277
+Completion rate, percent of link rate        97.5   90.8   70.0   84.4
+============================================ ====== ====== ====== ======
+
+The completion stream was rarely held by the link, so the parked lines were
+lines waiting behind a late read. With the present rule the park limit did
+not act in any run of the 512-byte phase. The rates on seed 1 with all four
+ports reading at once are given in the following table. The first row is
+``ib_read`` itself (MPS 256, 512, 512, 256 and RCB 64, 128, 64, 128 on ports
+0 to 3). The other rows repeat its 512-byte phase with the settings shown and
+without the golden-image reads that open the test. Unaligned reads start 36
+bytes into a 64-byte block and touch nine blocks. On seeds 1 to 6 the
+``ib_read`` figures of ports 1 and 2 range from 89.3 to 95.7 %.
+
+=============================== ========= ====== ====== ====== ======
+Settings                        Reads     Port 0 Port 1 Port 2 Port 3
+=============================== ========= ====== ====== ====== ======
+``ib_read``                     aligned   99.9   94.5   94.1   99.9
+``ib_read`` settings            aligned   99.9   89.7   87.7   99.9
+``ib_read`` settings            unaligned 90.5   83.3   82.7   90.6
+MPS 128, RCB 128                aligned   99.9   99.9   99.9   99.9
+MPS 128, RCB 128                unaligned 99.9   99.9   99.4   99.9
+MPS 256, RCB 64                 aligned   99.9   99.8   99.9   98.7
+MPS 256, RCB 64                 unaligned 75.4   77.6   77.0   75.3
+MPS 512, RCB 64                 aligned   89.0   87.1   89.5   90.8
+MPS 512, RCB 64                 unaligned 81.2   80.8   81.4   81.3
+=============================== ========= ====== ====== ====== ======
+
+The remaining loss at MPS 512 and with unaligned reads comes from the slot
+and line budget and from the R channel. A 512-byte read holds its slot for
+about 500 cycles (400 cycles of latency, up to 60 of jitter, R channel
+queueing and the wait behind earlier reads of its port), so four ports at MPS
+512 need about 57 of the 64 slots of a master at 90 % of link rate, and the
+slot pool of a master is empty for about 40 % of the phase. An unaligned
+512-byte read carries nine R beats for one 9-beat CplD at MPS 512, which asks
+1.04 R beats per cycle of each master at 90 % of link rate, more than the
+channel can carry. At MPS 256 the same reads ask 0.94 beats per cycle and
+exhaust the line pool.
+
 5 Outbound path
 ===============
 

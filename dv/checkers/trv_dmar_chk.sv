@@ -421,6 +421,7 @@ module trv_dmar_chk #(
       longint np_wait;
       longint pool_slot;
       longint pool_line;
+      longint queue_full;
       int master;
       int chunks;
       int lines;
@@ -453,6 +454,7 @@ module trv_dmar_chk #(
           np_wait <= 0;
           pool_slot <= 0;
           pool_line <= 0;
+          queue_full <= 0;
         end else if (rst_n && stats_on && !idle[stat_port]) begin
           master = int'(u_issue.hold_page_reg[stat_port][0]);
           chunks = int'(u_issue.hold_chunks_reg[stat_port]);
@@ -474,6 +476,7 @@ module trv_dmar_chk #(
             if (!u_issue.engine_free) engine_wait <= engine_wait + 1;
             if (int'(u_issue.free_slots_reg[master]) < chunks) pool_slot <= pool_slot + 1;
             if (int'(u_issue.free_lines_reg[master]) < lines) pool_line <= pool_line + 1;
+            if (!u_issue.req_ready[stat_port]) queue_full <= queue_full + 1;
           end
           if (u_issue.eligible_reg[stat_port] && !(u_issue.take && u_issue.grant[stat_port]))
             issue_wait <= issue_wait + 1;
@@ -498,9 +501,9 @@ module trv_dmar_chk #(
                    stat_port, busy, txc_beats, real'(slots_sum) / real'(busy),
                    real'(lines_sum) / real'(busy), real'(parked_sum) / real'(busy));
           $display(
-              "DMAR_STATS port %0d cap_slot %0d cap_line %0d cap_park %0d pool_slot %0d pool_line %0d engine %0d issue_wait %0d np_wait %0d",
-              stat_port, at_slot_cap, at_line_cap, at_park_cap, pool_slot, pool_line, engine_wait,
-              issue_wait, np_wait);
+              "DMAR_STATS port %0d cap_slot %0d cap_line %0d cap_park %0d pool_slot %0d pool_line %0d queue_full %0d engine %0d issue_wait %0d np_wait %0d",
+              stat_port, at_slot_cap, at_line_cap, at_park_cap, pool_slot, pool_line, queue_full,
+              engine_wait, issue_wait, np_wait);
           $display(
               "DMAR_STATS port %0d rob_wait %0d launch_wait %0d format_idle %0d format_line_wait %0d txc_stall %0d",
               stat_port, rob_wait, launch_wait, format_idle, format_line_wait, txc_stall);
