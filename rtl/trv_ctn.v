@@ -37,6 +37,12 @@ module trv_ctn (
 );
 
   // ==========================================================================
+  // Fast triggers
+  // ==========================================================================
+  localparam [`TRV_TRIG_W-1:0] FAST_TRIGGERS = (1 << `TRV_TRIG_FATAL) | (1 << `TRV_TRIG_NONFATAL)
+      | (1 << `TRV_TRIG_MALFORMED) | (1 << `TRV_TRIG_TXSTALL);
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
   reg  [`TRV_CTN_STATE_W-1:0] state_reg;
@@ -59,6 +65,7 @@ module trv_ctn (
   wire                        link_down_edge;
   wire [     `TRV_TRIG_W-1:0] trig_raw;
   wire [     `TRV_TRIG_W-1:0] trig_enabled;
+  wire                        stop_now;
 
   assign link_down_edge                = link_up_reg && !link_up;
 
@@ -135,9 +142,14 @@ module trv_ctn (
     end
   end
 
+  // Triggers that leave a flop stop the port in their own cycle, ahead of
+  // the state register. The completion timer and link_up take the registered
+  // path, which keeps the tag search and an input pin off the transmit path.
+  assign stop_now      = (state_reg == `TRV_CTN_RUNNING) && (|(trig_enabled & FAST_TRIGGERS));
+
   assign state         = state_reg;
   assign running       = running_reg;
-  assign tx_stop       = tx_stop_reg;
+  assign tx_stop       = tx_stop_reg || stop_now;
   assign rx_discard    = rx_discard_reg;
   assign flush         = flush_reg;
   assign trig_seen     = trig_seen_reg;

@@ -109,19 +109,12 @@ module trv_obreq_chk #(
   assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
                    && !rel_ready);
 
-  // Outputs are checked from the second reset edge on. The flag starts clear,
-  // because $past would return a random value at the first edge.
-  /* verilator lint_off PROCASSINIT */
-  reg reset_held_reg = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk) begin
-    reset_held_reg <= !rst_n;
-  end
-
+  // Checked from the first reset edge, while registers still hold their
+  // random initial values
   a_reset_valid :
-  assert property (@(posedge clk) !rst_n && reset_held_reg |-> !s_axi_bvalid && !s_axi_rvalid && !txr_valid && !cfg_req_valid && (trig_cto == 0) &&
-      (ev_cpl_err == 0));
+  assert property (@(posedge clk) !rst_n |-> !s_axi_bvalid && !s_axi_rvalid && !txr_valid &&
+                   !cfg_req_valid && (trig_cto == 0) && (ev_cpl_err == 0) && (idle == 0) &&
+                   !quiesce);
 
   // ==========================================================================
   // Output handshakes hold until taken
@@ -321,10 +314,6 @@ module trv_obreq_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.rq_pop |-> g_port[port].u_tags.rq_has);
 
-      a_write_order_push :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       g_port[port].u_tags.posted_push |-> g_port[port].u_tags.bq_in_ready);
-
       a_write_order_pop :
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.bq_pop |-> g_port[port].u_tags.bq_valid);
@@ -370,6 +359,27 @@ module trv_obreq_chk #(
   a_read_local_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rdissue.u_local.out_ready |-> u_rdissue.u_local.out_valid);
+
+  a_posted_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_posted.in_valid |-> u_wr.u_posted.in_ready);
+
+  // A held posted write always has a run to credit
+  a_run_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.credit_valid |-> u_wr.u_park.credit_found);
+
+  a_run_merge_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.run_push && !u_wr.u_park.check_merge |-> u_wr.u_park.space);
+
+  a_write_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.cfg_push |-> u_wr.u_park.space);
+
+  a_read_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_park.push |-> u_rdissue.u_park.push_ready);
 
   a_write_local_push :
   assert property (@(posedge clk) disable iff (!rst_n)
