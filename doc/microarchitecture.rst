@@ -313,6 +313,8 @@ MPS 256, RCB 64                 aligned   99.9   99.8   99.9   98.7
 MPS 256, RCB 64                 unaligned 75.4   77.6   77.0   75.3
 MPS 512, RCB 64                 aligned   89.0   87.1   89.5   90.8
 MPS 512, RCB 64                 unaligned 81.2   80.8   81.4   81.3
+MPS 512, RCB 128                aligned   91.3   91.6   94.4   93.6
+MPS 512, RCB 128                unaligned 81.6   82.1   83.6   84.1
 =============================== ========= ====== ====== ====== ======
 
 The remaining loss at MPS 512 and with unaligned reads comes from the slot
