@@ -22,9 +22,8 @@ module trv_obreq_fv #(
     input wire [            6:0] alloc_nbeats,
     input wire [            2:0] alloc_size,
     input wire [            5:0] alloc_offset,
-    input wire                   posted_offer,
-    input wire [`TRV_S_ID_W-1:0] posted_id,
-    input wire                   posted_done_offer,
+    input wire [            9:0] alloc_bytes,
+    input wire [            6:0] alloc_lowaddr,
 
     // Completions from the link and their release by the ordering engine
     input wire                  cpl_end_valid,
@@ -46,6 +45,7 @@ module trv_obreq_fv #(
   localparam TAGS = 1 << `TRV_TAG_IDX_W;
   localparam IDX_W = `TRV_TAG_IDX_W;
   localparam GEN_W = `TRV_TAG_GEN_W;
+  localparam UPPER_W = `TRV_TAG_W - IDX_W;
 
   // ==========================================================================
   // Reset for the first cycle only
@@ -60,20 +60,17 @@ module trv_obreq_fv #(
   // ==========================================================================
   // Unit under proof
   // ==========================================================================
-  wire                         alloc_ready;
-  wire [       `TRV_TAG_W-1:0] alloc_tag;
-  wire                         posted_push;
-  wire                         posted_space;
-  wire                         posted_done;
-  wire                         rel_valid;
-  wire                         rel_ready;
-  reg  [       `TRV_IBD_W-1:0] rel_desc;
-  wire                         rq_valid;
-  wire                         rq_pop;
-  wire                         bq_valid;
-  wire                         bq_pop;
-  wire [             TAGS-1:0] tag_pending;
-  wire [       TAGS*GEN_W-1:0] tag_gen;
+  wire                  alloc_ready;
+  wire [`TRV_TAG_W-1:0] alloc_tag;
+  wire                  rel_valid;
+  wire                  rel_ready;
+  reg  [`TRV_IBD_W-1:0] rel_desc;
+  wire                  rq_valid;
+  wire                  rq_pop;
+  wire                  bq_valid;
+  wire                  bq_pop;
+  wire [      TAGS-1:0] tag_pending;
+  wire [TAGS*GEN_W-1:0] tag_gen;
 
   trv_obreq_tags u_dut (
       .clk             (clk),
@@ -89,11 +86,9 @@ module trv_obreq_fv #(
       .alloc_nbeats    (alloc_nbeats),
       .alloc_size      (alloc_size),
       .alloc_offset    (alloc_offset),
+      .alloc_bytes     (alloc_bytes),
+      .alloc_lowaddr   (alloc_lowaddr),
       .alloc_tag       (alloc_tag),
-      .posted_push     (posted_push),
-      .posted_id       (posted_id),
-      .posted_space    (posted_space),
-      .posted_done     (posted_done),
       .cpl_end_valid   (cpl_end_valid),
       .cpl_end_ok      (cpl_end_ok),
       .cpl_end_tag     (cpl_end_tag),
@@ -137,40 +132,38 @@ module trv_obreq_fv #(
   );
 
   // Internal state read by the properties
-  wire [TAGS-1:0] alloc_state = u_dut.alloc_reg;
-  wire [TAGS-1:0] answered_state = u_dut.answered_reg;
-  wire [IDX_W-1:0] rq_index = u_dut.rq_index;
-  wire [IDX_W-1:0] bq_index = u_dut.bq_index;
-  wire             bq_config = u_dut.bq_config;
-  wire             retire = u_dut.retire_found;
-  wire [IDX_W-1:0] retire_index = u_dut.retire_index;
-  wire             timeout = u_dut.timeout_fire;
-  wire [IDX_W-1:0] expired_index = u_dut.expired_index;
+  wire [   TAGS-1:0] alloc_state = u_dut.alloc_reg;
+  wire [   TAGS-1:0] answered_state = u_dut.answered_reg;
+  wire [  IDX_W-1:0] rq_index = u_dut.rq_index;
+  wire [  IDX_W-1:0] bq_index = u_dut.bq_index;
+  wire               bq_config = u_dut.bq_config;
+  wire               retire = u_dut.retire_found;
+  wire [  IDX_W-1:0] retire_index = u_dut.retire_index;
+  wire               timeout = u_dut.timeout_fire;
+  wire [  IDX_W-1:0] expired_index = u_dut.expired_index;
 
   // ==========================================================================
   // Environment
   // ==========================================================================
-  wire             alloc_fire = alloc_valid && alloc_ready;
-  wire [IDX_W-1:0] arrival_index = cpl_end_tag[IDX_W-1:0];
-  wire [GEN_W-1:0] arrival_gen = cpl_end_tag[`TRV_TAG_W-1:IDX_W];
-  wire             arrival = rst_n && cpl_end_valid && cpl_end_ok;
+  wire               alloc_fire = alloc_valid && alloc_ready;
+  wire [  IDX_W-1:0] arrival_index = cpl_end_tag[IDX_W-1:0];
+  wire [UPPER_W-1:0] arrival_upper = cpl_end_tag[`TRV_TAG_W-1:IDX_W];
+  wire               arrival = rst_n && cpl_end_valid && cpl_end_ok;
 
   // The parser passes only completions for a pending tag of the right
   // generation, and the ordering engine has room for every one of them
-  reg  [      2:0] cpl_count_reg;
-  reg  [       3:0] posted_open_reg;
+  reg  [        2:0] cpl_count_reg;
 
   always @(*) begin
     if (arrival) begin
       assume (tag_pending[arrival_index]);
-      assume (tag_gen[arrival_index*GEN_W+:GEN_W] == arrival_gen);
+      assume (arrival_upper == tag_gen[arrival_index*GEN_W+:GEN_W]);
       assume (cpl_count_reg < CPL_DEPTH);
     end
-    assume (!(posted_offer && alloc_valid && alloc_write));
   end
 
   // Completions leave the ordering engine in arrival order
-  reg  [`TRV_TAG_W-1:0] cpl_tag_reg[0:CPL_DEPTH-1];
+  reg  [`TRV_TAG_W-1:0] cpl_tag_reg                         [0:CPL_DEPTH-1];
   wire                  rel_fire = rel_valid && rel_ready;
   wire [           2:0] cpl_slot = cpl_count_reg - rel_fire;
 
@@ -198,32 +191,22 @@ module trv_obreq_fv #(
     end
   end
 
-  // Answers are taken only when offered, posted writes only when there is room
-  assign rq_pop      = rq_take && rq_valid;
-  assign bq_pop      = bq_take && bq_valid;
-  assign posted_push = posted_offer && posted_space;
-  assign posted_done = posted_done_offer && (posted_open_reg != 4'd0);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      posted_open_reg <= 4'd0;
-    end else begin
-      posted_open_reg <= posted_open_reg + posted_push - posted_done;
-    end
-  end
+  // Answers are taken only when offered
+  assign rq_pop = rq_take && rq_valid;
+  assign bq_pop = bq_take && bq_valid;
 
   // ==========================================================================
   // Watched allocation
   // ==========================================================================
-  reg             watch_reg;
+  reg watch_reg;
   reg [IDX_W-1:0] watch_index_reg;
-  reg             watch_read_reg;
-  reg [      1:0] answers_reg;
-  reg [      2:0] pending_reg;
-  reg             flushed_reg;
-  reg             answered_prev_reg;
-  reg             cause_prev_reg;
-  reg             dead_reg;
+  reg watch_read_reg;
+  reg [1:0] answers_reg;
+  reg [2:0] pending_reg;
+  reg flushed_reg;
+  reg answered_prev_reg;
+  reg cause_prev_reg;
+  reg dead_reg;
 
   wire watch_start = watch_pick && !watch_reg && alloc_fire;
   wire [IDX_W-1:0] alloc_index = alloc_tag[IDX_W-1:0];
@@ -248,7 +231,7 @@ module trv_obreq_fv #(
       cause_prev_reg    <= 1'b0;
       dead_reg          <= 1'b0;
     end else if (watch_reg) begin
-      dead_reg          <= dead_reg || (flush && (pending_reg != 3'd0));
+      dead_reg <= dead_reg || (flush && (pending_reg != 3'd0));
       if (retired) begin
         watch_reg <= 1'b0;
       end
@@ -289,12 +272,22 @@ module trv_obreq_fv #(
     end
   end
 
-  // Reachability of the flush of a completion still queued, and of the
-  // release of that tag afterwards
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
+      // Every tag of the port allocated at once
+      cover (alloc_state == {TAGS{1'b1}});
+
+      // Flush while a completion of the watched tag is queued
       cover (watch_reg && flush && (pending_reg != 3'd0));
+
+      // Retirement of that tag after its dead completion
       cover (watch_reg && retired && dead_reg);
+
+      // A timeout answer for the watched tag
+      cover (watch_reg && timeout && (expired_index == watch_index_reg));
     end
   end
 
