@@ -29,7 +29,7 @@ TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/
 all: lint test elab
 
 # The continuous integration command
-ci: lint elab test mutants-ci
+ci: lint elab test formal mutants-ci
 
 # ----------------------------------------------------------------------------
 # Lint
