@@ -424,7 +424,10 @@ The requests in the following list are answered locally with no TLP:
 ------------------
 
 Responses with one AXI ID return in request order (R per ARID, B per AWID),
-and responses with different IDs may return in any order. For each ID and
+and responses with different IDs may return in any order. This holds for the
+TLPs as well. Two requests with different IDs to one address, even two
+identical configuration reads, can be sent to the port in either order, and
+each is answered from the completion of its own TLP. The order is free. For each ID and
 channel the block knows where the responses still owed will come from: a
 port, the local answers, or on the write channel the posted write answers.
 A request from another source than its ID's owed responses, or whose ID
@@ -564,8 +567,11 @@ shadow copy only. A commit of a port copies its whole shadow set to the
 active set at one clock edge, at a point where no routing decision is part
 way through, so every TLP and every s_axi request is routed entirely under
 the old or entirely under the new set. Requests routed before the commit
-keep their routing. The commit completes within a few cycles of the write to
-COMMIT while traffic runs, and COMMIT reads back the ports still pending.
+keep their routing. While a commit is pending no s_axi request is accepted
+(``s_axi_arready`` and ``s_axi_awready`` are low), whatever the ports are
+doing. The active set changes at the end of the second cycle after the one
+in which the APB write to COMMIT completes, or earlier, and COMMIT reads back
+the ports still pending.
 
 12.2 Register map
 -----------------

@@ -96,7 +96,9 @@ The commit handshake runs as follows.
 2. While ``commit_pending`` is high, trv_tlrx (every port) and trv_obreq start
    no new routing or decode decision. Each raises ``quiesce`` when no decision
    made under the current set is still part way through its pipeline. A
-   TLP or request that was decided keeps the routing it was given.
+   TLP or request that was decided keeps the routing it was given. Neither
+   unit may wait for traffic to reach its quiesce point, because trv_tlrx
+   holds back received completions while ``commit_pending`` is high.
 3. trv_regs pulses ``commit[p]`` when ``commit_pending`` and every
    ``quiesce_rx`` bit and ``quiesce_ob`` are high. The active set changes at
    that edge. ``commit_pending`` falls in the next cycle unless another port
@@ -349,7 +351,8 @@ The submodules are listed in the following table.
 ================== ==============================================================
 Module             Job
 ================== ==============================================================
-trv_obreq_decode   Two-stage decode of AR and AW against ECAM and the windows
+trv_obreq_decode   Two-stage decode of AR and AW against ECAM and the windows,
+                   followed in trv_obreq by a decoded request queue (4 entries)
 trv_obreq_rdissue  Read admission, tag request, MRd and CfgRd headers, local
                    answers
 trv_obreq_rdpark   Read side queue (4 decoded requests)
@@ -366,6 +369,15 @@ trv_obreq_pool     Per-port completion pool and line lists
 trv_obreq_rresp    R channel, flush answers first
 trv_obreq_bresp    B channel, flush answers first
 ================== ==============================================================
+
+Each decoder is followed by a queue of decoded requests, which an issue
+stage reads ahead of the decoder output when it is not empty. A decoder
+takes a new request only while the queue count plus two (the requests the
+decoder may already hold) is below 4. Its second stage therefore leaves in
+the next cycle whatever the issue stage does, and ``quiesce_ob`` rises at
+most two cycles after ``commit_pending``, even when a read waits for a tag
+or for a completion that trv_tlrx holds back during the commit. The queue
+is bypassed when empty, so it adds no cycle to the MMIO latency.
 
 Each channel keeps, for each of the 256 AXI IDs, a count of responses owed
 and their destination. A read port, the local answer queue

@@ -130,14 +130,20 @@ module trv_obreq #(
   // ==========================================================================
   // Address decode
   // ==========================================================================
+  wire                     ar_decoded_valid;
+  wire [`TRV_OB_CMD_W-1:0] ar_decoded;
+  wire                     ar_busy;
+  wire                     ar_hold;
   wire                     ar_cmd_valid;
   wire                     ar_cmd_ready;
   wire [`TRV_OB_CMD_W-1:0] ar_cmd;
-  wire                     ar_busy;
+  wire                     aw_decoded_valid;
+  wire [`TRV_OB_CMD_W-1:0] aw_decoded;
+  wire                     aw_busy;
+  wire                     aw_hold;
   wire                     aw_cmd_valid;
   wire                     aw_cmd_ready;
   wire [`TRV_OB_CMD_W-1:0] aw_cmd;
-  wire                     aw_busy;
   // verilator lint_off UNUSEDSIGNAL
   // The tag table keeps only some fields of the selected read
   wire [`TRV_OB_CMD_W-1:0] rd_sel_cmd;
@@ -152,7 +158,7 @@ module trv_obreq #(
       .rst_n    (rst_n),
       .cfg_all  (cfg_all),
       .ecam_base(ecam_base),
-      .hold     (commit_pending),
+      .hold     (ar_hold),
       .in_valid (s_axi_arvalid),
       .in_ready (s_axi_arready),
       .in_id    (s_axi_arid),
@@ -160,9 +166,9 @@ module trv_obreq #(
       .in_len   (s_axi_arlen),
       .in_size  (s_axi_arsize),
       .in_burst (s_axi_arburst),
-      .out_valid(ar_cmd_valid),
-      .out_ready(ar_cmd_ready),
-      .out_cmd  (ar_cmd),
+      .out_valid(ar_decoded_valid),
+      .out_ready(1'b1),
+      .out_cmd  (ar_decoded),
       .busy     (ar_busy)
   );
 
@@ -174,7 +180,7 @@ module trv_obreq #(
       .rst_n    (rst_n),
       .cfg_all  (cfg_all),
       .ecam_base(ecam_base),
-      .hold     (commit_pending),
+      .hold     (aw_hold),
       .in_valid (s_axi_awvalid),
       .in_ready (s_axi_awready),
       .in_id    (s_axi_awid),
@@ -182,9 +188,9 @@ module trv_obreq #(
       .in_len   (s_axi_awlen),
       .in_size  (s_axi_awsize),
       .in_burst (s_axi_awburst),
-      .out_valid(aw_cmd_valid),
-      .out_ready(aw_cmd_ready),
-      .out_cmd  (aw_cmd),
+      .out_valid(aw_decoded_valid),
+      .out_ready(1'b1),
+      .out_cmd  (aw_decoded),
       .busy     (aw_busy)
   );
 
@@ -192,6 +198,73 @@ module trv_obreq #(
 
   // Routing decisions are made in the decoders only
   assign quiesce   = rst_n && !ar_busy && !aw_busy;
+
+  // ==========================================================================
+  // Decoded request queues
+  // ==========================================================================
+  // A decoder takes a request only while its queue has room for the two it
+  // may already hold, so its output never waits. A commit then finds both
+  // decoders empty two cycles after it is requested, even when the issue
+  // side waits for completions that the receive path holds back until the
+  // commit is done.
+  localparam [3:0] QUEUE_SLOTS = 4'd4;
+
+  wire                     ar_queued_valid;
+  wire [`TRV_OB_CMD_W-1:0] ar_queued;
+  wire [              2:0] ar_queued_count;
+  wire                     aw_queued_valid;
+  wire [`TRV_OB_CMD_W-1:0] aw_queued;
+  wire [              2:0] aw_queued_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // The hold keeps both queues from ever being offered a push while full
+  wire                     ar_queue_ready;
+  wire                     aw_queue_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ar_hold = commit_pending ||
+      (({1'b0, ar_queued_count} + {2'b00, ar_busy, 1'b0}) >= QUEUE_SLOTS);
+  assign aw_hold = commit_pending ||
+      (({1'b0, aw_queued_count} + {2'b00, aw_busy, 1'b0}) >= QUEUE_SLOTS);
+
+  // The head of a queue goes first, a decoded request bypasses an empty one
+  assign ar_cmd_valid = ar_queued_valid || ar_decoded_valid;
+  assign ar_cmd       = ar_queued_valid ? ar_queued : ar_decoded;
+  assign aw_cmd_valid = aw_queued_valid || aw_decoded_valid;
+  assign aw_cmd       = aw_queued_valid ? aw_queued : aw_decoded;
+
+  trv_fifo #(
+      .WIDTH  (`TRV_OB_CMD_W),
+      .DEPTH  (4),
+      .ADDR_W (2),
+      .COUNT_W(3)
+  ) u_ar_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_decoded_valid && (ar_queued_valid || !ar_cmd_ready)),
+      .in_ready (ar_queue_ready),
+      .in_data  (ar_decoded),
+      .out_valid(ar_queued_valid),
+      .out_ready(ar_cmd_ready),
+      .out_data (ar_queued),
+      .count    (ar_queued_count)
+  );
+
+  trv_fifo #(
+      .WIDTH  (`TRV_OB_CMD_W),
+      .DEPTH  (4),
+      .ADDR_W (2),
+      .COUNT_W(3)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_decoded_valid && (aw_queued_valid || !aw_cmd_ready)),
+      .in_ready (aw_queue_ready),
+      .in_data  (aw_decoded),
+      .out_valid(aw_queued_valid),
+      .out_ready(aw_cmd_ready),
+      .out_data (aw_queued),
+      .count    (aw_queued_count)
+  );
 
   // ==========================================================================
   // Tag allocation

@@ -125,6 +125,21 @@ module trv_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    $past(rst_n) && $fell(commit_pending) |-> $past(|commit));
 
+  // Commit latency under any traffic
+  reg [1:0] pending_age_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || (|commit) || !commit_pending) begin
+      pending_age_reg <= 2'd0;
+    end else if (pending_age_reg != 2'd3) begin
+      pending_age_reg <= pending_age_reg + 2'd1;
+    end
+  end
+
+  a_commit_within_three :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_pending |-> pending_age_reg != 2'd3);
+
   // Previous-cycle copies, kept explicitly because $past of a wide slice
   // inside a generate loop misbehaves in Verilator
   reg                          rst_n_q;
