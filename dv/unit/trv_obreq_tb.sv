@@ -1545,6 +1545,43 @@ module trv_obreq_tb;
       check(idle == '1, "idle after the full side queue");
     end
 
+    $display("commit while a read waits at the issue side");
+    begin
+      int waited;
+      hung_port = 1;
+      cto_cycle[1] = 0;
+      send_ar(8'h05, mem_base(1) + 48'h40, 6, 0);
+      for (int k = 0; k < `TRV_OB_PARK_DEPTH + 1; k++) begin
+        read_expect_t e;
+        e.addr = mem_base(2) + 48'h200 + 48'(64 * k);
+        e.size = 6;
+        e.len = 0;
+        read_expect[8'h05].push_back(e);
+        send_ar(8'h05, e.addr, 6, 0);
+      end
+      repeat (4) @(posedge clk);
+      @(negedge clk);
+      commit_pending = 1'b1;
+      waited = 0;
+      #1;
+      while (!quiesce && waited < 50) begin
+        @(negedge clk);
+        #1;
+        waited++;
+      end
+      check(waited <= 2, $sformatf("quiesce %0d cycles after the commit request", waited));
+      check(s_axi_arready == 1'b0 && s_axi_awready == 1'b0, "address channels held for commit");
+      check(cto_cycle[1] == 0, "quiesce waited for the completion timeout");
+      @(negedge clk);
+      commit_pending = 1'b0;
+      wait_read(8'h05, r);
+      check(r.resp == `TRV_AXI_RESP_SLVERR, "first R of id 5 is the timed-out read");
+      hung_port = -1;
+      drain_concurrent(2000);
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the commit behind a waiting read");
+    end
+
     $display("flush releases parked requests");
     begin
       read_result_t first;
