@@ -228,9 +228,9 @@ module trv_obreq #(
 
   // The head of a queue goes first, a decoded request bypasses an empty one
   assign ar_cmd_valid = ar_queued_valid || ar_decoded_valid;
-  assign ar_cmd       = ar_queued_valid ? ar_queued : ar_decoded;
+  assign ar_cmd = ar_queued_valid ? ar_queued : ar_decoded;
   assign aw_cmd_valid = aw_queued_valid || aw_decoded_valid;
-  assign aw_cmd       = aw_queued_valid ? aw_queued : aw_decoded;
+  assign aw_cmd = aw_queued_valid ? aw_queued : aw_decoded;
 
   trv_fifo #(
       .WIDTH  (`TRV_OB_CMD_W),

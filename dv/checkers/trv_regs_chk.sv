@@ -137,8 +137,7 @@ module trv_regs_chk #(
   end
 
   a_commit_within_three :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   commit_pending |-> pending_age_reg != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pending |-> pending_age_reg != 2'd3);
 
   // Previous-cycle copies, kept explicitly because $past of a wide slice
   // inside a generate loop misbehaves in Verilator

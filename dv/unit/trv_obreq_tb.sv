@@ -1555,7 +1555,7 @@ module trv_obreq_tb;
         read_expect_t e;
         e.addr = mem_base(2) + 48'h200 + 48'(64 * k);
         e.size = 6;
-        e.len = 0;
+        e.len  = 0;
         read_expect[8'h05].push_back(e);
         send_ar(8'h05, e.addr, 6, 0);
       end
