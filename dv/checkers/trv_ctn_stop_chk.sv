@@ -68,6 +68,7 @@ module trv_ctn_stop_chk #(
       reg  [                   2:0] lag;
       reg  [                   2:0] age_reg;
       reg                           tracking_reg;
+      reg                           cause_reg;
       wire                          tx_armed;
       wire                          rx_armed;
 
@@ -110,6 +111,17 @@ module trv_ctn_stop_chk #(
         end
       end
 
+      // Register the trigger here and check it with |->. Verilator 5.052
+      // keeps one history flop for a |=> whose antecedent is declared in a
+      // generate block, which checked every port against port 0's trigger.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cause_reg <= 1'b0;
+        end else begin
+          cause_reg <= cause;
+        end
+      end
+
       assign tx_armed = tracking_reg && !running && (age_reg > TX_LAST_BEAT);
       assign rx_armed = tracking_reg && !running && (age_reg >= RX_DISCARD);
 
@@ -123,7 +135,7 @@ module trv_ctn_stop_chk #(
                        |-> rx_eop_q2[port]);
 
       a_stop_follows_trigger :
-      assert property (@(posedge clk) disable iff (!rst_n) cause |=> !running);
+      assert property (@(posedge clk) disable iff (!rst_n) cause_reg |-> !running);
 
       a_tx_quiet_after_cycle_3 :
       assert property (@(posedge clk) disable iff (!rst_n)
