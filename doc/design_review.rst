@@ -47,8 +47,10 @@ The findings of the first review are given in the following table.
      - One disposal event per posted TLP, lines from a free list, credits
        returned at disposal.
      - ``ib_write`` (W busy figures) and ``main_mix`` (the DLL model checks
-       every TLP against the credits granted). The long run that checks the
-       credit totals with dropped TLPs is not yet written.
+       every TLP against the credits granted). ``np_malformed_credits``
+       sends 152 malformed non-posted TLPs on a port that stays up and fails,
+       because their credits are not returned. The long run that checks the
+       credit totals with dropped posted TLPs is not yet written.
    * - 4
      - Payload stored behind its header needs five buffer reads for four W
        beats, so W is capped at 0.80.
@@ -71,20 +73,28 @@ The findings of the first review are given in the following table.
      - ``link_disable`` per port, asserted by reset and through containment,
        one bring-up and release sequence.
      - ``ctn_each_trigger`` (release after each trigger with traffic),
-       ``ctn_linkdown_split_read``, ``reset_mid_traffic``, ``bringup``
+       ``ctn_trigger_cycles`` (release after each trigger, with and without
+       a TLP in progress), ``ctn_linkdown_split_read``,
+       ``reset_mid_traffic``, ``reset_first_cycle``, ``bringup``
    * - 7
      - A pulled drive that is a peer target, or a drive that stops returning
        credits, stalls the other ports.
      - high
      - A port that is not running takes and drops everything offered to it,
        a transmit stall trigger, the completion timer starts at queue.
-     - ``ctn_each_trigger`` (transmit stall trigger). The pulled peer target
-       with the other ports' throughput measured is not yet written.
+     - ``ctn_each_trigger`` (transmit stall trigger) and
+       ``dr07_pulled_peer``, in which port 2 is pulled while port 1 writes to
+       its window. Ports 0, 1 and 3 lose 2.4, 1.1 and 2.2 % of the beats of
+       the same traffic without the pull, and the later peer writes are
+       dropped and logged.
    * - 8
      - A slow port takes most reorder slots.
      - medium
      - At most 32 slots and 256 lines of one master per port.
-     - Not yet written at the top level.
+     - ``dr08_slow_port_reads``: port 3 takes completions at a tenth of the
+       link rate and shares master 1 with port 1. Ports 0 to 2 keep 97 to
+       100 % of the link rate, and port 3 peaks at 32 reads and 256 lines of
+       master 1.
    * - 9
      - Timed-out tags leak while the timeout trigger is disabled.
      - medium
@@ -151,18 +161,23 @@ following table.
        blocks s_axi.
      - high
      - Reads of more than 64 beats are answered SLVERR locally.
-     - ``trv_obreq_tb`` (SLVERR for reads over 64 beats)
+     - ``trv_obreq_tb`` and ``r2_narrow_read`` (128 beats of 4 bytes answered
+       SLVERR with no TLP, later reads of the same ID served)
    * - R3
      - A write to a hung drive's configuration space holds doorbells for the
        other drives behind its ID.
      - high
      - Posted writes are sent at once and only their B keeps ID order. Reads
        and configuration writes that must wait are parked.
-     - Not yet written.
+     - ``r3_hung_port_ids`` fails: the first doorbell with the hung ID is
+       sent only after the timeout and holds every later write, and the
+       timed-out configuration write is answered SLVERR.
+       ``r3_side_queue_full`` waits for the side queue size to be stated.
    * - R4
      - An INTx message released after the trigger sets a level that no
        drive will clear.
      - high
      - INTx levels are cleared on entry to containment, and INTx releases
        are ignored while the port is not running.
-     - Not yet written.
+     - ``r4_intx_pulled_drive`` (drive pulled while Assert_INTA waits for a
+       300-cycle B, INTA stays low through containment and after release)

@@ -17,6 +17,7 @@ class trv_dll_model;
   bit     pulled;
   int     link_count;
   bit     link_up;
+  int     link_rises;
 
   // Receive side (toward the block)
   trv_tlp   rx_queue[$];
@@ -30,6 +31,10 @@ class trv_dll_model;
   longint   credit_alloc[4];
   longint   credit_used[4];
   longint   rx_beats_total;
+
+  // A TLP forced onto the stream with the link down takes its credits only
+  // if it is accepted after the link has come up
+  bit       rx_forced;
 
   // Transmit side (from the block)
   dw_queue_t tx_dws;
@@ -174,6 +179,7 @@ class trv_dll_model;
       tb_error($sformatf("port %0d credit increment while link_up is low", port));
 
     if (up_next && !link_up) begin
+      link_rises++;
       for (int c = 0; c < 4; c++) begin
         credit_alloc[c] = 0;
         credit_used[c] = 0;
@@ -192,6 +198,26 @@ class trv_dll_model;
     end
     link_up = up_next;
     vif.link_up <= up_next;
+  endfunction
+
+  // Present a one-beat TLP in the current cycle, whatever the link and the
+  // credits, for an access in the first cycle after reset
+  function void present_now(trv_tlp tlp);
+    bit [`TRV_DATA_W-1:0] beat;
+    tlp.port = port;
+    rx_current = tlp;
+    rx_dws = tlp.pack();
+    rx_beat = 0;
+    rx_beats = 1;
+    rx_valid = 1;
+    rx_forced = 1;
+    for (int i = 0; i < `TRV_DW_PER_BEAT; i++)
+      beat[32*i+:32] = (i < rx_dws.size()) ? rx_dws[i] : $urandom;
+    vif.rx_valid <= 1'b1;
+    vif.rx_sop <= 1'b1;
+    vif.rx_eop <= 1'b1;
+    vif.rx_last_dw <= 4'(rx_dws.size() - 1);
+    vif.rx_data <= beat;
   endfunction
 
   function void rx_queue_abort();
@@ -234,6 +260,10 @@ class trv_dll_model;
     if (rx_valid && vif.rx_ready) begin
       rx_tokens -= rx_rate_den;
       rx_beats_total++;
+      if (rx_forced && rx_beat == 0) begin
+        rx_forced = 0;
+        if (link_up) take_credits(rx_current);
+      end
       if (rx_beat == 0) rx_current.first_cycle = cycle;
       rx_beat++;
       rx_valid = 0;

@@ -30,6 +30,7 @@ class trv_tests;
     cycles = trv_tests_ord::budget_of(name);
     if (cycles == 0) cycles = trv_tests_out::budget_of(name);
     if (cycles == 0) cycles = trv_tests_ctn::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_dr::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -37,13 +38,16 @@ class trv_tests;
     trv_tests_ord ord_tests;
     trv_tests_out out_tests;
     trv_tests_ctn ctn_tests;
+    trv_tests_dr dr_tests;
     bit handled;
     ord_tests = new(env);
     out_tests = new(env);
     ctn_tests = new(env);
+    dr_tests = new(env);
     ord_tests.run(name, handled);
     if (!handled) out_tests.run(name, handled);
     if (!handled) ctn_tests.run(name, handled);
+    if (!handled) dr_tests.run(name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
