@@ -74,7 +74,8 @@ The findings of the first review are given in the following table.
        one bring-up and release sequence.
      - ``ctn_each_trigger`` (release after each trigger with traffic),
        ``ctn_trigger_cycles`` (release after each trigger, with and without
-       a TLP in progress), ``ctn_linkdown_split_read``,
+       a TLP in progress, failing on the late stop after a completion
+       timeout), ``ctn_linkdown_split_read``,
        ``reset_mid_traffic``, ``reset_first_cycle``, ``bringup``
    * - 7
      - A pulled drive that is a peer target, or a drive that stops returning
@@ -172,7 +173,10 @@ following table.
      - ``r3_hung_port_ids`` fails: the first doorbell with the hung ID is
        sent only after the timeout and holds every later write, and the
        timed-out configuration write is answered SLVERR.
-       ``r3_side_queue_full`` waits for the side queue size to be stated.
+       ``r3_side_queue_full`` fails: a read of another ID behind a parked
+       read is accepted but sent only after the timeout. Its count of
+       entries is not yet compared with the specification, which does not
+       state the size.
    * - R4
      - An INTx message released after the trigger sets a level that no
        drive will clear.

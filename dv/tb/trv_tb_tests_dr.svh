@@ -25,9 +25,6 @@ class trv_tests_dr;
   localparam int EV_UNSUP_REQ   = 1;
   localparam int EV_P2P_DROP    = 5;
 
-  // Entries of the side queue for parked s_axi requests
-  localparam int SIDE_QUEUE     = 4;
-
   // Seen at the pins
   bit           log_tx[PORTS];
   trv_tx_beat_t tx_beats[PORTS][$];
@@ -57,7 +54,7 @@ class trv_tests_dr;
     case (name)
       "r2_narrow_read":       return 40000;
       "r3_hung_port_ids":     return 120000;
-      "r3_side_queue_full":   return 60000;
+      "r3_side_queue_full":   return 80000;
       "r4_intx_pulled_drive": return 60000;
       "dr07_pulled_peer":     return 150000;
       "dr08_slow_port_reads": return 200000;
@@ -372,12 +369,13 @@ class trv_tests_dr;
   // ==========================================================================
   task r3_side_queue_full();
     localparam int PERIOD = 3000;
+    localparam int MOST = 16;
     trv_cpu_req hung;
     trv_cpu_req parked[$];
     trv_cpu_req probe;
     trv_cpu_req held;
-    trv_ob_read hung_sent;
     longint released;
+    int entries;
 
     env.bring_up(4'b1111);
     out.set_timeout(0, PERIOD, 5'd0);
@@ -386,60 +384,90 @@ class trv_tests_dr;
     env.cpu.valid_pct = 100;
     env.cpu.ready_pct = 100;
 
-    // ID 5 outstanding at the hung port
-    hung = trv_cpu_req::make_read(8'h05, 48'(mem_window(0)) + 48'h100, 64);
-    env.cpu_issue(hung);
-    out.wait_request(0, hung_sent);
-    if (hung_sent == null) return;
-    out.expect_error(hung, 0);
-    out.retire(0, hung_sent);
-
-    // All but one side queue entry taken by ID 5 reads to the other ports
-    for (int n = 0; n < SIDE_QUEUE - 1; n++) begin
-      parked.push_back(trv_cpu_req::make_read(8'h05, 48'(mem_window(1 + n % 3)) + 48'h1000 * 48'(n + 1), 64));
-      env.cpu_issue(parked[$]);
+    // ID 5 reads to ports 1 to 3 behind one at the hung port, until the
+    // address channel stops
+    hang_read(hung, 1);
+    if (hung == null) return;
+    entries = 0;
+    held = null;
+    for (int n = 0; n < MOST && held == null; n++) begin
+      trv_cpu_req req;
+      int waited;
+      req = trv_cpu_req::make_read(8'h05, 48'(mem_window(1 + n % 3)) + 48'h1000 * 48'(n + 1), 64);
+      env.cpu_issue(req);
+      waited = 0;
+      while (req.addr_cycle == 0 && waited < 100) begin
+        env.cycles(1);
+        waited++;
+      end
+      if (req.addr_cycle == 0) held = req;
+      else begin
+        parked.push_back(req);
+        entries++;
+      end
     end
-    env.cycles(100);
+    figure("r3_side_queue.entries", real'(entries), "reads", "(parked before AR is held)");
+    tb_check(held != null && entries > 0, $sformatf("%0d reads parked and AR never held", entries));
+    env.cycles(200);
     foreach (parked[i])
-      tb_check(parked[i].addr_cycle != 0 && tlp_cycle(1 + i % 3, parked[i]) < 0,
-               $sformatf("parked read %0d: address taken at %0d, TLP at %0d", i, parked[i].addr_cycle,
-                         tlp_cycle(1 + i % 3, parked[i])));
+      tb_check(tlp_cycle(1 + i % 3, parked[i]) < 0, $sformatf("parked read %0d sent while ID 5 was owed", i));
+    if (held != null) tb_check(held.addr_cycle == 0, "AR taken while the side queue was full");
 
-    // Another ID still passes
-    probe = trv_cpu_req::make_read(8'h06, 48'(mem_window(1)) + 48'h2_0000, 64);
-    env.cpu_issue(probe);
-    out.wait_done(probe, 2000);
-    figure("r3_side_queue.probe_ar_wait", real'(probe.addr_cycle - probe.issue_cycle), "cycles",
-           "(side queue not full)");
-    tb_check(probe.addr_cycle - probe.issue_cycle <= 8, "AR held with a free side queue entry");
-
-    // The last entry fills the queue, and the channel is held
-    parked.push_back(trv_cpu_req::make_read(8'h05, 48'(mem_window(2)) + 48'h3_0000, 64));
-    env.cpu_issue(parked[$]);
-    env.cycles(50);
-    held = trv_cpu_req::make_read(8'h06, 48'(mem_window(3)) + 48'h2_0000, 64);
-    env.cpu_issue(held);
-    env.cycles(500);
-    tb_check(held.addr_cycle == 0, "AR taken while the side queue was full");
-
-    // Released when port 0 times out
+    // Port 0 times out, the queue drains and the channel moves again
     out.wait_done(hung, 2 * PERIOD);
-    out.wait_done(held, 2000);
     released = -1;
     foreach (parked[i]) begin
       longint at;
       out.wait_done(parked[i], 2000);
-      at = tlp_cycle((i == SIDE_QUEUE - 1) ? 2 : 1 + i % 3, parked[i]);
+      at = tlp_cycle(1 + i % 3, parked[i]);
       tb_check(at >= hung.addr_cycle + longint'(PERIOD),
                $sformatf("parked read %0d sent at %0d, before port 0 could time out", i, at));
       if (at >= 0 && (released < 0 || at < released)) released = at;
     end
-    figure("r3_side_queue.release_to_ar", real'(held.addr_cycle - released), "cycles",
-           "(from the first parked TLP)");
-    tb_check(held.addr_cycle != 0 && held.addr_cycle <= released + 20,
-             $sformatf("AR held %0d cycles after the side queue began to drain", held.addr_cycle - released));
+    if (held != null) begin
+      out.wait_done(held, 2000);
+      figure("r3_side_queue.release_to_ar", real'(held.addr_cycle - released), "cycles",
+             "(from the first parked TLP)");
+      tb_check(held.addr_cycle != 0 && held.addr_cycle <= released + 20,
+               $sformatf("AR held %0d cycles after the side queue began to drain",
+                         held.addr_cycle - released));
+    end
     env.drain(10000);
+
+    // One entry free: another ID passes at once
+    parked.delete();
+    hang_read(hung, 2);
+    if (hung == null) return;
+    for (int n = 0; n < entries - 1; n++) begin
+      parked.push_back(trv_cpu_req::make_read(8'h05, 48'(mem_window(1 + n % 3)) + 48'h4_0000 +
+                                              48'h1000 * 48'(n), 64));
+      env.cpu_issue(parked[$]);
+    end
+    env.cycles(100);
+    probe = trv_cpu_req::make_read(8'h06, 48'(mem_window(3)) + 48'h8_0000, 64);
+    env.cpu_issue(probe);
+    out.wait_done(probe, 2000);
+    figure("r3_side_queue.probe_ar_wait", real'(probe.addr_cycle - probe.issue_cycle), "cycles",
+           "(one entry free)");
+    tb_check(probe.addr_cycle != 0 && probe.addr_cycle - probe.issue_cycle <= 8,
+             "AR of another ID held with a free side queue entry");
+    tb_check(!hung.done, "probe answered only after port 0 timed out");
+    env.drain(3 * PERIOD);
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
+  endtask
+
+  // A read that port 0's device never answers, answered at its timeout
+  task hang_read(output trv_cpu_req req, input int round);
+    trv_ob_read sent;
+    req = trv_cpu_req::make_read(8'h05, 48'(mem_window(0)) + 48'h100 * 48'(round), 64);
+    env.cpu_issue(req);
+    out.wait_request(0, sent);
+    if (sent == null) begin
+      req = null;
+      return;
+    end
+    out.expect_error(req, 0);
+    out.retire(0, sent);
   endtask
 
   // ==========================================================================
