@@ -33,7 +33,7 @@ class trv_tests_dr;
   longint       intx_high_at[PORTS];
   bit           monitor_started;
 
-  // Reads of one port held in each master, for the slot and line limits
+  // Slot and line use of one port
   int           slot_port;
   int           ar_port[MASTERS][int];
   int           slots_held[MASTERS];
@@ -184,7 +184,7 @@ class trv_tests_dr;
     env.cpu_issue(narrow);
     tb_check(narrow.exp_resp == `TRV_AXI_RESP_SLVERR, "model does not answer the narrow read SLVERR");
 
-    // Later reads of the same and other IDs to every port
+    // Later reads, same and other IDs
     for (int n = 0; n < 12; n++) begin
       trv_cpu_req req;
       req = trv_cpu_req::make_read((n % 2 == 0) ? 8'h07 : 8'(8'h10 + n), 48'(mem_window(n % PORTS)) +
@@ -233,12 +233,12 @@ class trv_tests_dr;
     env.cpu.valid_pct = 100;
     env.cpu.ready_pct = 100;
 
-    // Doorbells and reads to ports 1 to 3 with every port healthy
+    // Reference run, all ports healthy
     r3_traffic(0, base_reqs);
     env.drain(20000);
     request_latency(base_reqs, base_mean, base_max);
 
-    // A configuration write that port 0's device never answers
+    // Configuration write to the hung port
     config_write = trv_cpu_req::make_write(8'h03, ECAM_ADDR + (48'(sec_bus(0)) << 20) + 48'h10,
                                            pattern(7, 4));
     env.cpu_issue(config_write);
@@ -249,12 +249,12 @@ class trv_tests_dr;
     config_sent.req.note = "configuration write timed out";
     out.retire(0, config_sent);
 
-    // A configuration write of the same ID to another port is parked behind it
+    // Same ID to another port
     parked_write = trv_cpu_req::make_write(8'h03, ECAM_ADDR + (48'(sec_bus(1)) << 20) + 48'h14,
                                            pattern(8, 4));
     env.cpu_issue(parked_write);
 
-    // The same traffic again, and port 0 times out
+    // Same traffic, then the timeout
     r3_traffic(1, hung_reqs);
     out.wait_done(config_write, 2 * PERIOD);
     out.wait_done(parked_write, PERIOD);
@@ -264,7 +264,7 @@ class trv_tests_dr;
     figure("r3_hung.config_answer_after_period", real'(config_write.resp_cycle - expiry), "cycles",
            "(from the address handshake)");
 
-    // Other IDs never wait for port 0, ID 3 waits only for its B
+    // Only ID 3 waits, and only for B
     foreach (hung_reqs[i]) begin
       longint sent;
       void'(env.model.decode(hung_reqs[i].addr, port));
@@ -289,7 +289,7 @@ class trv_tests_dr;
     tb_check(hung_mean <= base_mean * 1.10 + 0.5,
              $sformatf("TLP latency %0.1f cycles with port 0 hung, %0.1f without", hung_mean, base_mean));
 
-    // The parked configuration write follows port 0's answer
+    // Parked write follows
     parked_tlp = config_cycle(1);
     tb_check(parked_tlp >= expiry,
              $sformatf("configuration write of ID 3 left port 1 at +%0d, while ID 3 was still owed by port 0",
@@ -299,7 +299,7 @@ class trv_tests_dr;
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
 
-  // Doorbells of ID 3 and others, and reads of other IDs, to ports 1 to 3
+  // Doorbells and reads to ports 1 to 3
   function void r3_traffic(int round, ref trv_cpu_req reqs[$]);
     reqs.delete();
     for (int n = 0; n < 48; n++) begin
@@ -317,7 +317,7 @@ class trv_tests_dr;
     end
   endfunction
 
-  // From the address handshake to the first beat of the request's TLP
+  // Address handshake to first TLP beat
   function void request_latency(trv_cpu_req reqs[$], output real mean, output longint slowest);
     string slowest_name;
     longint total;
@@ -384,8 +384,7 @@ class trv_tests_dr;
     env.cpu.valid_pct = 100;
     env.cpu.ready_pct = 100;
 
-    // ID 5 reads to ports 1 to 3 behind one at the hung port, until the
-    // address channel stops
+    // Park ID 5 reads until AR stops
     hang_read(hung, 1);
     if (hung == null) return;
     entries = 0;
@@ -413,7 +412,7 @@ class trv_tests_dr;
       tb_check(tlp_cycle(1 + i % 3, parked[i]) < 0, $sformatf("parked read %0d sent while ID 5 was owed", i));
     if (held != null) tb_check(held.addr_cycle == 0, "AR taken while the side queue was full");
 
-    // Port 0 times out, the queue drains and the channel moves again
+    // Timeout drains the queue
     out.wait_done(hung, 2 * PERIOD);
     released = -1;
     foreach (parked[i]) begin
@@ -434,7 +433,7 @@ class trv_tests_dr;
     end
     env.drain(10000);
 
-    // One entry free: another ID passes at once
+    // One entry free
     parked.delete();
     hang_read(hung, 2);
     if (hung == null) return;
@@ -456,7 +455,7 @@ class trv_tests_dr;
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
 
-  // A read that port 0's device never answers, answered at its timeout
+  // Read the hung port never answers
   task hang_read(output trv_cpu_req req, input int round);
     trv_ob_read sent;
     req = trv_cpu_req::make_read(8'h05, 48'(mem_window(0)) + 48'h100 * 48'(round), 64);
@@ -487,7 +486,7 @@ class trv_tests_dr;
     quiet_memory(300);
     for (int p = 0; p < PORTS; p++) env.reg_write(port_reg(p, REG_INTX_INT_EN), 32'hF);
 
-    // A write with a slow B, then Assert_INTA behind it
+    // Slow write, then Assert_INTA
     write = trv_tlp::mem_write(DMA_BASE + (64'd1 << 24) + 64'h10_0000, pattern(5, 64), device_rid(1),
                                env.tag(1));
     env.ib_send(1, write);
@@ -505,7 +504,7 @@ class trv_tests_dr;
     env.cycles(10);
     tb_check(seen != null && seen.b_cycle == 0, "B of the write came before the drive was pulled");
 
-    // Drive pulled while the message waits for the B
+    // Pull during the wait
     intx_high_at[1] = 0;
     ctn.link_fall[1] = 0;
     env.dll[1].pulled = 1;
@@ -534,7 +533,7 @@ class trv_tests_dr;
     tb_check(intx_high_at[1] == 0, "port 1 INTA high after release with a silent drive");
     env.reg_expect(port_reg(1, REG_INTX_STATUS), 32'h0, "port 1 INTX_STATUS after release");
 
-    // The level still follows a new drive's messages
+    // New drive's messages still work
     env.ib_send(1, trv_tlp::message(`TRV_MSG_ASSERT_INTA, device_rid(1), 3'b100));
     wait_intx(1, 1);
     env.ib_send(1, trv_tlp::message(`TRV_MSG_DEASSERT_INTA, device_rid(1), 3'b100));
@@ -596,7 +595,7 @@ class trv_tests_dr;
     env.reg_read(port_reg(1, REG_ERR_STATUS), status);
     tb_check(!status[EV_P2P_DROP], "peer write dropped while the target was running");
 
-    // Same traffic, port 2 pulled at the start of the window
+    // Same traffic with the pull
     peer_traffic(1);
     env.cycles(WINDOW_START);
     ctn.link_fall[2] = 0;
@@ -607,7 +606,7 @@ class trv_tests_dr;
     for (int p = 0; p < PORTS; p++) beats_cut[p] = ctn.port_beats(p) - beats_cut[p];
     pulled_at = ctn.link_fall[2];
 
-    // Peer writes still arriving are dropped as accepted
+    // Later peer writes dropped
     ctn.wait_contained(2, 4000, saw_containing);
     ctn.forget_port(2);
     env.drain(60000);
@@ -628,7 +627,7 @@ class trv_tests_dr;
     tb_check(worst < 5.0, $sformatf("ports 0, 1 and 3 lost up to %0.1f %% with port 2 pulled at %0d", worst,
                                     pulled_at));
 
-    // Port 2 back with a new drive
+    // Port 2 back
     env.dll[2].pulled = 0;
     ctn.release_port(2);
     ctn.port_traffic(2, 4, 30);
@@ -636,8 +635,7 @@ class trv_tests_dr;
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
 
-  // Port 1 writes to memory and to port 2's window and reads behind them,
-  // ports 0 and 3 write and read memory
+  // Port 1 adds peer writes to port 2
   function void peer_traffic(int round);
     for (int n = 0; n < 300; n++) begin
       for (int p = 0; p < PORTS; p++) begin
@@ -690,7 +688,7 @@ class trv_tests_dr;
       end
     end
 
-    // Fast ports measured between their 50th and 150th answered read
+    // Fast ports, reads 50 to 150
     sampled = 4'b1000;
     waited = 0;
     while (sampled != 4'b1111 && waited < 100000) begin
@@ -743,7 +741,7 @@ class trv_tests_dr;
     env.bring_up(4'b1111);
     start_monitor();
 
-    // Bus Master Enable cleared in port 1's root port header
+    // BME clear on port 1
     command_write(1, 1'b1, 1'b0);
     env.commit(4'b0010, took);
     env.cpu_issue(trv_cpu_req::make_read(8'h01, ECAM_ADDR + (48'd1 << 15) + 48'h4, 4));
@@ -752,7 +750,7 @@ class trv_tests_dr;
     env.drain(4000);
     env.reg_write(port_reg(1, REG_ERR_STATUS), 32'h1_FFFF);
 
-    // Device requests of port 1 go nowhere, port 0 runs as usual
+    // Port 1 requests go nowhere
     ar_before = ar_of_port[1];
     aw_before = aw_of_port[1];
     for (int n = 0; n < 24; n++) begin
@@ -774,7 +772,7 @@ class trv_tests_dr;
     tb_check(status[EV_UNSUP_REQ], $sformatf("port 1 ERR_STATUS %05x, dropped writes not logged", status));
     env.check_credits(1);
 
-    // Set again, the same requests are served
+    // BME set again
     command_write(1, 1'b1, 1'b1);
     env.commit(4'b0010, took);
     for (int n = 0; n < 8; n++) begin
@@ -800,7 +798,7 @@ class trv_tests_dr;
 
     env.bring_up(4'b1111);
 
-    // Memory Space Enable cleared on port 2: its windows decode as a miss
+    // MSE clear on port 2
     command_write(2, 1'b0, 1'b1);
     env.commit(4'b0100, took);
     for (int n = 0; n < 8; n++) begin
@@ -819,7 +817,7 @@ class trv_tests_dr;
     foreach (refused[i]) out.wait_done(refused[i], 2000);
     env.drain(5000);
 
-    // Set again
+    // MSE set again
     command_write(2, 1'b1, 1'b1);
     env.commit(4'b0100, took);
     env.cpu_issue(trv_cpu_req::make_read(8'h22, 48'(mem_window(2)) + 48'h40, 64));
@@ -829,7 +827,7 @@ class trv_tests_dr;
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
 
-  // Command register of a root port header, written through ECAM
+  // Command register through ECAM
   task command_write(int port, bit memory_enable, bit master_enable);
     byte_queue_t value;
     value = '{8'({master_enable, memory_enable, 1'b0}), 8'h00, 8'h00, 8'h00};
@@ -841,7 +839,7 @@ class trv_tests_dr;
                    $sformatf("port %0d PORT_CTRL after the command write", port));
   endtask
 
-  // A non-posted request that must be answered with UR and no memory access
+  // Non-posted request answered UR
   function void expect_ur(int port, trv_tlp tlp);
     trv_ib_read read = new();
     tlp.seq = env.sb.seq[port]++;
@@ -869,7 +867,7 @@ class trv_tests_dr;
     rises = env.dll[1].link_rises;
     ctn.link_fall[1] = 0;
 
-    // Beyond the 32 NPH and 64 NPD credits advertised, with good reads among them
+    // Past the advertised NP credits
     for (int n = 0; n < COUNT; n++) begin
       trv_tlp tlp;
       bit [63:0] addr;
@@ -960,7 +958,7 @@ class trv_tests_dr;
     tx_beats[1].delete();
     log_tx[1] = 1;
 
-    // Timers armed while the link is quiet
+    // Timers armed on a quiet link
     if (kind == TRIG_CTO) begin
       env.sb.auto_respond[1] = 0;
       req = trv_cpu_req::make_read(8'h09, 48'(mem_window(1)) + 48'h3_0000, 64);
@@ -980,7 +978,8 @@ class trv_tests_dr;
       latest = req.resp_cycle + longint'(timeout) + 1;
     end
 
-    // Slow completions keep a TLP on m_tx; RO lets them pass a stalled write
+    // Slow completions keep a TLP on m_tx. They carry RO so that they pass
+    // the stalled write.
     if (busy) begin
       env.dll[1].tx_rate_num = 10;
       for (int n = 0; n < 12; n++)
@@ -1031,14 +1030,14 @@ class trv_tests_dr;
     endcase
     ctn.owe_error(1);
 
-    // Transmit stops three cycles after the latest possible trigger cycle
+    // Transmit stop
     ctn.wait_contained(1, 6000, saw_containing);
     in_progress = tlp_open_at(1, earliest);
     check_tx_stop(1, latest, name);
     tb_check(!busy || in_progress, $sformatf("%s: no TLP was in progress at the trigger", name));
     tb_check(!env.dll[1].tx_in_tlp, $sformatf("%s: TLP in progress never ended", name));
 
-    // Receive beats from cycle 3 on are discarded
+    // Receive discard
     env.cycles(300);
     foreach (follow[n]) begin
       bit complete;
@@ -1191,7 +1190,7 @@ class trv_tests_dr;
       tb_check(env.dll[p].vif.link_disable === 1'b1, $sformatf("port %0d link_disable low after reset", p));
     end
 
-    // Receive beats offered to a contained port have no effect
+    // Offered beats had no effect
     env.bring_up(4'b1111);
     running_from = cycle;
     for (int p = 0; p < PORTS; p++) begin
