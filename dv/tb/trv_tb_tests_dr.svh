@@ -569,7 +569,6 @@ class trv_tests_dr;
     int mps[PORTS];
     longint beats_ref[PORTS];
     longint beats_cut[PORTS];
-    longint start_cycle;
     longint pulled_at;
     longint took;
     bit saw_containing;
@@ -585,7 +584,6 @@ class trv_tests_dr;
     env.reg_write(port_reg(1, REG_ERR_STATUS), 32'h1_FFFF);
 
     // Reference run, port 2 stays up
-    start_cycle = cycle;
     peer_traffic(0);
     env.cycles(WINDOW_START);
     for (int p = 0; p < PORTS; p++) beats_ref[p] = ctn.port_beats(p);
@@ -1133,7 +1131,6 @@ class trv_tests_dr;
     string loud[$];
     bit [31:0] value;
     bit error;
-    bit registered[PORTS];
     longint running_from;
     longint ar_before[PORTS];
     longint aw_before[PORTS];
