@@ -853,9 +853,9 @@ class trv_tests_dr;
   // np_malformed_credits
   // ==========================================================================
   task np_malformed_credits();
-    localparam int COUNT = 152;
+    localparam int SPACED = 76;
+    localparam int BURST = 152;
     int rises;
-    int waited;
     bit [31:0] status;
 
     env.bring_up(4'b1111);
@@ -865,40 +865,64 @@ class trv_tests_dr;
     rises = env.dll[1].link_rises;
     ctn.link_fall[1] = 0;
 
-    // Past the advertised NP credits
-    for (int n = 0; n < COUNT; n++) begin
-      trv_tlp tlp;
-      bit [63:0] addr;
-      addr = DMA_BASE + (64'd1 << 24) + 64'h2000 * 64'(n);
-      case (n % 4)
-        0: tlp = trv_tlp::mem_read(addr + 64'hFC0, 128, device_rid(1), env.tag(1));
-        1: begin
-          tlp = trv_tlp::mem_read(addr, 64, device_rid(1), env.tag(1));
-          tlp.td = 1;
-        end
-        default: begin
-          tlp = config_write_tlp(device_rid(1), env.tag(1));
-          tlp.td = 1;
-        end
-      endcase
-      env.dll[1].send(tlp);
-      if (n % 8 == 0) env.ib_send(1, trv_tlp::mem_read(addr + 64'h400, 64, device_rid(1), env.tag(1)));
+    // One at a time, past the advertised NP credits
+    for (int n = 0; n < SPACED; n++) begin
+      env.dll[1].send(malformed_np(n));
+      wait_rx_idle(1, 2000);
+      env.cycles(20);
     end
-    waited = 0;
-    while (!env.dll[1].rx_idle() && waited < 20000) begin
-      env.cycles(16);
-      waited += 16;
+    env.drain(10000);
+    figure("np_malformed.nph_after_spaced", real'(env.dll[1].credits_free(FC_NPH)), "credits",
+           "(advertised 32)");
+    env.check_credits(1);
+    env.reg_expect(port_reg(1, REG_CNT_MALFORMED), 32'(SPACED), "port 1 CNT_MALFORMED after the spaced run");
+
+    // Back to back, with good reads among them
+    for (int n = 0; n < BURST; n++) begin
+      env.dll[1].send(malformed_np(n));
+      if (n % 8 == 0)
+        env.ib_send(1, trv_tlp::mem_read(DMA_BASE + (64'd1 << 24) + 64'h2000 * 64'(n) + 64'h400, 64,
+                                         device_rid(1), env.tag(1)));
     end
-    tb_check(env.dll[1].rx_idle(),
-             $sformatf("port 1 stalled with %0d NPH and %0d NPD credits", env.dll[1].credits_free(FC_NPH),
-                       env.dll[1].credits_free(FC_NPD)));
+    wait_rx_idle(1, 20000);
     env.drain(10000);
     tb_check(env.dll[1].link_rises == rises && ctn.link_fall[1] == 0, "port 1 link went down and up");
     env.check_credits(1);
-    env.reg_expect(port_reg(1, REG_CNT_MALFORMED), 32'(COUNT), "port 1 CNT_MALFORMED");
+    env.reg_expect(port_reg(1, REG_CNT_MALFORMED), 32'(SPACED + BURST), "port 1 CNT_MALFORMED");
     env.reg_read(port_reg(1, REG_ERR_STATUS), status);
     tb_check(status[EV_MALFORMED], $sformatf("port 1 ERR_STATUS %05x without MALFORMED", status));
     env.reg_expect(port_reg(1, REG_LINK_STATUS), 32'h11, "port 1 RUNNING", 32'h31);
+  endtask
+
+  // Crosses 4 KB, or carries TD, in turn
+  function trv_tlp malformed_np(int index);
+    trv_tlp tlp;
+    bit [63:0] addr;
+    addr = DMA_BASE + (64'd1 << 24) + 64'h2000 * 64'(index);
+    case (index % 4)
+      0: tlp = trv_tlp::mem_read(addr + 64'hFC0, 128, device_rid(1), env.tag(1));
+      1: begin
+        tlp = trv_tlp::mem_read(addr, 64, device_rid(1), env.tag(1));
+        tlp.td = 1;
+      end
+      default: begin
+        tlp = config_write_tlp(device_rid(1), env.tag(1));
+        tlp.td = 1;
+      end
+    endcase
+    return tlp;
+  endfunction
+
+  task wait_rx_idle(int port, int limit);
+    int waited;
+    waited = 0;
+    while (!env.dll[port].rx_idle() && waited < limit) begin
+      env.cycles(1);
+      waited++;
+    end
+    tb_check(env.dll[port].rx_idle(),
+             $sformatf("port %0d stalled with %0d NPH and %0d NPD credits", port,
+                       env.dll[port].credits_free(FC_NPH), env.dll[port].credits_free(FC_NPD)));
   endtask
 
   static function trv_tlp config_write_tlp(bit [15:0] rid, bit [7:0] tag_value);
