@@ -48,9 +48,10 @@ The findings of the first review are given in the following table.
        returned at disposal.
      - ``ib_write`` (W busy figures) and ``main_mix`` (the DLL model checks
        every TLP against the credits granted). ``np_malformed_credits``
-       sends 152 malformed non-posted TLPs on a port that stays up and fails
-       early, when the non-posted queue head of that port misses its
-       progress bound in ``trv_ord_fv_chk``. The long run that checks the
+       sends malformed non-posted TLPs beyond the advertised credits on a
+       port that stays up. It fails at the first of them, when the
+       non-posted queue head of that port misses its progress bound in
+       ``trv_ord_fv_chk``. The long run that checks the
        credit totals with dropped posted TLPs is not yet written.
    * - 4
      - Payload stored behind its header needs five buffer reads for four W
