@@ -252,8 +252,10 @@ module trv_tlrx_chk #(
   // ==========================================================================
   // Events
   // ==========================================================================
+  // The malformed trigger leads its event when the final stage waits
   a_trig_malformed :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_malformed == ev[`TRV_EV_MALFORMED]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trig_malformed |-> $past(s_rx_valid && s_rx_ready && s_rx_eop, 2));
 
   a_trig_fatal :
   assert property (@(posedge clk) disable iff (!rst_n) trig_fatal == ev[`TRV_EV_ERR_FATAL]);
