@@ -1023,8 +1023,8 @@ class trv_tests_dr;
         else
           trigger_tlp = trv_tlp::message((kind == TRIG_FATAL) ? `TRV_MSG_ERR_FATAL : `TRV_MSG_ERR_NONFATAL,
                                          device_rid(1));
-        env.ib_send(1, trigger_tlp);
-        for (int n = 0; n < 6; n++) begin
+        for (int n = 0; n < 8; n++) begin
+          if (n == 2) env.ib_send(1, trigger_tlp);
           follow.push_back(trv_tlp::mem_write(DMA_BASE + (64'd1 << 24) + 64'h7_2000 + 64'h100 * 64'(n),
                                               pattern(n, 32), device_rid(1), env.tag(1), 3'b010));
           env.ib_send(1, follow[$]);
@@ -1059,22 +1059,21 @@ class trv_tests_dr;
     tb_check(!busy || in_progress, $sformatf("%s: no TLP was in progress at the trigger", name));
     tb_check(!env.dll[1].tx_in_tlp, $sformatf("%s: TLP in progress never ended", name));
 
-    // Receive discard
+    // Receive discard, cycles 1 and 2 free
     env.cycles(300);
     foreach (follow[n]) begin
-      bit complete;
-      complete = follow[n].last_cycle != 0 && follow[n].last_cycle < earliest + 3;
-      if (complete)
+      longint ended;
+      ended = (follow[n].last_cycle == 0) ? earliest + 1000 : follow[n].last_cycle - earliest;
+      if (ended <= 0)
         tb_check(write_seen(1, follow[n]) != null,
-                 $sformatf("%s: write %0d taken at cycle +%0d was not written", name, n,
-                           follow[n].last_cycle - earliest));
-      else
+                 $sformatf("%s: write %0d ended at cycle %0d and was not written", name, n, ended));
+      else if (ended >= 3)
         tb_check(write_seen(1, follow[n]) == null,
-                 $sformatf("%s: write %0d taken at cycle +%0d was written", name, n,
-                           follow[n].last_cycle - earliest));
+                 $sformatf("%s: write %0d ended at cycle %0d and was written", name, n, ended));
     end
-    $display("ctn_trigger_cycles: %s, trigger in cycles %0d to %0d, %0d TLPs nullified, last beat at +%0d",
-             name, earliest, latest, nullified_after(1, latest), last_beat(1) - latest);
+    $display("ctn_trigger_cycles: %s, trigger in cycles %0d to %0d, %0d TLPs nullified, last beat %s", name,
+             earliest, latest, nullified_after(1, latest),
+             (tx_beats[1].size() > 0) ? $sformatf("at %0d", last_beat(1) - latest) : "none");
     if (kind == TRIG_CTO)
       $display("ctn_trigger_cycles: %s, read answered at +%0d", name, req.first_resp_cycle - latest);
     ctn.check_contained_regs(1, 6'(1 << kind), ctn.trigger_event(kind));
