@@ -24,7 +24,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test elab model formal synth pnr clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 elab model formal synth pnr clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
@@ -57,6 +57,8 @@ ORD_SRC    := $(BLOCKS) rtl/trv_ord_epoch.v rtl/trv_ord_tx_queue.v rtl/trv_ord_t
               $(UNIT_CHK) dv/unit/trv_ord_tb.sv
 TLRX_SRC   := $(BLOCKS) rtl/trv_tlrx_pbuf.v rtl/trv_tlrx_decode.v rtl/trv_tlrx.v \
               dv/checkers/trv_tlrx_chk.sv dv/checkers/trv_tlrx_bind.sv $(UNIT_CHK) dv/unit/trv_tlrx_tb.sv
+# Smaller tag tables for the proofs, for example +define+TRV_TAG_IDX_W=2
+OBREQ_DEFINES ?=
 OBREQ_SRC  := $(BLOCKS) $(sort $(wildcard rtl/trv_obreq_*.v)) rtl/trv_obreq.v \
               dv/checkers/trv_obreq_chk.sv dv/checkers/trv_obreq_bind.sv $(UNIT_CHK) dv/unit/trv_obreq_tb.sv
 
@@ -72,6 +74,15 @@ $(TB_BIN): FORCE
 
 test: $(TB_BIN) $(UNIT_BINS) golden-check
 	@bash dv/scripts/run_tests.sh $(BUILD) $(UNIT_TESTS) $(TESTS)
+
+# Every top-level test once more, its seed and random initial state moved by
+# SEED2_OFFSET, outside CI
+SEED2_OFFSET ?= 1000
+TESTS_SEED2  := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null | \
+                  awk -F: -v offset=$(SEED2_OFFSET) '{print $$1 ":" $$2 + offset}')
+
+test-seed2: $(TB_BIN)
+	@bash dv/scripts/run_tests.sh $(BUILD) $(TESTS_SEED2)
 
 $(BUILD)/unit/trv_ord_tb/Vsim: FORCE
 	@mkdir -p $(@D)
@@ -96,7 +107,7 @@ $(BUILD)/unit/trv_obreq_tb/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_obreq_tb, log in $(@D)/build.log"
 	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_obreq_tb \
-	  --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
+	  $(OBREQ_DEFINES) --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 golden-check:
 	@bash dv/scripts/golden_check.sh $(BUILD)/golden

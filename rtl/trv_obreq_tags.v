@@ -24,13 +24,9 @@ module trv_obreq_tags (
     input  wire [            6:0] alloc_nbeats,
     input  wire [            2:0] alloc_size,
     input  wire [            5:0] alloc_offset,
+    input  wire [            9:0] alloc_bytes,
+    input  wire [            6:0] alloc_lowaddr,
     output wire [ `TRV_TAG_W-1:0] alloc_tag,
-
-    // Posted writes waiting for their B
-    input  wire                   posted_push,
-    input  wire [`TRV_S_ID_W-1:0] posted_id,
-    output wire                   posted_space,
-    input  wire                   posted_done,
 
     // Completion arrival
     input wire                  cpl_end_valid,
@@ -73,7 +69,7 @@ module trv_obreq_tags (
     output wire [               5:0] rq_offset,
     input  wire                      rq_pop,
 
-    // Write answer at the head of the port
+    // Configuration write answer at the head of the port
     output wire                   bq_valid,
     output wire [`TRV_S_ID_W-1:0] bq_id,
     output wire [            1:0] bq_resp,
@@ -95,7 +91,7 @@ module trv_obreq_tags (
   localparam [AGE_W-1:0] AGE_EXPIRED = 3'd5;
   localparam [6:0] POOL_LINES = `TRV_CP_LINES;
   localparam [6:0] BEAT_BUDGET = `TRV_R_BEAT_BUDGET;
-  localparam BQ_W = 1 + IDX_W + `TRV_S_ID_W;
+  localparam COUNT_W = IDX_W + 1;
 
   // ==========================================================================
   // Tag table
@@ -105,6 +101,7 @@ module trv_obreq_tags (
   reg  [          TAGS-1:0] answered_reg;
   reg  [          TAGS-1:0] issued_reg;
   reg  [          TAGS-1:0] cool_reg;
+  reg  [          TAGS-1:0] error_reg;
   reg  [               3:0] queued_reg       [0:TAGS-1];
   reg  [         AGE_W-1:0] age_reg          [0:TAGS-1];
   reg  [         GEN_W-1:0] gen_reg          [0:TAGS-1];
@@ -123,11 +120,12 @@ module trv_obreq_tags (
   reg                       ones_reg         [0:TAGS-1];
   reg  [        LINE_W-1:0] head_reg         [0:TAGS-1];
   reg  [        LINE_W-1:0] tail_reg         [0:TAGS-1];
+  reg  [              12:0] remain_reg       [0:TAGS-1];
+  reg  [               6:0] next_addr_reg    [0:TAGS-1];
 
   // Port resources
   reg  [               6:0] pool_avail_reg;
   reg  [               6:0] budget_reg;
-  reg  [               4:0] posted_count_reg;
   reg  [              31:0] tick_count_reg;
 
   wire                      err_mode;
@@ -177,6 +175,7 @@ module trv_obreq_tags (
   wire                  rel_known;
   wire                  rel_live;
   wire                  rel_status_error;
+  wire                  rel_mismatch;
   wire                  rel_error;
   wire [          12:0] rel_carried;
   wire                  rel_last;
@@ -191,11 +190,21 @@ module trv_obreq_tags (
   assign rel_fire = rel_valid && rel_ready;
   assign rel_known = alloc_reg[rel_index] && (gen_reg[rel_index] == rel_gen);
   assign rel_live = rel_known && !answered_reg[rel_index];
-  assign rel_status_error = (rel_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC) || rel_desc[`TRV_IBD_EP];
-  assign rel_error = rel_status_error || (rel_data && chain_bad);
+  // A status other than SC ends the request. Poisoned or lost data only marks
+  // it, and the answer waits for the last completion so that the tag stays
+  // expected while completions for it are due.
+  assign rel_status_error = (rel_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC);
+  assign rel_error = rel_status_error || rel_mismatch || rel_desc[`TRV_IBD_EP] ||
+      (rel_data && chain_bad) || error_reg[rel_index];
   assign rel_carried      = {(rel_desc[`TRV_IBD_LEN] == 10'd0), rel_desc[`TRV_IBD_LEN], 2'b00} -
       {6'd0, rel_desc[`TRV_IBD_LOWADDR] & 7'h03};
-  assign rel_last = rel_error || (rel_desc[`TRV_IBD_BYTECNT] <= rel_carried);
+  assign rel_last = rel_status_error || rel_mismatch ||
+      (rel_desc[`TRV_IBD_BYTECNT] <= rel_carried);
+
+  // Each completion must continue its read where the previous one ended
+  assign rel_mismatch = !rel_status_error &&
+      ((rel_desc[`TRV_IBD_BYTECNT] != remain_reg[rel_index]) ||
+       (rel_desc[`TRV_IBD_LOWADDR] != next_addr_reg[rel_index]));
   assign rel_nlines = nlines_reg[rel_index] + (rel_data ? chain_nlines : 7'd0);
   assign rel_short = (rel_nlines != {3'd0, nblocks_reg[rel_index]});
 
@@ -207,7 +216,7 @@ module trv_obreq_tags (
   assign dead_free_head = chain_head;
   assign dead_free_tail = chain_tail;
   assign dead_free_nlines = chain_nlines;
-  assign ev_cpl_err = rel_fire && rel_status_error;
+  assign ev_cpl_err = rst_n && rel_fire && rel_live && (rel_status_error || rel_mismatch);
 
   // ==========================================================================
   // Completion timer
@@ -240,25 +249,30 @@ module trv_obreq_tags (
   assign timeout_fire = expired_found && !flush &&
       !(arrival && (arrival_index == expired_index)) &&
       !(rel_fire && (rel_index == expired_index));
-  assign trig_cto = timeout_fire;
+  assign trig_cto = rst_n && timeout_fire;
 
   // ==========================================================================
   // Answer queues
   // ==========================================================================
   wire [IDX_W-1:0] rq_index;
   wire             rq_has;
-  wire [      5:0] rq_count;
-  wire [ BQ_W-1:0] bq_entry;
-  wire             bq_has;
-  wire [      4:0] bq_count;
-  wire             bq_config;
-  wire [IDX_W-1:0] bq_index;
+  wire [COUNT_W-1:0] rq_count;
+  wire               bq_has;
+  wire [COUNT_W-1:0] bq_count;
+  wire [  IDX_W-1:0] bq_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // Every write answer here is a configuration write, as the bound tag
+  // answer checker expects to be told
+  wire               bq_config;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign bq_config = 1'b1;
 
   trv_fifo #(
       .WIDTH  (IDX_W),
       .DEPTH  (TAGS),
       .ADDR_W (IDX_W),
-      .COUNT_W(6)
+      .COUNT_W(COUNT_W)
   ) u_read_order (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -272,23 +286,21 @@ module trv_obreq_tags (
   );
 
   trv_fifo #(
-      .WIDTH  (BQ_W),
-      .DEPTH  (16),
-      .ADDR_W (4),
-      .COUNT_W(5)
+      .WIDTH  (IDX_W),
+      .DEPTH  (TAGS),
+      .ADDR_W (IDX_W),
+      .COUNT_W(COUNT_W)
   ) u_write_order (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid ((alloc_fire && alloc_write) || posted_push),
+      .in_valid (alloc_fire && alloc_write),
       .in_ready (bq_in_ready),
-      .in_data  (posted_push ? {1'b0, {IDX_W{1'b0}}, posted_id} : {1'b1, free_index, alloc_id}),
+      .in_data  (free_index),
       .out_valid(bq_has),
       .out_ready(bq_pop),
-      .out_data (bq_entry),
+      .out_data (bq_index),
       .count    (bq_count)
   );
-
-  assign posted_space = bq_in_ready;
 
   assign rq_valid     = rq_has && answered_reg[rq_index];
   assign rq_id        = id_reg[rq_index];
@@ -302,11 +314,9 @@ module trv_obreq_tags (
   assign rq_size      = size_reg[rq_index];
   assign rq_offset    = offset_reg[rq_index];
 
-  assign bq_config    = bq_entry[BQ_W-1];
-  assign bq_index     = bq_entry[`TRV_S_ID_W+:IDX_W];
-  assign bq_valid     = bq_has && (bq_config ? answered_reg[bq_index] : (posted_count_reg != 5'd0));
-  assign bq_id        = bq_config ? id_reg[bq_index] : bq_entry[`TRV_S_ID_W-1:0];
-  assign bq_resp      = bq_config ? resp_reg[bq_index] : `TRV_AXI_RESP_OKAY;
+  assign bq_valid     = bq_has && answered_reg[bq_index];
+  assign bq_id        = id_reg[bq_index];
+  assign bq_resp      = resp_reg[bq_index];
 
   // ==========================================================================
   // Tag retirement
@@ -329,12 +339,13 @@ module trv_obreq_tags (
   // ==========================================================================
   // Error answers
   // ==========================================================================
-  // Configuration reads answer all-ones on every error, whatever the mode
+  // Configuration accesses answer all-ones or OKAY on every error, whatever
+  // the mode
   function [4:0] error_answer;
-    input is_read_config;
+    input is_config;
     input mode_ones;
     begin
-      if (is_read_config || mode_ones) begin
+      if (is_config || mode_ones) begin
         error_answer = {`TRV_AXI_RESP_OKAY, `TRV_OB_MODE_FILL, 1'b1};
       end else begin
         error_answer = {`TRV_AXI_RESP_SLVERR, `TRV_OB_MODE_FILL, 1'b0};
@@ -346,11 +357,11 @@ module trv_obreq_tags (
   wire [4:0] timeout_answer;
 
   assign rel_answer = (rel_error || rel_short) ? error_answer(
-      config_reg[rel_index] && !write_reg[rel_index], err_mode
+      config_reg[rel_index], err_mode
   ) : {`TRV_AXI_RESP_OKAY, (config_reg[rel_index] ? `TRV_OB_MODE_POOL_DW0 :
                             (write_reg[rel_index] ? `TRV_OB_MODE_FILL : `TRV_OB_MODE_POOL)), 1'b0};
   assign timeout_answer = error_answer(
-      config_reg[expired_index] && !write_reg[expired_index], err_mode
+      config_reg[expired_index], err_mode
   );
 
   // ==========================================================================
@@ -362,9 +373,9 @@ module trv_obreq_tags (
       answered_reg     <= {TAGS{1'b0}};
       issued_reg       <= {TAGS{1'b0}};
       cool_reg         <= {TAGS{1'b0}};
+      error_reg        <= {TAGS{1'b0}};
       pool_avail_reg   <= POOL_LINES;
       budget_reg       <= BEAT_BUDGET;
-      posted_count_reg <= 5'd0;
       tick_count_reg   <= 32'd0;
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         queued_reg[tag] <= 4'd0;
@@ -416,6 +427,7 @@ module trv_obreq_tags (
       end
       if (rel_fire && rel_live) begin
         nlines_reg[rel_index] <= rel_nlines;
+        error_reg[rel_index]  <= rel_error;
         if (rel_last) begin
           answered_reg[rel_index] <= 1'b1;
         end
@@ -425,10 +437,9 @@ module trv_obreq_tags (
       if (rq_pop) begin
         issued_reg[rq_index] <= 1'b1;
       end
-      if (bq_pop && bq_config) begin
+      if (bq_pop) begin
         issued_reg[bq_index] <= 1'b1;
       end
-      posted_count_reg <= posted_count_reg + {4'd0, posted_done} - {4'd0, bq_pop && !bq_config};
 
       // Retire, then allocate
       pool_avail_reg <= pool_avail_reg -
@@ -444,6 +455,7 @@ module trv_obreq_tags (
         answered_reg[free_index] <= 1'b0;
         issued_reg[free_index]   <= 1'b0;
         cool_reg[free_index]     <= 1'b0;
+        error_reg[free_index]    <= 1'b0;
         age_reg[free_index]      <= {AGE_W{1'b0}};
         gen_reg[free_index]      <= gen_reg[free_index] + 1'b1;
         nlines_reg[free_index]   <= 7'd0;
@@ -459,7 +471,7 @@ module trv_obreq_tags (
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         if (alloc_reg[tag] && !answered_reg[tag]) begin
           {resp_reg[tag], mode_reg[tag], ones_reg[tag]} <=
-              error_answer(config_reg[tag] && !write_reg[tag], err_mode);
+              error_answer(config_reg[tag], err_mode);
         end
       end
     end
@@ -470,6 +482,8 @@ module trv_obreq_tags (
       if (rel_last) begin
         {resp_reg[rel_index], mode_reg[rel_index], ones_reg[rel_index]} <= rel_answer;
       end
+      remain_reg[rel_index]    <= remain_reg[rel_index] - rel_carried;
+      next_addr_reg[rel_index] <= next_addr_reg[rel_index] + rel_carried[6:0];
       if (rel_data) begin
         tail_reg[rel_index] <= chain_tail;
         if (nlines_reg[rel_index] == 7'd0) begin
@@ -485,6 +499,8 @@ module trv_obreq_tags (
       nbeats_reg[free_index]  <= alloc_nbeats;
       size_reg[free_index]    <= alloc_size;
       offset_reg[free_index]  <= alloc_offset;
+      remain_reg[free_index]    <= {3'd0, alloc_bytes};
+      next_addr_reg[free_index] <= alloc_lowaddr;
     end
   end
 
@@ -510,7 +526,7 @@ module trv_obreq_tags (
 
   assign tag_pending = alloc_reg & ~answered_reg;
   assign owes = ((alloc_reg & ~(answered_reg & issued_reg)) != {TAGS{1'b0}}) ||
-      (rq_count != 6'd0) || (bq_count != 5'd0) || (posted_count_reg != 5'd0) || queued_any;
+      (rq_count != {COUNT_W{1'b0}}) || (bq_count != {COUNT_W{1'b0}}) || queued_any;
 
 
 endmodule

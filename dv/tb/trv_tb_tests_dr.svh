@@ -25,6 +25,9 @@ class trv_tests_dr;
   localparam int EV_UNSUP_REQ   = 1;
   localparam int EV_P2P_DROP    = 5;
 
+  // Entries of the read side queue
+  localparam int SIDE_QUEUE     = 4;
+
   // Seen at the pins
   bit           log_tx[PORTS];
   trv_tx_beat_t tx_beats[PORTS][$];
@@ -405,8 +408,9 @@ class trv_tests_dr;
         entries++;
       end
     end
-    figure("r3_side_queue.entries", real'(entries), "reads", "(parked before AR is held)");
-    tb_check(held != null && entries > 0, $sformatf("%0d reads parked and AR never held", entries));
+    figure("r3_side_queue.entries", real'(entries), "reads", "(side queue of 4)");
+    tb_check(held != null && entries == SIDE_QUEUE,
+             $sformatf("%0d reads parked before AR was held, expected %0d", entries, SIDE_QUEUE));
     env.cycles(200);
     foreach (parked[i])
       tb_check(tlp_cycle(1 + i % 3, parked[i]) < 0, $sformatf("parked read %0d sent while ID 5 was owed", i));
