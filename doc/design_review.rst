@@ -172,13 +172,12 @@ following table.
      - high
      - Posted writes are sent at once and only their B keeps ID order. Reads
        and configuration writes that must wait are parked.
-     - ``r3_hung_port_ids`` fails: the first doorbell with the hung ID is
-       sent only after the timeout and holds every later write, and the
-       timed-out configuration write is answered SLVERR.
-       ``r3_side_queue_full`` fails: a read of another ID behind a parked
-       read is accepted but sent only after the timeout. Its count of
-       entries is not yet compared with the specification, which does not
-       state the size.
+     - ``r3_hung_port_ids`` (doorbells of the hung ID and of others leave
+       with the latency of the same traffic without the hung port, and only
+       the B of the hung ID waits for its timeout). ``r3_side_queue_full``
+       fails, because the read address channel takes 6 parked reads before
+       it is held, against a side queue of 4. With 3 parked, a read of
+       another ID passes them.
    * - R4
      - An INTx message released after the trigger sets a level that no
        drive will clear.

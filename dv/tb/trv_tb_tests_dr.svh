@@ -441,7 +441,7 @@ class trv_tests_dr;
     parked.delete();
     hang_read(hung, 2);
     if (hung == null) return;
-    for (int n = 0; n < entries - 1; n++) begin
+    for (int n = 0; n < SIDE_QUEUE - 1; n++) begin
       parked.push_back(trv_cpu_req::make_read(8'h05, 48'(mem_window(1 + n % 3)) + 48'h4_0000 +
                                               48'h1000 * 48'(n), 64));
       env.cpu_issue(parked[$]);
