@@ -30,6 +30,7 @@ module trv_ord_fv_chk #(
     input wire [`TRV_IBD_W-1:0] peer_desc,
     input wire                  np_valid,
     input wire                  np_ready,
+    input wire                  np_leave,
     input wire                  cpl_valid,
     input wire                  cpl_ready,
     input wire                  intx_out,
@@ -198,7 +199,8 @@ module trv_ord_fv_chk #(
       end
 
       // Queue pops
-      if (np_valid && np_ready && np_queue.size() != 0) void'(np_queue.pop_front());
+      // A dropped malformed request leaves without being offered
+      if (np_leave && np_queue.size() != 0) void'(np_queue.pop_front());
       if (cpl_valid && cpl_ready && cpl_queue.size() != 0) void'(cpl_queue.pop_front());
       if (intx_out && intx_queue.size() != 0) void'(intx_queue.pop_front());
 
@@ -283,9 +285,10 @@ module trv_ord_fv_chk #(
   // ==========================================================================
   // Progress
   // ==========================================================================
-  // A queue head whose waits are met is offered within WAIT_LIMIT cycles
+  // A queue head whose waits are met is offered within WAIT_LIMIT cycles.
+  // A dropped malformed request is never offered, so its leaving counts.
   wire [5:0] head_ready = {
-    np_head && np_head_ok && !np_valid,
+    np_head && np_head_ok && !np_valid && !np_leave,
     cpl_head && cpl_head_ok && !cpl_valid,
     intx_head && intx_head_ok && !intx_out,
     dest_head[2] && dest_head_ok[2] && !peer_valid,
