@@ -502,7 +502,9 @@ a completion for it is due.
 
 Every tag is answered exactly once. The completion timer runs from the cycle
 the request is queued to the cycle its last completion arrives, with the
-period in COMPLETION_TIMEOUT. When the last completion arrives in the cycle
+period in COMPLETION_TIMEOUT. It is counted in quarter periods, so a request
+times out between one and one and a quarter periods after it is queued, and
+the timeout is seen (containment cycle 0) in the cycle the timer expires. When the last completion arrives in the cycle
 the timeout would fire, the completion wins. A completion for a tag that has
 been answered is dropped, and a timed-out tag is not reused for one further
 timeout period. Its generation changes at each reuse, so a late completion

@@ -993,8 +993,9 @@ class trv_tests_dr;
       if (read == null) return;
       out.expect_error(req, 1);
       out.retire(1, read);
+      // The timer counts quarter periods, so it expires by 1.25 periods
       earliest = req.addr_cycle + longint'(timeout);
-      latest = read.sent.present_cycle + longint'(timeout);
+      latest = read.sent.present_cycle + longint'(timeout) + longint'(timeout / 4);
     end else if (kind == TRIG_TXSTALL) begin
       ctn.starve_posted(1);
       req = trv_cpu_req::make_write(8'h0A, 48'(mem_window(1)) + 48'h3_1000, pattern(11, 64));
