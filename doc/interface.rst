@@ -445,7 +445,9 @@ Root port header access, or a write answered locally Waits at the head of its ad
 Each side queue holds 4 requests. Consecutive held posted writes of one ID
 share one entry, up to 63 B responses. Requests of other IDs pass the
 parked ones. Only a request that must wait while its side queue is full
-holds its address channel. At most 32 posted writes wait for their B
+holds its address channel. Two further reads are taken into the decode
+stages behind a full read side queue, so the read address channel is held
+from the seventh read that must wait. At most 32 posted writes wait for their B
 responses, and a further posted write waits at the head of the write
 address channel.
 

@@ -27,6 +27,7 @@ class trv_tests_dr;
 
   // Entries of the read side queue
   localparam int SIDE_QUEUE     = 4;
+  localparam int DECODE_STAGES  = 2;
 
   // Seen at the pins
   bit           log_tx[PORTS];
@@ -408,9 +409,10 @@ class trv_tests_dr;
         entries++;
       end
     end
-    figure("r3_side_queue.entries", real'(entries), "reads", "(side queue of 4)");
-    tb_check(held != null && entries == SIDE_QUEUE,
-             $sformatf("%0d reads parked before AR was held, expected %0d", entries, SIDE_QUEUE));
+    figure("r3_side_queue.entries", real'(entries), "reads", "(side queue of 4 and 2 decode stages)");
+    tb_check(held != null && entries == SIDE_QUEUE + DECODE_STAGES,
+             $sformatf("%0d reads taken before AR was held, expected %0d", entries,
+                       SIDE_QUEUE + DECODE_STAGES));
     env.cycles(200);
     foreach (parked[i])
       tb_check(tlp_cycle(1 + i % 3, parked[i]) < 0, $sformatf("parked read %0d sent while ID 5 was owed", i));
