@@ -96,14 +96,23 @@ elab:
 # ----------------------------------------------------------------------------
 FLOW_HOME  ?= /opt/orfs/flow
 SYN_BUILD  := $(abspath $(BUILD))/syn
+SYN_UNITS  ?= trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_regs trv_top
+SYN_FLOW   := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+              WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS)
 
+# Every unit is run even when an earlier one fails, and report.sh then
+# fails on the unit whose figures are missing.
 synth:
 	mkdir -p $(SYN_BUILD)
-	cd $(SYN_BUILD) && TMPDIR=/tmp TRV_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS) synth
-	cd $(SYN_BUILD) && TMPDIR=/tmp TRV_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS) floorplan
-	bash syn/report.sh $(SYN_BUILD)
+	cd $(SYN_BUILD) && for unit in $(SYN_UNITS); do \
+	  rm -f reports/asap7/$$unit/base/synth_timing.txt; \
+	  start=$$(date +%s); \
+	  $(SYN_FLOW) TRV_UNIT=$$unit synth > $$unit.synth.log 2>&1 && \
+	  $(SYN_FLOW) TRV_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	    RUN_LOG_NAME_STEM=sta > $$unit.sta.log 2>&1; \
+	  echo "synth: $$unit exit $$? after $$(( $$(date +%s) - start )) s"; \
+	done
+	bash syn/report.sh $(SYN_BUILD) $(SYN_UNITS)
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate test bugs applied to copies of the RTL)

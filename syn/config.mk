@@ -1,13 +1,15 @@
 # ============================================================================
-# config.mk : OpenROAD flow configuration for trv_top on ASAP7
+# config.mk : OpenROAD flow configuration for ASAP7
 # ============================================================================
 
+# TRV_UNIT picks the top module, so each unit gets its own flow folder
+TRV_UNIT                   ?= trv_top
 export PLATFORM             = asap7
-export DESIGN_NAME          = trv_top
-export DESIGN_NICKNAME      = trv_top
+export DESIGN_NAME          = $(TRV_UNIT)
+export DESIGN_NICKNAME      = $(TRV_UNIT)
 
 # Sources
-export TRV_ROOT            ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export TRV_ROOT            ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 export VERILOG_FILES        = $(shell sed -n 's|^\$${TRV_RTL}|$(TRV_ROOT)/rtl|p' $(TRV_ROOT)/rtl/trv_top.f)
 export VERILOG_INCLUDE_DIRS = $(TRV_ROOT)/rtl
 export VERILOG_DEFINES      = -DTRV_ASAP7_MACROS
@@ -18,6 +20,10 @@ export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE       =
 export SYNTH_MEMORY_MAX_BITS = 4096
+
+# trv_top keeps its unit hierarchy, because a flat top does not map in ABC
+# within hours
+export SYNTH_HIERARCHICAL   = $(if $(filter trv_top,$(TRV_UNIT)),1,0)
 
 # Register file macros behind trv_ram_1r1w
 export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
