@@ -53,6 +53,7 @@ for unit in "$@"; do
   printf '%-10s %8s %10s %10s  %s\n' "$unit" "$cells" "$setup" "$hold" "$worst"
   awk '
     $1 == "path" { printf "%-10s %8s %10s %10s    depth %2d  %s -> %s\n", "", "", $2, "", $3, $4, $5 }
+    $1 == "internal" { printf "%-10s %8s %10s %10s    depth %2d  %s -> %s (register to register)\n", "", "", $2, "", $3, $4, $5 }
     $1 == "through" { printf "%-10s %8s %10s %10s    depth %2d  %s -> %s (port to port)\n", "", "", $2, "", $3, $4, $5 }
   ' "$timing"
 done

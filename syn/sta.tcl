@@ -74,15 +74,22 @@ foreach path_end $setup_ends {
   }
 }
 
+proc put_path { output label path_ends } {
+  foreach path_end $path_ends {
+    puts $output [format "%s %.1f %d %s %s" $label [get_property $path_end slack] \
+      [logic_depth $path_end] [pin_name [get_property $path_end startpoint]] \
+      [pin_name [get_property $path_end endpoint]]]
+  }
+}
+
+# Register to register, free of the port delays
+put_path $output internal [find_timing_paths -path_delay max -corner WC \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 1]
+
 # A combinational path from an input port to an output port shows an
 # unregistered unit boundary
-set through_ends [find_timing_paths -path_delay max -corner WC \
+put_path $output through [find_timing_paths -path_delay max -corner WC \
   -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 1]
-foreach path_end $through_ends {
-  puts $output [format "through %.1f %d %s %s" [get_property $path_end slack] \
-    [logic_depth $path_end] [pin_name [get_property $path_end startpoint]] \
-    [pin_name [get_property $path_end endpoint]]]
-}
 
 # ----------------------------------------------------------------------------
 # Hold at BC
