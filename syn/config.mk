@@ -23,7 +23,8 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 
 # trv_top keeps its unit hierarchy, because a flat top does not map in ABC
 # within hours
-export SYNTH_HIERARCHICAL   = $(if $(filter trv_top,$(TRV_UNIT)),1,0)
+TRV_HIER                   ?= $(if $(filter trv_top,$(TRV_UNIT)),1,0)
+export SYNTH_HIERARCHICAL   = $(TRV_HIER)
 
 # Register file macros behind trv_ram_1r1w
 export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
