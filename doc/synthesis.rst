@@ -233,7 +233,8 @@ The hierarchical ``trv_top`` run did not finish. Slang gives every instance
 its own module, so ABC maps each per-port instance separately, and after 90
 minutes on the shared machine 65 modules had been mapped (trv_dmar, trv_dmaw,
 trv_fc and trv_obreq), with most of trv_ord, trv_regs and trv_tlrx still to
-come. The paths that cross units are therefore not yet timed. Floorplan,
-placement and routing were not run, so no figure includes wire delay,
-buffering or a clock tree.
+come. The paths that cross units are therefore not yet timed. A
+hierarchical run of trv_ord at the newer commit was stopped unfinished for
+the same reason. Floorplan, placement and routing were not run, so no figure
+includes wire delay, buffering or a clock tree.
 
