@@ -115,7 +115,7 @@ Unit       In         Cells    Macros  Setup    Hold     Synthesis   RTL
            trv_top                     WC (ps)  BC (ps)  time (min)
 =========  =========  =======  ======  =======  =======  ==========  =======
 trv_tlrx   4          27529    8       443.8    -51.9    5.5         315d148
-trv_ord    1          390473   88      none     none     66          7dda00a
+trv_ord    1          390473   88      106.8    -50.0    66          7dda00a
 trv_dmaw   1          72481    0       582.6    0.9      14          7dda00a
 trv_dmar   1          265869   82      503.4    -42.5    31          7dda00a
 trv_obreq  1          159637   40      47.5     -50.0    41          7dda00a
@@ -124,9 +124,10 @@ trv_ctn    4          87       0       781.2    0.5      0.6         315d148
 trv_regs   1          22472    0       570.2    -2.1     3.8         7dda00a
 =========  =========  =======  ======  =======  =======  ==========  =======
 
-The timing run of trv_ord had not ended when these results were written, so
-it has no slack. No other unit has a setup path that fails at 425 MHz. trv_obreq passes by only
-47.5 ps, on a path from its release input to its timeout trigger output. The negative hold slacks are
+No unit has a setup path that fails at 425 MHz. trv_obreq passes by only
+47.5 ps, on a path from its release input to its timeout trigger output,
+and trv_ord by 106.8 ps, on a path from ``txr_port`` to ``txr_ready`` (the
+outbound request stream of trv_obreq entering a transmit queue). The negative hold slacks are
 register-to-macro and register-to-register paths of one or two cells, which
 are fixed after clock tree synthesis (see section 2).
 
@@ -146,6 +147,10 @@ trv_tlrx   443.8       12     tag_gen[23]                       s_rx_ready
            444.8       11     tag_gen[58]                       cpl_wr_valid
            447.8       12     pb_peer_rd_line[0]                pb_peer_rd_next[6]
            1248.5      21     u_decode.tlp_tag[0]/Q             cpl_wr_data[505]/D
+trv_ord    106.8       18     txr_port[1]                       txr_ready
+           195.0       20     rst_n                             rel_desc[100]
+           238.2       14     rst_n                             intx_valid[0]
+           561.3       23     _658995_/Q                        g_port[1].u_tx.eng_line_reg[3]/D
 trv_dmaw   582.6       8      rst_n                             dw_free_valid[1]
            616.1       7      rst_n                             dw_free_pd[10]
            616.3       7      rst_n                             dw_free_head[10]
