@@ -124,12 +124,12 @@ trv_ctn    4          87       0       781.2    0.5      0.6         315d148
 trv_regs   1          22472    0       570.2    -2.1     3.8         7dda00a
 =========  =========  =======  ======  =======  =======  ==========  =======
 
-No unit has a setup path that fails at 425 MHz. trv_obreq passes by only
-47.5 ps, on a path from its release input to its timeout trigger output,
-and trv_ord by 106.8 ps, on a path from ``txr_port`` to ``txr_ready`` (the
-outbound request stream of trv_obreq entering a transmit queue). The negative hold slacks are
-register-to-macro and register-to-register paths of one or two cells, which
-are fixed after clock tree synthesis (see section 2).
+No unit has a setup path that fails at 425 MHz. trv_obreq passes by only 47.5
+ps, on a path from its release input to its timeout trigger output, and
+trv_ord by 106.8 ps, on a path from ``txr_port`` to ``txr_ready`` (the
+outbound request stream of trv_obreq entering a transmit queue). The negative
+hold slacks are register-to-macro and register-to-register paths of one or
+two cells, which are fixed after clock tree synthesis (see section 2).
 
 5 Worst paths
 =============
