@@ -47,12 +47,11 @@ The findings of the first review are given in the following table.
      - One disposal event per posted TLP, lines from a free list, credits
        returned at disposal.
      - ``ib_write`` (W busy figures) and ``main_mix`` (the DLL model checks
-       every TLP against the credits granted). ``np_malformed_credits``
-       sends malformed non-posted TLPs beyond the advertised credits on a
-       port that stays up. It fails at the first of them, when the
-       non-posted queue head of that port misses its progress bound in
-       ``trv_ord_fv_chk``. The long run that checks the
-       credit totals with dropped posted TLPs is not yet written.
+       every TLP against the credits granted), ``np_malformed_credits``
+       (malformed non-posted TLPs beyond the advertised credits on a port
+       that stays up, every credit returned), ``trv_tlrx_tb`` (credit
+       return of dropped TLPs). The long run that checks the credit totals
+       with dropped posted TLPs is not yet written.
    * - 4
      - Payload stored behind its header needs five buffer reads for four W
        beats, so W is capped at 0.80.
@@ -123,8 +122,7 @@ The findings of the first review are given in the following table.
      - high
      - 64 R beats and 64 pool lines per port reserved at issue, flush
        answers first on R and B, held IDs wait for other ports.
-     - ``ctn_target`` (32 reads with shared IDs answered in 96 cycles; the
-       test fails on the 3-cycle transmit figure, see the known issues),
+     - ``ctn_target`` (32 reads with shared IDs answered in 96 cycles),
        ``trv_obreq_chk`` reservation assertions
    * - 13
      - Reorder slots tied to aligned blocks halve the read rate for
@@ -174,10 +172,10 @@ following table.
        and configuration writes that must wait are parked.
      - ``r3_hung_port_ids`` (doorbells of the hung ID and of others leave
        with the latency of the same traffic without the hung port, and only
-       the B of the hung ID waits for its timeout). ``r3_side_queue_full``
-       fails, because the read address channel takes 6 parked reads before
-       it is held, against a side queue of 4. With 3 parked, a read of
-       another ID passes them.
+       the B of the hung ID waits for its timeout), ``r3_side_queue_full``
+       (the read address channel is held only once the side queue and the
+       two decode stages are full, and with one entry free a read of
+       another ID passes the parked ones), ``trv_obreq_tb``
    * - R4
      - An INTx message released after the trigger sets a level that no
        drive will clear.
