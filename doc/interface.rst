@@ -427,11 +427,12 @@ Responses with one AXI ID return in request order (R per ARID, B per AWID),
 and responses with different IDs may return in any order. This holds for the
 TLPs as well. Two requests with different IDs to one address, even two
 identical configuration reads, can be sent to the port in either order, and
-each is answered from the completion of its own TLP. The order is free. For each ID and
-channel the block knows where the responses still owed will come from: a
-port, the local answers, or on the write channel the posted write answers.
-A request from another source than its ID's owed responses, or whose ID
-already has a parked request, must wait. Its outcome is given in the
+each is answered from the completion of its own TLP. The order is free.
+
+For each ID and channel the block knows where the responses still owed will
+come from: a port, the local answers, or on the write channel the posted
+write answers. A request from another source than its ID's owed responses,
+or whose ID already has a parked request, must wait. Its outcome is given in the
 following table.
 
 ==================================================== ==========================================
@@ -448,9 +449,9 @@ Root port header access, or a write answered locally Waits at the head of its ad
 Each side queue holds 4 requests. Consecutive held posted writes of one ID
 share one entry, up to 63 B responses. Requests of other IDs pass the
 parked ones. Only a request that must wait while its side queue is full
-holds its address channel. Two further reads are taken into the decode
-stages behind a full read side queue, so the read address channel is held
-from the seventh read that must wait. At most 32 posted writes wait for their B
+holds its address channel. Two further reads are taken into the decoder
+behind a full read side queue, so the read address channel is held from the
+seventh read that must wait. At most 32 posted writes wait for their B
 responses, and a further posted write waits at the head of the write
 address channel.
 

@@ -352,7 +352,7 @@ The submodules are listed in the following table.
 Module             Job
 ================== ==============================================================
 trv_obreq_decode   Two-stage decode of AR and AW against ECAM and the windows,
-                   followed in trv_obreq by a decoded request queue (4 entries)
+                   followed in trv_obreq by a decoded request queue (2 entries)
 trv_obreq_rdissue  Read admission, tag request, MRd and CfgRd headers, local
                    answers
 trv_obreq_rdpark   Read side queue (4 decoded requests)
@@ -370,14 +370,16 @@ trv_obreq_rresp    R channel, flush answers first
 trv_obreq_bresp    B channel, flush answers first
 ================== ==============================================================
 
-Each decoder is followed by a queue of decoded requests, which an issue
-stage reads ahead of the decoder output when it is not empty. A decoder
-takes a new request only while the queue count plus two (the requests the
-decoder may already hold) is below 4. Its second stage therefore leaves in
-the next cycle whatever the issue stage does, and ``quiesce_ob`` rises at
-most two cycles after ``commit_pending``, even when a read waits for a tag
-or for a completion that trv_tlrx holds back during the commit. The queue
-is bypassed when empty, so it adds no cycle to the MMIO latency.
+Each decoder is followed by a queue of decoded requests, which the issue
+stage reads ahead of the decoder output when it is not empty. The second
+decode stage never waits, because a request that the issue stage does not
+take moves into the queue. The requests held by the two decode stages and
+the queue together are limited to two, so the address channel is held
+exactly as if the decoder stalled, and the queue always has room. While
+``commit_pending`` is high the decoders take nothing new, and ``quiesce_ob``
+rises at most two cycles after ``commit_pending`` even when a read waits
+for a tag or for a completion that trv_tlrx holds back during the commit.
+The queue is bypassed when empty, so it adds no cycle to the MMIO latency.
 
 Each channel keeps, for each of the 256 AXI IDs, a count of responses owed
 and their destination. A read port, the local answer queue

@@ -202,29 +202,46 @@ module trv_obreq #(
   // ==========================================================================
   // Decoded request queues
   // ==========================================================================
-  // A decoder takes a request only while its queue has room for the two it
-  // may already hold, so its output never waits. A commit then finds both
-  // decoders empty two cycles after it is requested, even when the issue
-  // side waits for completions that the receive path holds back until the
-  // commit is done.
-  localparam [3:0] QUEUE_SLOTS = 4'd4;
-
+  // A decoded request that the issue side does not take moves on into a
+  // small queue, so the decoders empty within two cycles of commit_pending
+  // even while the issue side waits for completions that the receive path
+  // holds back until the commit is done. The requests taken are counted over
+  // the decoder and its queue together and limited to two, as before.
+  reg                      ar_stage1_reg;
+  reg                      aw_stage1_reg;
+  wire [              2:0] ar_held;
+  wire [              2:0] aw_held;
+  wire [              2:0] ar_limit;
+  wire [              2:0] aw_limit;
   wire                     ar_queued_valid;
   wire [`TRV_OB_CMD_W-1:0] ar_queued;
-  wire [              2:0] ar_queued_count;
+  wire [              1:0] ar_queued_count;
   wire                     aw_queued_valid;
   wire [`TRV_OB_CMD_W-1:0] aw_queued;
-  wire [              2:0] aw_queued_count;
+  wire [              1:0] aw_queued_count;
   // verilator lint_off UNUSEDSIGNAL
-  // The hold keeps both queues from ever being offered a push while full
+  // The limit keeps both queues from ever being offered a push while full
   wire                     ar_queue_ready;
   wire                     aw_queue_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ar_hold = commit_pending ||
-      (({1'b0, ar_queued_count} + {2'b00, ar_busy, 1'b0}) >= QUEUE_SLOTS);
-  assign aw_hold = commit_pending ||
-      (({1'b0, aw_queued_count} + {2'b00, aw_busy, 1'b0}) >= QUEUE_SLOTS);
+  // Mirrors of the first decode stage, which holds a request for one cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_stage1_reg <= 1'b0;
+      aw_stage1_reg <= 1'b0;
+    end else begin
+      ar_stage1_reg <= s_axi_arvalid && s_axi_arready;
+      aw_stage1_reg <= s_axi_awvalid && s_axi_awready;
+    end
+  end
+
+  assign ar_held = {1'b0, ar_queued_count} + {2'b00, ar_stage1_reg} + {2'b00, ar_decoded_valid};
+  assign aw_held = {1'b0, aw_queued_count} + {2'b00, aw_stage1_reg} + {2'b00, aw_decoded_valid};
+  assign ar_limit = 3'd2 + {2'b00, ar_cmd_valid && ar_cmd_ready};
+  assign aw_limit = 3'd2 + {2'b00, aw_cmd_valid && aw_cmd_ready};
+  assign ar_hold = commit_pending || (ar_held >= ar_limit);
+  assign aw_hold = commit_pending || (aw_held >= aw_limit);
 
   // The head of a queue goes first, a decoded request bypasses an empty one
   assign ar_cmd_valid = ar_queued_valid || ar_decoded_valid;
@@ -234,9 +251,9 @@ module trv_obreq #(
 
   trv_fifo #(
       .WIDTH  (`TRV_OB_CMD_W),
-      .DEPTH  (4),
-      .ADDR_W (2),
-      .COUNT_W(3)
+      .DEPTH  (2),
+      .ADDR_W (1),
+      .COUNT_W(2)
   ) u_ar_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -251,9 +268,9 @@ module trv_obreq #(
 
   trv_fifo #(
       .WIDTH  (`TRV_OB_CMD_W),
-      .DEPTH  (4),
-      .ADDR_W (2),
-      .COUNT_W(3)
+      .DEPTH  (2),
+      .ADDR_W (1),
+      .COUNT_W(2)
   ) u_aw_queue (
       .clk      (clk),
       .rst_n    (rst_n),
