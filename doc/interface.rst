@@ -424,11 +424,15 @@ The requests in the following list are answered locally with no TLP:
 ------------------
 
 Responses with one AXI ID return in request order (R per ARID, B per AWID),
-and responses with different IDs may return in any order. For each ID and
-channel the block knows where the responses still owed will come from: a
-port, the local answers, or on the write channel the posted write answers.
-A request from another source than its ID's owed responses, or whose ID
-already has a parked request, must wait. Its outcome is given in the
+and responses with different IDs may return in any order. This holds for the
+TLPs as well. Two requests with different IDs to one address, even two
+identical configuration reads, can be sent to the port in either order, and
+each is answered from the completion of its own TLP. The order is free.
+
+For each ID and channel the block knows where the responses still owed will
+come from: a port, the local answers, or on the write channel the posted
+write answers. A request from another source than its ID's owed responses,
+or whose ID already has a parked request, must wait. Its outcome is given in the
 following table.
 
 ==================================================== ==========================================
@@ -445,9 +449,9 @@ Root port header access, or a write answered locally Waits at the head of its ad
 Each side queue holds 4 requests. Consecutive held posted writes of one ID
 share one entry, up to 63 B responses. Requests of other IDs pass the
 parked ones. Only a request that must wait while its side queue is full
-holds its address channel. Two further reads are taken into the decode
-stages behind a full read side queue, so the read address channel is held
-from the seventh read that must wait. At most 32 posted writes wait for their B
+holds its address channel. Two further reads are taken into the decoder
+behind a full read side queue, so the read address channel is held from the
+seventh read that must wait. At most 32 posted writes wait for their B
 responses, and a further posted write waits at the head of the write
 address channel.
 
@@ -568,8 +572,11 @@ shadow copy only. A commit of a port copies its whole shadow set to the
 active set at one clock edge, at a point where no routing decision is part
 way through, so every TLP and every s_axi request is routed entirely under
 the old or entirely under the new set. Requests routed before the commit
-keep their routing. The commit completes within a few cycles of the write to
-COMMIT while traffic runs, and COMMIT reads back the ports still pending.
+keep their routing. While a commit is pending no s_axi request is accepted
+(``s_axi_arready`` and ``s_axi_awready`` are low), whatever the ports are
+doing. The active set changes at the end of the second cycle after the one
+in which the APB write to COMMIT completes, or earlier, and COMMIT reads back
+the ports still pending.
 
 12.2 Register map
 -----------------
