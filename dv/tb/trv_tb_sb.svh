@@ -49,6 +49,7 @@ class trv_ob_read;
   trv_tlp      sent;
   int          cpl_count;
   int          cpl_sent;
+  longint      posted_b_cycle;
 endclass
 
 class trv_scoreboard;
@@ -74,6 +75,7 @@ class trv_scoreboard;
   trv_ob_read    obr_wait[PORTS][$];
   trv_ob_read    obr_tag[PORTS][32];
   trv_ob_read    np_seen[PORTS][$];
+  trv_ob_read    obr_open[$];
   trv_cpu_req    cpu_open[$];
 
   // Endpoint behind each port
@@ -546,14 +548,21 @@ class trv_scoreboard;
 
     // A posted TLP whose B was seen before this request's address must lead
     foreach (obw_wait[port][i]) begin
-      if (obw_wait[port][i].req.resp_cycle != 0 &&
-          obw_wait[port][i].req.resp_cycle < read.req.addr_cycle)
-        tb_error($sformatf("port %0d request passed a posted write answered at cycle %0d", port,
-                           obw_wait[port][i].req.resp_cycle));
+      longint answered;
+      answered = obw_wait[port][i].req.resp_cycle;
+      if (answered != 0 && (read.posted_b_cycle == 0 || answered < read.posted_b_cycle))
+        read.posted_b_cycle = answered;
     end
+    check_posted_lead(port, read);
 
     if (auto_respond[port]) respond(port, read);
     else np_seen[port].push_back(read);
+  endfunction
+
+  function void check_posted_lead(int port, trv_ob_read read);
+    if (read.posted_b_cycle != 0 && read.posted_b_cycle < read.req.addr_cycle)
+      tb_error($sformatf("port %0d request passed a posted write answered at cycle %0d", port,
+                         read.posted_b_cycle));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -759,6 +768,7 @@ class trv_scoreboard;
           read.expected = is_cfg ? model.config_request(port, kind, req) :
               model.read_request(port, req);
           obr_wait[port].push_back(read);
+          obr_open.push_back(read);
           req.exp_known = 0;
           req.note = is_cfg ? "configuration request" : "memory read";
         end
@@ -778,6 +788,7 @@ class trv_scoreboard;
         break;
       end
     end
+    claim_twin_request(req);
     if (answered_either(req)) return;
     if (!req.exp_known) begin
       tb_error($sformatf("%s answered before its TLP was seen", name));
@@ -820,6 +831,79 @@ class trv_scoreboard;
     end
   endfunction
 
+  // Two open reads with equal headers and different IDs may send their TLPs in
+  // either order, so the TLP credited to the older one changes owner when the
+  // read without a TLP is answered first.
+  function void claim_twin_request(trv_cpu_req req);
+    trv_ob_read own;
+    trv_ob_read twin;
+    trv_cpu_req other;
+    int index;
+    int slot;
+    index = -1;
+    foreach (obr_open[i]) begin
+      if (obr_open[i].req == req) begin
+        index = i;
+        break;
+      end
+    end
+    if (index < 0) return;
+    own = obr_open[index];
+    obr_open.delete(index);
+    if (own.sent != null || req.exp_known) return;
+
+    foreach (obr_open[i]) begin
+      trv_ob_read candidate;
+      candidate = obr_open[i];
+      if (candidate.port != own.port || candidate.sent == null || candidate.req.done ||
+          candidate.req.id == req.id || candidate.req.write != req.write)
+        continue;
+      if (compare_dws(candidate.expected.pack(), own.expected.pack(), 1, 32'h0000_FF00) != "")
+        continue;
+      twin = candidate;
+      slot = i;
+      break;
+    end
+    if (twin == null) return;
+    if (trace)
+      $display("[%0d] s_axi id %02x takes the TLP credited to id %02x", cycle, req.id, twin.req.id);
+
+    // Requests trade places, expectations follow their TLP
+    other = twin.req;
+    twin.req = req;
+    own.req = other;
+    obr_open[slot] = own;
+    swap_expectations(req, other);
+    check_posted_lead(twin.port, twin);
+  endfunction
+
+  function void swap_expectations(trv_cpu_req first, trv_cpu_req second);
+    bit known;
+    bit [1:0] resp;
+    bit [7:0] bytes[bit [63:0]];
+    bit ones;
+    int port;
+    trv_tlp cpl;
+    known = first.exp_known;
+    resp = first.exp_resp;
+    bytes = first.exp_bytes;
+    ones = first.exp_all_ones;
+    port = first.port;
+    cpl = first.last_cpl;
+    first.exp_known = second.exp_known;
+    first.exp_resp = second.exp_resp;
+    first.exp_bytes = second.exp_bytes;
+    first.exp_all_ones = second.exp_all_ones;
+    first.port = second.port;
+    first.last_cpl = second.last_cpl;
+    second.exp_known = known;
+    second.exp_resp = resp;
+    second.exp_bytes = bytes;
+    second.exp_all_ones = ones;
+    second.port = port;
+    second.last_cpl = cpl;
+  endfunction
+
   // The error response is accepted in place of the normal answer
   function bit answered_either(trv_cpu_req req);
     int index;
@@ -842,13 +926,44 @@ class trv_scoreboard;
     either_req.delete(index);
     either_resp.delete(index);
     either_ones.delete(index);
-    if (req.write || !ones) return 1;
-    for (bit [63:0] a = req.span_start(); a < req.span_end(); a++) begin
-      int beat;
-      beat = int'((a >> 6) - (req.span_start() >> 6));
-      if (beat >= req.rdata.size() || req.rdata[beat][8*int'(a[5:0])+:8] != 8'hFF) return 0;
+    if (!req.write && ones) begin
+      for (bit [63:0] a = req.span_start(); a < req.span_end(); a++) begin
+        int beat;
+        beat = int'((a >> 6) - (req.span_start() >> 6));
+        if (beat >= req.rdata.size() || req.rdata[beat][8*int'(a[5:0])+:8] != 8'hFF) return 0;
+      end
     end
+    drop_unsent(req);
     return 1;
+  endfunction
+
+  // A request answered with the error response sends no TLP after it
+  function void drop_unsent(trv_cpu_req req);
+    foreach (obr_wait[p]) begin
+      for (int i = obr_wait[p].size() - 1; i >= 0; i--)
+        if (obr_wait[p][i].req == req && obr_wait[p][i].sent == null) obr_wait[p].delete(i);
+      for (int i = obw_wait[p].size() - 1; i >= 0; i--)
+        if (obw_wait[p][i].req == req && obw_wait[p][i].tlps == 0) obw_wait[p].delete(i);
+    end
+  endfunction
+
+  // A request dropped from every expectation, to be registered again
+  function void forget_request(trv_cpu_req req);
+    foreach (cpu_open[i]) begin
+      if (cpu_open[i] == req) begin
+        cpu_open.delete(i);
+        break;
+      end
+    end
+    for (int i = obr_open.size() - 1; i >= 0; i--)
+      if (obr_open[i].req == req) obr_open.delete(i);
+    for (int i = either_req.size() - 1; i >= 0; i--) begin
+      if (either_req[i] == req) begin
+        either_req.delete(i);
+        either_resp.delete(i);
+        either_ones.delete(i);
+      end
+    end
   endfunction
 
   // An INTx level changes only after the writes before its message

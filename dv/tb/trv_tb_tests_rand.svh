@@ -20,6 +20,7 @@ class trv_tests_rand;
   longint       t_low;
   longint       t_high;
   trv_cpu_req   owed[$];
+  trv_cpu_req   late[$];
 
   localparam int RANDOM_TIMEOUT = 40000;
   localparam int RANDOM_STALL   = 1000;
@@ -310,20 +311,22 @@ class trv_tests_rand;
     env.cycles(100);
     env.sb.contain_port(victim, t_low, t_high);
     forget_rest(victim);
+    settle_late();
 
     // Every request the port owed answered exactly once
     waited = 0;
-    while (open_requests(victim) > 0 && waited < 20000) begin
+    while (owed_open() > 0 && waited < 20000) begin
       env.cycles(8);
       waited += 8;
     end
-    tb_check(open_requests(victim) == 0,
-             $sformatf("port %0d still owes %0d s_axi requests", victim, open_requests(victim)));
+    tb_check(owed_open() == 0,
+             $sformatf("port %0d still owes %0d s_axi requests", victim, owed_open()));
     foreach (owed[i]) tb_check(owed[i].done, $sformatf("port %0d request %0d never answered", victim, i));
 
     // Release and resume
     restore_link(victim);
     ctn.release_port(victim);
+    register_late();
     env.sb.auto_respond[victim] = 1;
     env.sb.intx_cleared[victim] = 0;
     paused[victim] = 0;
@@ -421,6 +424,7 @@ class trv_tests_rand;
   // answered, may be answered either way. The rest owe the error response.
   function void owe();
     owed.delete();
+    late.delete();
     foreach (env.sb.cpu_open[i]) begin
       trv_cpu_req req;
       trv_decode_e decoded;
@@ -431,6 +435,18 @@ class trv_tests_rand;
       if (decoded == DEC_ROOT_HEADER && target == victim && !req.write && req.addr[11:2] == 10'h14)
         req.exp_bytes.delete({16'd0, req.addr[47:2], 2'b11});
       if (req.done || target != victim || decoded == DEC_ROOT_HEADER || decoded == DEC_LOCAL) continue;
+
+      // Still queued in the CPU model, so its address may arrive in the
+      // trigger window, while contained, or after the release
+      if (req.addr_cycle == 0) begin
+        late.push_back(req);
+        if (req.write && decoded == DEC_MEM) begin
+          env.sb.either_req.push_back(req);
+          env.sb.either_resp.push_back(env.model.error_resp(victim));
+          env.sb.either_ones.push_back(0);
+        end
+        continue;
+      end
       owed.push_back(req);
       waiting = 0;
       foreach (env.sb.obr_wait[victim][k]) waiting |= env.sb.obr_wait[victim][k].req == req;
@@ -444,6 +460,78 @@ class trv_tests_rand;
     env.sb.intx_cleared[victim] = 1;
     env.sb.auto_respond[victim] = 0;
     ctn.owe_error(victim);
+  endfunction
+
+  function int owed_open();
+    int count;
+    count = 0;
+    foreach (owed[i]) if (!owed[i].done) count++;
+    return count;
+  endfunction
+
+  // A memory write whose address came after cycle 3 of the trigger, or has
+  // not come yet, sends no TLP and takes the error response.
+  function void settle_late();
+    bit [1:0] error;
+    error = env.model.error_resp(victim);
+    foreach (late[i]) begin
+      trv_cpu_req req;
+      int target;
+      req = late[i];
+      if (!req.write || env.model.decode(req.addr, target) != DEC_MEM) continue;
+      if (req.addr_cycle != 0 && req.addr_cycle < t_high + 3) continue;
+      if (req.done) begin
+        tb_check(req.resp == error,
+                 $sformatf("port %0d write at %h accepted at cycle %0d answered %0d, expected %0d",
+                           victim, req.addr, req.addr_cycle, req.resp, error));
+        continue;
+      end
+      for (int k = env.sb.either_req.size() - 1; k >= 0; k--) begin
+        if (env.sb.either_req[k] == req) begin
+          env.sb.either_req.delete(k);
+          env.sb.either_resp.delete(k);
+          env.sb.either_ones.delete(k);
+        end
+      end
+      req.exp_resp = error;
+      req.note = "port not running";
+    end
+  endfunction
+
+  // Requests still unanswered at the release reach a running port. One that
+  // was accepted before may still be parked behind its ID and leave after the
+  // release, or may have left earlier and takes the error response.
+  function void register_late();
+    int count;
+    count = 0;
+    foreach (late[i]) begin
+      trv_cpu_req req;
+      trv_decode_e decoded;
+      int target;
+      bit parked;
+      req = late[i];
+      if (req.done) continue;
+      count++;
+      decoded = env.model.decode(req.addr, target);
+      parked = req.addr_cycle != 0;
+      env.sb.forget_request(req);
+      req.exp_known = 0;
+      req.exp_resp = `TRV_AXI_RESP_OKAY;
+      req.exp_bytes.delete();
+      req.exp_all_ones = 0;
+      req.last_cpl = null;
+      req.port = 0;
+      env.sb.cpu_request(req);
+      if (!parked) continue;
+      env.sb.either_req.push_back(req);
+      env.sb.either_resp.push_back((decoded == DEC_MEM) ? env.model.error_resp(victim) :
+                                   `TRV_AXI_RESP_OKAY);
+      env.sb.either_ones.push_back((decoded == DEC_MEM) ? env.model.active[victim].err_mode :
+                                   !req.write);
+    end
+    $display("ctn_random: %0d of %0d queued requests reach port %0d after its release", count,
+             late.size(), victim);
+    late.delete();
   endfunction
 
   // Writes of the port received before the latest possible cutoff and not
@@ -477,13 +565,6 @@ class trv_tests_rand;
     decoded = env.model.decode(req.addr, target);
     if (decoded == DEC_ROOT_HEADER || decoded == DEC_LOCAL) return -1;
     return target;
-  endfunction
-
-  function int open_requests(int port);
-    int count;
-    count = 0;
-    foreach (env.sb.cpu_open[i]) if (request_port(env.sb.cpu_open[i]) == port) count++;
-    return count;
   endfunction
 
   // Link partner as at bring-up, with no credit return left over
