@@ -317,16 +317,106 @@ MPS 512, RCB 128                aligned   91.3   91.6   94.4   93.6
 MPS 512, RCB 128                unaligned 81.6   82.1   83.6   84.1
 =============================== ========= ====== ====== ====== ======
 
-The remaining loss at MPS 512 and with unaligned reads comes from the slot
-and line budget and from the R channel. A 512-byte read holds its slot for
-about 500 cycles (400 cycles of latency, up to 60 of jitter, R channel
-queueing and the wait behind earlier reads of its port), so four ports at MPS
-512 need about 57 of the 64 slots of a master at 90 % of link rate, and the
-slot pool of a master is empty for about 40 % of the phase. An unaligned
-512-byte read carries nine R beats for one 9-beat CplD at MPS 512, which asks
-1.04 R beats per cycle of each master at 90 % of link rate, more than the
-channel can carry. At MPS 256 the same reads ask 0.94 beats per cycle and
-exhaust the line pool.
+The bound that the architecture sets on the six ``ib_read_rate`` settings is
+given in the following table. Each port reads 512-byte reads at 90 % of its
+link beat slots (0.52 beats per cycle), and a completion's link beats include
+its 3-DW header. Half of the reads of every port go to each master. An
+aligned read carries 8 R beats and holds 8 lines, an unaligned read 9 beats
+and 9 lines, so a master can hold at most 64 aligned or 56 unaligned reads
+(512 lines). The allowed hold is the longest time a read may keep its slot
+and lines at that read rate. Every setting asks less than the one R beat per
+cycle of a master, and every allowed hold is well above the 437 cycles from
+AR to the last R beat, so all six settings can reach 90 % with this
+architecture. A port at MPS 512 then keeps about 19 reads on each master,
+within its 32 slots and 256 lines.
+
+============= ========= ================= ============= ============= =========
+Settings      Reads     Link beats a read R beats a     Reads a cycle Allowed
+                        (ports 0 to 3)    cycle of a    of a master   hold
+                                          master                      (cycles)
+============= ========= ================= ============= ============= =========
+Mix 0         aligned   12, 10, 9, 9      0.84          0.106         607
+Mix 1         aligned   10, 9, 12, 12     0.79          0.098         651
+Mix 2         aligned   9, 12, 10, 10     0.82          0.103         624
+Mix 0         unaligned 12.3, 10.3, 9, 9  0.94          0.104         537
+Mix 1         unaligned 10.3, 9, 12.3,    0.87          0.097         580
+                        12.3
+Mix 2         unaligned 9, 12.3, 10.3,    0.91          0.101         556
+                        10.3
+============= ========= ================= ============= ============= =========
+
+The mixes set MPS and RCB per port as follows: mix 0 is MPS 128, 256, 512,
+512 with RCB 64, 128, 64, 128, mix 1 is MPS 256, 512, 128, 128 with RCB 128,
+64, 128, 64, and mix 2 is MPS 512, 128, 256, 256 with RCB 64, 64, 64, 128.
+The unaligned figures average the start offsets that the tests draw. A read
+that is completed in one completion at MPS 512 takes 9 link beats whether it
+is aligned or not, while smaller MPS values add a header beat for every
+completion.
+
+The measured hold exceeds the allowed hold in mixes 0 and 2 and comes within
+30 cycles of it in mix 1, where port 1 at MPS 512 still misses the target,
+because the shortage comes in bursts. The checker splits the hold
+into the time from AR to the first and the last R beat and the time to the
+return of the slot at the read of its last line. Counts over the 300 reads
+of each port on seed 1 are given in the following table, per master, with
+``rob_crowded`` the cycles in which three or four walkers of the master
+asked for the reorder buffer read port.
+
+============= ========= ======== ======== ========= ======== ======== ===========
+Settings      Reads     R busy   AR to    AR to     Hold     Buffer   Crowded
+                        (%)      first R  last R    (cycles) reads    cycles
+                                 (cycles) (cycles)           (%)      (%)
+============= ========= ======== ======== ========= ======== ======== ===========
+Mix 0         aligned   72.8     430      437       643      73       32
+Mix 1         aligned   72.7     426      434       623      73       24
+Mix 2         aligned   72.8     429      436       633      73       32
+Mix 0         unaligned 80.6     430      438       590      81       23
+Mix 1         unaligned 79.7     428      436       575      80       16
+Mix 2         unaligned 79.6     428      436       588      80       24
+============= ========= ======== ======== ========= ======== ======== ===========
+
+The rates of the six tests on seed 1 are given in the following table, in
+percent of the link beat slots of each port.
+
+============= ========= ====== ====== ====== ======
+Settings      Reads     Port 0 Port 1 Port 2 Port 3
+============= ========= ====== ====== ====== ======
+Mix 0         aligned   100.0  83.4   75.2   74.9
+Mix 1         aligned   90.6   83.4   100.0  100.0
+Mix 2         aligned   82.3   100.0  84.4   84.2
+Mix 0         unaligned 100.0  84.7   75.6   74.3
+Mix 1         unaligned 93.7   84.4   100.0  100.0
+Mix 2         unaligned 71.7   98.3   88.0   84.2
+============= ========= ====== ====== ====== ======
+
+About 140 to 210 cycles of every hold are spent after the last R beat, and
+the ports that miss the target are rarely held by their links (``txc_stall``
+at most 177 of about 6,500 busy cycles). Their formatters wait for lines
+instead. The memory is not the cause, since the first R beat follows the AR
+by 26 to 30 cycles more than the memory latency on average. The cause is the read port of the reorder buffer,
+which gives one line per cycle to the four walkers of its master. Each port
+reads eight 512-byte reads from one master before its addresses cross to the
+other, and ports that share a slow master are slowed together while the
+ports on the other master catch up and join them. For stretches of tens of
+cycles all four walkers of one master then ask for lines. Each gets
+one line in four cycles, while a completion stream at link rate needs 0.58
+lines per cycle and the read port of the other master is idle. Data waits in
+the buffer, slots and lines return late, and issue stops on an empty slot
+pool (aligned) or line pool (unaligned). A port at MPS 512 asks for the most
+reads per cycle, so the round-robin issue arbiter, which is fair per read,
+leaves it furthest short of its rate.
+
+Returning the slot at the last R beat does not help as long as lines are
+reserved at issue and returned as their data leaves, because the line pool
+holds exactly 64 aligned or 56 unaligned reads, so it runs dry at the same
+hold time as the slot pool. Two changes were run on mixes 0 and 2, aligned and
+unaligned, and neither was kept. A park limit of 32 lines for a port held by
+its link brought every port to between 73 and 88 %. An eight-line walker
+buffer moved the rates by up to 8 points either way, and no port below 90 %
+reached it. Reaching the target needs a second read of the reorder buffer
+per cycle on each master (a second bank or copy of the buffer and line
+table, and two returns per cycle into the free list and the issue
+counters). This has not been built or measured.
 
 5 Outbound path
 ===============

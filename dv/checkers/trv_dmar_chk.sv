@@ -495,8 +495,10 @@ module trv_dmar_chk #(
         end
       end
 
-      final begin
-        if (stats_on && busy > 0) begin
+      // Printed when the port goes quiet, since a failing test stops
+      // before final blocks run
+      always_ff @(posedge clk) begin
+        if (rst_n && stats_on && idle[stat_port] && (quiet == 100) && (busy > 0)) begin
           $display("DMAR_STATS port %0d busy %0d beats %0d slots %0.1f lines %0.1f parked %0.1f",
                    stat_port, busy, txc_beats, real'(slots_sum) / real'(busy),
                    real'(lines_sum) / real'(busy), real'(parked_sum) / real'(busy));
@@ -534,6 +536,54 @@ module trv_dmar_chk #(
       longint slots_sum;
       longint lines_sum;
       longint slots_empty;
+      longint ar_cycle[SLOTS];
+      bit first_seen[SLOTS];
+      longint to_first_sum;
+      longint to_last_sum;
+      longint to_free_sum;
+      longint freed;
+      longint rob_reads;
+      longint rob_crowded;
+      logic free_valid;
+      logic [`TRV_AR_SLOT_W-1:0] free_slot;
+      logic [NUM_PORTS-1:0] rob_request;
+
+      // Slot hold from AR to first R beat, last R beat and slot return
+      assign free_valid = (stat_master == 0) ? (u_rob0.a_valid_reg && u_rob0.a_free_reg) :
+          (u_rob1.a_valid_reg && u_rob1.a_free_reg);
+      assign free_slot = (stat_master == 0) ? u_rob0.a_slot_reg : u_rob1.a_slot_reg;
+      assign rob_request = (stat_master == 0) ? u_rob0.rd_req : u_rob1.rd_req;
+
+      always_ff @(posedge clk) begin
+        if (ar_valid[stat_master] && ar_ready[stat_master]) begin
+          ar_cycle[ar_id[stat_master][`TRV_AR_SLOT_W-1:0]] <= cycles;
+          first_seen[ar_id[stat_master][`TRV_AR_SLOT_W-1:0]] <= 1'b0;
+        end
+        if (r_valid[stat_master] && r_ready[stat_master]) begin
+          if (!first_seen[r_id[stat_master][`TRV_AR_SLOT_W-1:0]]) begin
+            first_seen[r_id[stat_master][`TRV_AR_SLOT_W-1:0]] <= 1'b1;
+            to_first_sum <= to_first_sum + cycles - ar_cycle[r_id[stat_master][`TRV_AR_SLOT_W-1:0]];
+          end
+          if (r_last[stat_master]) begin
+            to_last_sum <= to_last_sum + cycles - ar_cycle[r_id[stat_master][`TRV_AR_SLOT_W-1:0]];
+          end
+        end
+        if ((idle != '1) && (all_quiet >= 1000)) begin
+          to_first_sum <= 0;
+          to_last_sum <= 0;
+          to_free_sum <= 0;
+          freed <= 0;
+          rob_reads <= 0;
+          rob_crowded <= 0;
+        end else begin
+          if (free_valid) begin
+            to_free_sum <= to_free_sum + cycles - ar_cycle[free_slot];
+            freed <= freed + 1;
+          end
+          if (rob_request != '0) rob_reads <= rob_reads + 1;
+          if ($countones(rob_request) >= 3) rob_crowded <= rob_crowded + 1;
+        end
+      end
 
       always_ff @(posedge clk) begin
         if ((idle != '1) && (all_quiet >= 1000)) begin
@@ -552,12 +602,18 @@ module trv_dmar_chk #(
         end
       end
 
-      final begin
-        if (stats_on && cycles > 0) begin
+      always_ff @(posedge clk) begin
+        if (rst_n && stats_on && (idle == '1) && (all_quiet == 100) && (cycles > 0)) begin
           $display(
               "DMAR_STATS master %0d cycles %0d r_busy %0.1f slots %0.1f lines %0.1f no_slot %0d",
               stat_master, cycles, 100.0 * real'(r_beats) / real'(cycles),
               real'(slots_sum) / real'(cycles), real'(lines_sum) / real'(cycles), slots_empty);
+          if (freed > 0)
+            $display(
+                "DMAR_STATS master %0d reads %0d ar_to_first %0.1f ar_to_last %0.1f ar_to_free %0.1f rob_reads %0d rob_crowded %0d",
+                stat_master, freed, real'(to_first_sum) / real'(freed),
+                real'(to_last_sum) / real'(freed), real'(to_free_sum) / real'(freed), rob_reads,
+                rob_crowded);
         end
       end
     end
