@@ -35,6 +35,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_ord::budget_of(name);
     if (cycles == 0) cycles = trv_tests_out::budget_of(name);
     if (cycles == 0) cycles = trv_tests_ctn::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_dr::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -43,15 +44,18 @@ class trv_tests;
     trv_tests_out out_tests;
     trv_tests_ctn ctn_tests;
     trv_tests_rand rand_tests;
+    trv_tests_dr dr_tests;
     bit handled;
     rand_tests = new(env);
     ord_tests = new(env);
     out_tests = new(env);
     ctn_tests = new(env);
+    dr_tests = new(env);
     rand_tests.run(name, handled);
     if (!handled) ord_tests.run(name, handled);
     if (!handled) out_tests.run(name, handled);
     if (!handled) ctn_tests.run(name, handled);
+    if (!handled) dr_tests.run(name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
