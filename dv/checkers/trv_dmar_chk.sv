@@ -395,8 +395,9 @@ module trv_dmar_chk #(
   // ==========================================================================
   // Read rate counters
   // ==========================================================================
-  // Printed at the end of the run with +DMAR_STATS. The counts cover the
-  // last busy stretch of each port, restarting after 1000 idle cycles.
+  // Printed with +DMAR_STATS once a port has been idle for 100 cycles, so a
+  // failing test still shows them. The counts cover the busy stretch of each
+  // port, restarting after 1000 idle cycles.
   bit stats_on;
   initial stats_on = $test$plusargs("DMAR_STATS");
 
@@ -495,8 +496,6 @@ module trv_dmar_chk #(
         end
       end
 
-      // Printed when the port goes quiet, since a failing test stops
-      // before final blocks run
       always_ff @(posedge clk) begin
         if (rst_n && stats_on && idle[stat_port] && (quiet == 100) && (busy > 0)) begin
           $display("DMAR_STATS port %0d busy %0d beats %0d slots %0.1f lines %0.1f parked %0.1f",
@@ -556,7 +555,7 @@ module trv_dmar_chk #(
 
       always_ff @(posedge clk) begin
         if (ar_valid[stat_master] && ar_ready[stat_master]) begin
-          ar_cycle[ar_id[stat_master][`TRV_AR_SLOT_W-1:0]] <= cycles;
+          ar_cycle[ar_id[stat_master][`TRV_AR_SLOT_W-1:0]]   <= cycles;
           first_seen[ar_id[stat_master][`TRV_AR_SLOT_W-1:0]] <= 1'b0;
         end
         if (r_valid[stat_master] && r_ready[stat_master]) begin
@@ -575,7 +574,7 @@ module trv_dmar_chk #(
           freed <= 0;
           rob_reads <= 0;
           rob_crowded <= 0;
-        end else begin
+        end else if (stats_on) begin
           if (free_valid) begin
             to_free_sum <= to_free_sum + cycles - ar_cycle[free_slot];
             freed <= freed + 1;
@@ -611,9 +610,14 @@ module trv_dmar_chk #(
           if (freed > 0)
             $display(
                 "DMAR_STATS master %0d reads %0d ar_to_first %0.1f ar_to_last %0.1f ar_to_free %0.1f rob_reads %0d rob_crowded %0d",
-                stat_master, freed, real'(to_first_sum) / real'(freed),
-                real'(to_last_sum) / real'(freed), real'(to_free_sum) / real'(freed), rob_reads,
-                rob_crowded);
+                stat_master,
+                freed,
+                real'(to_first_sum) / real'(freed),
+                real'(to_last_sum) / real'(freed),
+                real'(to_free_sum) / real'(freed),
+                rob_reads,
+                rob_crowded
+            );
         end
       end
     end
