@@ -338,13 +338,14 @@ TLPs                3 from reset, or 2           3 from reset, or 2
 Read engine         free or stalled for ever     free
 Deadlock check      no stuck state               liveness: every TLP finishes
 States              2,259,376                    3,012,582
-Run time            167 s                        222 s
+Run time            128 s                        180 s
 Result              no error                     no error
 ==================  ===========================  =============================
 
 Run times are wall-clock on an 8-core machine that was also running other
 builds and simulations (load average about 20), with the models run one after
-the other. Rumur's verifier uses every core, so a 2-core machine takes
+the other; ``make model`` took 5 min 34 s including the two rumur and gcc
+compiles. Rumur's verifier uses every core, so a 2-core machine takes
 longer, and the pipeline model is the one closest to the five-minute limit
 that ``model.mk`` enforces per model (``MODEL_TIMEOUT``).
 
@@ -405,8 +406,10 @@ Modular release decision is exact            pipe: assertion every cycle
 Cover points confirm that the runs reach the full-ring hold (any TLP, and an
 MSI-window write), a write joining the epoch of a waiting barrier write
 (finding 2), a completion flushed while it waits (finding 5, message model),
-and an IDO barrier released past another stream's earlier write (pipeline
-model). ``make model`` prints their hit counts.
+an IDO barrier released past another stream's earlier write (pipeline
+model), and a write without RO that enters behind a waiting barrier write to
+its own destination and is no barrier itself (both models). ``make model``
+prints their hit counts.
 
 8 What the models leave out
 ===========================

@@ -553,3 +553,9 @@ cover "a write joins the epoch of a waiting barrier write (finding 2)"
 cover "a completion is flushed while waiting (finding 5)"
   exists p: port_t do exists i: idx_t do
     P[p].t[i].st = QUE & P[p].t[i].kind = CPL & P[p].t[i].dead end end;
+
+cover "a write without RO enters behind a waiting barrier write to its destination"
+  exists p: port_t do exists i: idx_t do exists j: idx_t do
+    i < j & P[p].t[i].st = QUE & P[p].t[j].st = REL & is_write(P[p].t[i].kind) &
+    P[p].t[i].bar & !P[p].t[i].ido & P[p].t[j].kind = WR & !P[p].t[j].ro &
+    !P[p].t[j].bar & P[p].t[j].dest = P[p].t[i].dest end end end;

@@ -544,3 +544,9 @@ cover "an IDO barrier released while another stream's write is in an earlier epo
   exists i: idx_t do S.t[i].st = ISS & S.t[i].bar & S.t[i].ido &
     exists j: idx_t do j < i & live(j) & S.t[j].st != DONE & is_write(S.t[j].kind) &
       S.t[j].strm != S.t[i].strm & S.t[j].gep < S.t[i].gbnd end end;
+
+cover "a write without RO enters behind a waiting barrier write to its destination"
+  exists i: idx_t do exists j: idx_t do
+    i < j & live(i) & S.t[i].st = QUE & is_write(S.t[i].kind) & S.t[i].bar & !S.t[i].ido &
+    live(j) & S.t[j].st = QUE & S.t[j].kind = WR & !S.t[j].ro & !S.t[j].bar &
+    S.t[j].dest = S.t[i].dest end end;
