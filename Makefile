@@ -128,15 +128,11 @@ synth:
 # Mutants (deliberate test bugs applied to copies of the RTL)
 # ----------------------------------------------------------------------------
 ALL_UNITS    := trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_regs
-# Units whose own testbench passes; their mutants run in CI
-MUTANT_UNITS ?= trv_ord trv_obreq
+# Units whose mutants run in CI
+MUTANT_UNITS ?= $(ALL_UNITS)
 
 mutants-ci:
-	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
-	  echo "mutants: no unit has passing tests of its own yet, none run"; \
-	else \
-	  BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_UNITS); \
-	fi
+	BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh $(ALL_UNITS)

@@ -67,24 +67,30 @@ if [ ! -s "$out/selected.tsv" ]; then
   exit 1
 fi
 
+# Two compile jobs per copy, so half as many copies as cores
 jobs=$(( $(nproc) / 2 ))
 [ "$jobs" -ge 1 ] || jobs=1
+start=$(date +%s)
 while IFS=$'\t' read -r id file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
 done <"$out/selected.tsv" | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _
 
+# Result table
 killed=0
 survived=0
+printf '%-4s %-10s %-28s %s\n' id unit test result >"$out/results.txt"
 while IFS=$'\t' read -r id file line old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo MISSING)
   if [ "$result" = SURVIVED ] && [ -f "$waived" ] && grep -q "^$id " "$waived"; then
     result=WAIVED
   fi
-  echo "$id $result $file:$line"
+  unit=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
+  printf '%-4s %-10s %-28s %s\n' "$id" "$unit" "$test" "$result" >>"$out/results.txt"
   case $result in
     KILLED | WAIVED) killed=$((killed + 1)) ;;
     *) survived=$((survived + 1)) ;;
   esac
 done <"$out/selected.tsv"
-echo "mutants: $killed killed or waived, $survived not killed"
+cat "$out/results.txt"
+echo "mutants: $killed killed or waived, $survived not killed, $(( $(date +%s) - start )) s wall time"
 [ $survived = 0 ]

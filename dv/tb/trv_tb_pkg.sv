@@ -17,5 +17,6 @@ package trv_tb_pkg;
   `include "trv_tb_tests_ord.svh"
   `include "trv_tb_tests_out.svh"
   `include "trv_tb_tests_ctn.svh"
+  `include "trv_tb_tests_mut.svh"
   `include "trv_tb_tests.svh"
 endpackage

@@ -30,6 +30,7 @@ class trv_tests;
     cycles = trv_tests_ord::budget_of(name);
     if (cycles == 0) cycles = trv_tests_out::budget_of(name);
     if (cycles == 0) cycles = trv_tests_ctn::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_mut::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -44,6 +45,7 @@ class trv_tests;
     ord_tests.run(name, handled);
     if (!handled) out_tests.run(name, handled);
     if (!handled) ctn_tests.run(name, handled);
+    if (!handled) trv_tests_mut::dispatch(env, name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
