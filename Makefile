@@ -131,11 +131,16 @@ ALL_UNITS    := trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_
 # Units whose mutants run in CI
 MUTANT_UNITS ?= $(ALL_UNITS)
 
+# Verilator joins its output into one file per build job by default, so that
+# one mutated line recompiles a whole group. Copies are built ungrouped and
+# only the files holding the mutated logic miss the compiler cache.
+MUTANT_VFLAGS := $(VFLAGS) --output-groups 0
+
 mutants-ci:
-	BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_UNITS)
+	BUILD=$(BUILD) MUTANT_VFLAGS="$(MUTANT_VFLAGS)" bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 mutants:
-	BUILD=$(BUILD) bash dv/mutants/run.sh $(ALL_UNITS)
+	BUILD=$(BUILD) MUTANT_VFLAGS="$(MUTANT_VFLAGS)" bash dv/mutants/run.sh $(ALL_UNITS)
 
 # ----------------------------------------------------------------------------
 # Protocol models

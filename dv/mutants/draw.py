@@ -82,6 +82,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="torrevieja")
     parser.add_argument("--test", default="main_mix:1")
+    parser.add_argument("--kind", choices=["control", "data"], help="draw rows of one class only")
     args = parser.parse_args()
 
     existing = []
@@ -94,6 +95,10 @@ def main():
     keys = [f"{i}" for i in range(len(rows))]
     order = [int(k) for k in shuf(keys, args.seed)]
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    # A row that leaves the table is replaced by one of its own class, to keep the halves
+    if args.kind:
+        want = {"control": 0, "data": 0}
+        want[args.kind] = args.count
     picked = []
     for index in order:
         path, number, kind, op_name, old, new = rows[index]

@@ -15,6 +15,15 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
+# Build one target in a copy, with the copy as the cache base directory
+build_copy() {
+  local dir=$1 jobs=$2
+  shift 2
+  (cd "$dir" && make -s BUILD=build JOBS="$jobs" CCACHE_DIR="$CCACHE_DIR" CCACHE_BASEDIR="$(pwd)" \
+    ${MUTANT_VFLAGS:+"VFLAGS=$MUTANT_VFLAGS"} "$@" >build.log 2>&1)
+}
+export -f build_copy
+
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 out=$7
   local dir="$out/$id"
@@ -37,12 +46,15 @@ run_mutant() {
     pass_line="^TEST $name PASSED"
   fi
   seed=${test##*:}
-  if ! (cd "$dir" && make -s BUILD=build JOBS=2 CCACHE_DIR="$CCACHE_DIR" CCACHE_BASEDIR="$(pwd)" "$target" >build.log 2>&1); then
+  local began=$SECONDS
+  if ! build_copy "$dir" "$copy_jobs" "$target"; then
     echo "NOBUILD" >"$dir/result"
     return
   fi
+  local built=$SECONDS
   local rc=0
   (cd "$dir/build" && timeout 600 "$bin" +TEST="$name" +SEED="$seed" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" >test.log 2>&1) || rc=$?
+  echo "$((built - began)) $((SECONDS - built))" >"$dir/seconds"
   # Only a failure the testbench reports is a kill, its cycle watchdog included.
   # A wall-clock time-out or a run that never started is not.
   if grep -q "$pass_line" "$dir/build/test.log"; then
@@ -68,9 +80,30 @@ if [ ! -s "$out/selected.tsv" ]; then
 fi
 
 # Two compile jobs per copy, so half as many copies as cores
-jobs=$(( $(nproc) / 2 ))
+copy_jobs=${JOBS:-2}
+jobs=${MUTANT_JOBS:-$(( $(nproc) / copy_jobs ))}
 [ "$jobs" -ge 1 ] || jobs=1
+export copy_jobs
 start=$(date +%s)
+
+# Unmutated copy first, on every slot: it must build, and it fills the cache
+targets=$(cut -f6 "$out/selected.tsv" | sort -u | while read -r test; do
+  if [ "${test%%:*}" = unit ]; then
+    name=${test#unit:}
+    echo "build/unit/${name%%:*}/Vsim"
+  else
+    echo build/tb/Vtb
+  fi
+done | sort -u)
+rm -rf "$out/base"
+mkdir -p "$out/base"
+cp -r rtl dv Makefile "$out/base/"
+if ! build_copy "$out/base" $((jobs * copy_jobs)) $targets; then
+  echo "mutants: the unmutated copy does not build, see $out/base/build.log"
+  exit 1
+fi
+echo "mutants: unmutated copy built in $(( $(date +%s) - start )) s"
+
 while IFS=$'\t' read -r id file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
 done <"$out/selected.tsv" | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _
@@ -78,14 +111,15 @@ done <"$out/selected.tsv" | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _
 # Result table
 killed=0
 survived=0
-printf '%-4s %-10s %-28s %s\n' id unit test result >"$out/results.txt"
+printf '%-4s %-10s %-28s %-9s %7s %7s\n' id unit test result build_s test_s >"$out/results.txt"
 while IFS=$'\t' read -r id file line old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo MISSING)
   if [ "$result" = SURVIVED ] && [ -f "$waived" ] && grep -q "^$id " "$waived"; then
     result=WAIVED
   fi
   unit=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
-  printf '%-4s %-10s %-28s %s\n' "$id" "$unit" "$test" "$result" >>"$out/results.txt"
+  read -r build_s test_s <"$out/$id/seconds" 2>/dev/null || { build_s=-; test_s=-; }
+  printf '%-4s %-10s %-28s %-9s %7s %7s\n' "$id" "$unit" "$test" "$result" "$build_s" "$test_s" >>"$out/results.txt"
   case $result in
     KILLED | WAIVED) killed=$((killed + 1)) ;;
     *) survived=$((survived + 1)) ;;

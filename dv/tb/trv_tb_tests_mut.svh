@@ -6,8 +6,6 @@ class trv_tests_mut;
   trv_env       env;
   trv_tests_ctn ctn;
 
-  localparam int STATE_CONTAINED  = 0;
-  localparam int STATE_RUNNING    = 1;
   localparam int STATE_CONTAINING = 2;
   localparam int EV_CONTAIN       = 16;
 
