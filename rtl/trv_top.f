@@ -19,6 +19,7 @@ ${TRV_RTL}/trv_dmar_freelist.v
 ${TRV_RTL}/trv_dmar_rob.v
 ${TRV_RTL}/trv_dmar_issue.v
 ${TRV_RTL}/trv_dmar_walk.v
+${TRV_RTL}/trv_dmar_fmt.v
 ${TRV_RTL}/trv_dmar_cpl.v
 ${TRV_RTL}/trv_dmar.v
 ${TRV_RTL}/trv_obreq_decode.v
@@ -31,6 +32,8 @@ ${TRV_RTL}/trv_obreq_pool.v
 ${TRV_RTL}/trv_obreq_rresp.v
 ${TRV_RTL}/trv_obreq_bresp.v
 ${TRV_RTL}/trv_obreq_idord.v
+${TRV_RTL}/trv_obreq_rdpark.v
+${TRV_RTL}/trv_obreq_wrpark.v
 ${TRV_RTL}/trv_obreq.v
 ${TRV_RTL}/trv_regs_port.v
 ${TRV_RTL}/trv_regs.v

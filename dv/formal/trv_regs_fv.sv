@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
 
 module trv_regs_fv (
     input wire clk,
@@ -22,23 +23,44 @@ module trv_regs_fv (
     input wire [                3:0] cfg_req_be,
     input wire [               31:0] cfg_req_data,
 
+    // s_axi address channels and decoded request consumers
+    input wire                     ar_valid,
+    input wire [  `TRV_S_ID_W-1:0] ar_id,
+    input wire [`TRV_S_ADDR_W-1:0] ar_addr,
+    input wire [              7:0] ar_len,
+    input wire [              2:0] ar_size,
+    input wire [              1:0] ar_burst,
+    input wire                     ar_cmd_ready,
+    input wire                     aw_valid,
+    input wire [  `TRV_S_ID_W-1:0] aw_id,
+    input wire [`TRV_S_ADDR_W-1:0] aw_addr,
+    input wire [              7:0] aw_len,
+    input wire [              2:0] aw_size,
+    input wire [              1:0] aw_burst,
+    input wire                     aw_cmd_ready,
+
+    // Receive header decode of port 0
+    input wire                                          sop_start,
+    input wire [                                 127:0] hdr_raw,
+    input wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
+    input wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
+
     // Quiesce and status from the other units
-    input wire [                  1:0] quiesce_rx,
-    input wire                         quiesce_ob,
-    input wire [                  1:0] link_up,
+    input wire [                   1:0] quiesce_rx,
+    input wire [                   1:0] link_up,
     input wire [2*`TRV_CTN_STATE_W-1:0] ctn_state,
     input wire [     2*`TRV_TRIG_W-1:0] ctn_cause,
     input wire [     2*`TRV_TRIG_W-1:0] ctn_trig_seen,
-    input wire [                  1:0] ctn_contain_event,
-    input wire [     2*`TRV_EV_W-1:0] rx_ev,
+    input wire [                   1:0] ctn_contain_event,
+    input wire [       2*`TRV_EV_W-1:0] rx_ev,
     input wire [             2*128-1:0] rx_ev_hdr,
     input wire [              2*16-1:0] rx_ev_src_id,
-    input wire [                  1:0] bresp_err,
-    input wire [                  1:0] rresp_err,
-    input wire [                  1:0] cpl_timeout,
-    input wire [                  1:0] cpl_err,
-    input wire [                  1:0] intx_valid,
-    input wire [                5:0] intx
+    input wire [                   1:0] bresp_err,
+    input wire [                   1:0] rresp_err,
+    input wire [                   1:0] cpl_timeout,
+    input wire [                   1:0] cpl_err,
+    input wire [                   1:0] intx_valid,
+    input wire [                   5:0] intx
 );
 
   localparam W = `TRV_CFG_W;
@@ -57,8 +79,10 @@ module trv_regs_fv (
   // Unit under proof
   // ==========================================================================
   wire [2*W-1:0] cfg_all;
+  wire [   19:0] ecam_base;
   wire           commit_pending;
   wire [    1:0] commit;
+  wire           quiesce_ob;
 
   trv_regs #(
       .NUM_PORTS(2)
@@ -85,7 +109,7 @@ module trv_regs_fv (
       .cfg_rsp_valid    (),
       .cfg_rsp_data     (),
       .cfg_all          (cfg_all),
-      .ecam_base        (),
+      .ecam_base        (ecam_base),
       .commit_pending   (commit_pending),
       .quiesce_rx       (quiesce_rx),
       .quiesce_ob       (quiesce_ob),
@@ -108,6 +132,230 @@ module trv_regs_fv (
       .irq_err          (),
       .irq_intx         ()
   );
+
+  // ==========================================================================
+  // Outbound address decoders
+  // ==========================================================================
+  // Wired as in trv_obreq: new requests wait while a commit is pending, and
+  // the block is quiet only when both decoders are empty.
+  wire ar_busy;
+  wire aw_busy;
+
+  assign quiesce_ob = rst_n && !ar_busy && !aw_busy;
+
+  trv_obreq_decode #(
+      .NUM_PORTS(2),
+      .IS_READ  (1)
+  ) u_ar_decode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_all  (cfg_all),
+      .ecam_base(ecam_base),
+      .hold     (commit_pending),
+      .in_valid (ar_valid),
+      .in_ready (),
+      .in_id    (ar_id),
+      .in_addr  (ar_addr),
+      .in_len   (ar_len),
+      .in_size  (ar_size),
+      .in_burst (ar_burst),
+      .out_valid(),
+      .out_ready(ar_cmd_ready),
+      .out_cmd  (),
+      .busy     (ar_busy)
+  );
+
+  trv_obreq_decode #(
+      .NUM_PORTS(2),
+      .IS_READ  (0)
+  ) u_aw_decode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_all  (cfg_all),
+      .ecam_base(ecam_base),
+      .hold     (commit_pending),
+      .in_valid (aw_valid),
+      .in_ready (),
+      .in_id    (aw_id),
+      .in_addr  (aw_addr),
+      .in_len   (aw_len),
+      .in_size  (aw_size),
+      .in_burst (aw_burst),
+      .out_valid(),
+      .out_ready(aw_cmd_ready),
+      .out_cmd  (),
+      .busy     (aw_busy)
+  );
+
+  // ==========================================================================
+  // Receive header decode
+  // ==========================================================================
+  localparam ROUTE_W = 1 + 1 + 3 + 3 + 1 + 2 + 1 + 3 + 1 + 1 + 1 + `TRV_EV_W;
+
+  wire [  ROUTE_W-1:0] route;
+  wire                 hdr_malformed;
+  wire                 store;
+  wire [          2:0] pkind;
+  wire [          2:0] dest;
+  wire                 peer_check;
+  wire [          1:0] peer_port;
+  wire                 np_desc;
+  wire [          2:0] np_kind;
+  wire                 intx_msg;
+  wire                 msg_fatal;
+  wire                 msg_nonfatal;
+  wire [`TRV_EV_W-1:0] ev_mask;
+
+  trv_tlrx_decode #(
+      .NUM_PORTS(2),
+      .PORT_ID  (0)
+  ) u_rx_decode (
+      .clk              (clk),
+      .sop_start        (sop_start),
+      .hdr_raw          (hdr_raw),
+      .cfg_all          (cfg_all),
+      .tag_pending      (tag_pending),
+      .tag_gen          (tag_gen),
+      .sop_pos_sel      (),
+      .tlp_raw          (),
+      .tlp_is_posted    (),
+      .tlp_is_cpl       (),
+      .tlp_hdr_malformed(hdr_malformed),
+      .tlp_exp_last_beat(),
+      .tlp_exp_last_dw  (),
+      .tlp_pd_credits   (),
+      .tlp_pos_sel      (),
+      .tlp_lag          (),
+      .tlp_nlines       (),
+      .tlp_store        (store),
+      .tlp_pkind        (pkind),
+      .tlp_dest         (dest),
+      .tlp_peer_check   (peer_check),
+      .tlp_peer_port    (peer_port),
+      .tlp_np_desc      (np_desc),
+      .tlp_np_kind      (np_kind),
+      .tlp_cpl_expected (),
+      .tlp_cpl_store    (),
+      .tlp_intx_msg     (intx_msg),
+      .tlp_intx         (),
+      .tlp_msg_fatal    (msg_fatal),
+      .tlp_msg_nonfatal (msg_nonfatal),
+      .tlp_ev_mask      (ev_mask),
+      .tlp_addr         (),
+      .tlp_len_field    (),
+      .tlp_fbe          (),
+      .tlp_lbe          (),
+      .tlp_rid          (),
+      .tlp_tag          (),
+      .tlp_tc           (),
+      .tlp_ro           (),
+      .tlp_ido          (),
+      .tlp_ns           (),
+      .tlp_ep           (),
+      .tlp_status       (),
+      .tlp_bytecnt      (),
+      .tlp_lowaddr      (),
+      .tlp_has_data     ()
+  );
+
+  assign route = {
+    hdr_malformed,
+    store,
+    pkind,
+    dest,
+    peer_check,
+    peer_port,
+    np_desc,
+    np_kind,
+    intx_msg,
+    msg_fatal,
+    msg_nonfatal,
+    ev_mask
+  };
+
+  // ==========================================================================
+  // Commit count
+  // ==========================================================================
+  // The active sets of every port in a cycle belong to one commit count.
+  // The address decoders read the sets of both ports.
+  reg  [3:0] commits_reg;
+  wire [3:0] commits_next = commits_reg + {3'd0, (commit != 2'b00)};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commits_reg <= 4'd0;
+    end else begin
+      commits_reg <= commits_next;
+    end
+  end
+
+  // ==========================================================================
+  // Properties of the decoders
+  // ==========================================================================
+  // A request is decoded against one commit count, from its first stage to
+  // the cycle it leaves the second.
+  genvar d;
+  generate
+    for (d = 0; d < 2; d = d + 1) begin : g_decode
+      wire       s1_load;
+      wire       s1_advance;
+      wire       s1_valid;
+      wire       s2_valid;
+      reg  [3:0] s1_count_reg;
+      reg  [3:0] s2_count_reg;
+
+      if (d == 0) begin : g_read
+        assign s1_load    = u_ar_decode.s1_load;
+        assign s1_advance = u_ar_decode.s1_advance;
+        assign s1_valid   = u_ar_decode.s1_valid_reg;
+        assign s2_valid   = u_ar_decode.s2_valid_reg;
+      end else begin : g_write
+        assign s1_load    = u_aw_decode.s1_load;
+        assign s1_advance = u_aw_decode.s1_advance;
+        assign s1_valid   = u_aw_decode.s1_valid_reg;
+        assign s2_valid   = u_aw_decode.s2_valid_reg;
+      end
+
+      always @(posedge clk) begin
+        if (s1_load) begin
+          s1_count_reg <= commits_next;
+        end
+        if (s1_advance) begin
+          s2_count_reg <= s1_count_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst_n && s1_valid) begin
+          assert (s1_count_reg == commits_reg);
+        end
+        if (rst_n && s2_valid) begin
+          assert (s2_count_reg == commits_reg);
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Properties of the receive decode
+  // ==========================================================================
+  // The routing fields of a TLP are taken in its sop cycle and held to the
+  // next sop, so a commit inside the TLP leaves them alone.
+  reg [ROUTE_W-1:0] route_prev_reg;
+  reg               sop_prev_reg;
+  reg               decoded_reg = 1'b0;
+
+  always @(posedge clk) begin
+    route_prev_reg <= route;
+    sop_prev_reg   <= sop_start;
+    decoded_reg    <= decoded_reg || sop_start;
+  end
+
+  always @(posedge clk) begin
+    if (decoded_reg && !sop_prev_reg) begin
+      assert (route == route_prev_reg);
+    end
+  end
 
   // ==========================================================================
   // Properties per port
@@ -148,5 +396,21 @@ module trv_regs_fv (
       end
     end
   endgenerate
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // A commit while a read request waits at the decoder
+      cover ((commit != 2'b00) && ar_valid);
+
+      // A read decoded under the sets of a later commit
+      cover (u_ar_decode.s2_valid_reg && (commits_reg != 4'd0));
+
+      // A commit inside a received TLP
+      cover (decoded_reg && !sop_start && (commit[0] != 1'b0));
+    end
+  end
 
 endmodule
