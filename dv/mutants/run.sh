@@ -104,9 +104,34 @@ if ! build_copy "$out/base" $((jobs * copy_jobs)) $targets; then
 fi
 echo "mutants: unmutated copy built in $(( $(date +%s) - start )) s"
 
+# Every named test must pass on the unmutated copy, or its kills mean nothing
+base_test() {
+  local test=$1 dir=$2 bin=./tb/Vtb name pass_line
+  if [ "${test%%:*}" = unit ]; then
+    name=${test#unit:}
+    name=${name%%:*}
+    bin=./unit/$name/Vsim
+    pass_line="^PASS $name"
+  else
+    name=${test%%:*}
+    pass_line="^TEST $name PASSED"
+  fi
+  local seed=${test##*:}
+  local log="$dir/build/base_${name}_$seed.log"
+  (cd "$dir/build" && timeout 600 "$bin" +TEST="$name" +SEED="$seed" +seed="$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" >"$log" 2>&1)
+  grep -q "$pass_line" "$log" || echo "mutants: $test fails on the unmutated copy, see $log"
+}
+export -f base_test
+cut -f6 "$out/selected.tsv" | sort -u | xargs -P "$jobs" -I{} bash -c 'base_test "$@"' _ {} "$out/base" \
+  >"$out/base/failing.txt" &
+base_pid=$!
+
 while IFS=$'\t' read -r id file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
 done <"$out/selected.tsv" | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _
+
+wait "$base_pid"
 
 # Result table
 killed=0
@@ -127,4 +152,8 @@ while IFS=$'\t' read -r id file line old new test; do
 done <"$out/selected.tsv"
 cat "$out/results.txt"
 echo "mutants: $killed killed or waived, $survived not killed, $(( $(date +%s) - start )) s wall time"
+if [ -s "$out/base/failing.txt" ]; then
+  cat "$out/base/failing.txt"
+  exit 1
+fi
 [ $survived = 0 ]

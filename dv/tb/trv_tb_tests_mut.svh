@@ -17,8 +17,9 @@ class trv_tests_mut;
   // Cycle budget of each test for the watchdog, 0 for a name not kept here
   static function int budget_of(string name);
     case (name)
-      "ctn_contain_clear": return 40000;
-      default:             return 0;
+      "ctn_contain_clear":  return 40000;
+      "ib_read_line_reuse": return 80000;
+      default:              return 0;
     endcase
   endfunction
 
@@ -31,8 +32,9 @@ class trv_tests_mut;
   task run(string name, output bit handled);
     handled = 1;
     case (name)
-      "ctn_contain_clear": contain_clear();
-      default:             handled = 0;
+      "ctn_contain_clear":  contain_clear();
+      "ib_read_line_reuse": read_line_reuse();
+      default:              handled = 0;
     endcase
   endtask
 
@@ -97,5 +99,32 @@ class trv_tests_mut;
     ctn.port_traffic(1, 6, 31);
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
     env.check_host_memory();
+  endtask
+  // ==========================================================================
+  // ib_read_line_reuse
+  // ==========================================================================
+  task read_line_reuse();
+    env.bring_up(4'b1111);
+    foreach (env.mem[m]) begin
+      env.mem[m].r_latency = 100;
+      env.mem[m].jitter = 20;
+    end
+
+    // Each round takes more reorder buffer lines than a master holds, so the
+    // second round runs on lines that came back through the free list after
+    // an idle gap.
+    for (int round = 0; round < 2; round++) begin
+      for (int n = 0; n < 48; n++) begin
+        for (int p = 0; p < PORTS; p++) begin
+          bit [63:0] addr;
+          addr = DMA_BASE + (64'(p) << 24) + 64'h60_0000 + 64'(round) * 64'h10_0000 + 64'(n) * 64'h2000 +
+              (64'(p % MASTERS) << 12);
+          env.ib_send(p, trv_tlp::mem_read(addr, 512, device_rid(p), env.tag(p)));
+        end
+      end
+      env.drain(60000);
+      env.cycles(3000);
+    end
+    for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
 endclass
