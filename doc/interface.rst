@@ -445,7 +445,9 @@ Root port header access, or a write answered locally Waits at the head of its ad
 Each side queue holds 4 requests. Consecutive held posted writes of one ID
 share one entry, up to 63 B responses. Requests of other IDs pass the
 parked ones. Only a request that must wait while its side queue is full
-holds its address channel. At most 32 posted writes wait for their B
+holds its address channel. Two further reads are taken into the decode
+stages behind a full read side queue, so the read address channel is held
+from the seventh read that must wait. At most 32 posted writes wait for their B
 responses, and a further posted write waits at the head of the write
 address channel.
 
@@ -502,7 +504,9 @@ a completion for it is due.
 
 Every tag is answered exactly once. The completion timer runs from the cycle
 the request is queued to the cycle its last completion arrives, with the
-period in COMPLETION_TIMEOUT. When the last completion arrives in the cycle
+period in COMPLETION_TIMEOUT. It is counted in quarter periods, so a request
+times out between one and one and a quarter periods after it is queued, and
+the timeout is seen (containment cycle 0) in the cycle the timer expires. When the last completion arrives in the cycle
 the timeout would fire, the completion wins. A completion for a tag that has
 been answered is dropped, and a timed-out tag is not reused for one further
 timeout period. Its generation changes at each reuse, so a late completion
