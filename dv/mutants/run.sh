@@ -117,10 +117,10 @@ base_test() {
     pass_line="^TEST $name PASSED"
   fi
   local seed=${test##*:}
-  local log="$dir/build/base_${name}_$seed.log"
+  local log="base_${name}_$seed.log"
   (cd "$dir/build" && timeout 600 "$bin" +TEST="$name" +SEED="$seed" +seed="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" >"$log" 2>&1)
-  grep -q "$pass_line" "$log" || echo "mutants: $test fails on the unmutated copy, see $log"
+  grep -q "$pass_line" "$dir/build/$log" || echo "mutants: $test fails on the unmutated copy, see $dir/build/$log"
 }
 export -f base_test
 cut -f6 "$out/selected.tsv" | sort -u | xargs -P "$jobs" -I{} bash -c 'base_test "$@"' _ {} "$out/base" \
