@@ -146,18 +146,19 @@ synth:
 # Mutants (deliberate test bugs applied to copies of the RTL)
 # ----------------------------------------------------------------------------
 ALL_UNITS    := trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_regs
-# Units whose own testbench passes; their mutants run in CI
-MUTANT_UNITS ?= trv_ord trv_obreq
+# Units whose mutants run in CI
+MUTANT_UNITS ?= $(ALL_UNITS)
+
+# Verilator joins its output into one file per build job by default, so that
+# one mutated line recompiles a whole group. Copies are built ungrouped and
+# only the files holding the mutated logic miss the compiler cache.
+MUTANT_VFLAGS := $(VFLAGS) --output-groups 0
 
 mutants-ci:
-	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
-	  echo "mutants: no unit has passing tests of its own yet, none run"; \
-	else \
-	  BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_UNITS); \
-	fi
+	BUILD=$(BUILD) MUTANT_VFLAGS="$(MUTANT_VFLAGS)" bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 mutants:
-	BUILD=$(BUILD) bash dv/mutants/run.sh $(ALL_UNITS)
+	BUILD=$(BUILD) MUTANT_VFLAGS="$(MUTANT_VFLAGS)" bash dv/mutants/run.sh $(ALL_UNITS)
 
 # ----------------------------------------------------------------------------
 # Protocol models
