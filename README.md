@@ -26,14 +26,15 @@ interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, `trv_top.f` file list, `trv_defs.vh` shared definitions, `trv_regs.h` register header |
-| `dv/tb/` | Top-level testbench: DLL, AXI memory, CPU and APB models, reference model, scoreboard |
-| `dv/unit/` | Unit testbenches of trv_ord and trv_obreq |
-| `dv/checkers/` | Bound SystemVerilog checkers |
+| `dv/tb/` | Top-level testbench: DLL, AXI memory, CPU and APB models, reference model, scoreboard, tests |
+| `dv/unit/` | Unit testbenches of trv_ord, trv_tlrx and trv_obreq |
+| `dv/checkers/` | Bound SystemVerilog checkers, with the concurrent twins of the proved properties |
+| `dv/formal/` | SymbiYosys harnesses and proof runner |
 | `dv/murphi/` | Murphi models of the inbound ordering protocol |
 | `dv/mutants/` | Mutant table and scripts (deliberate test bugs, applied to copies) |
-| `dv/tests/` | Test list, known failures, generated golden TLP images |
-| `doc/` | Interface specification, registers, microarchitecture, ordering, design review |
-| `syn/` | OpenROAD flow configuration, SDC and report script |
+| `dv/tests/` | Test list, known failures, golden TLP images generated with cocotbext-pcie |
+| `doc/` | Interface specification, registers, microarchitecture, ordering, formal proofs, synthesis, design review |
+| `syn/` | OpenROAD flow configuration, SDC, timing and report scripts |
 
 ## Use
 
@@ -43,11 +44,20 @@ The test command, which `.ci/run` calls, is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang at 4 and 2 ports), `make elab`
-(Yosys finds no latch, loop, undriven or multiply driven net), `make test`
-(golden image check against cocotbext-pcie, then every top-level test on its
-fixed seed with assertions on) and `make mutants-ci`. `make model` runs the
-Murphi models and `make synth` the synthesis flow, both outside CI.
+It runs, in this order:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang at 4 and 2 ports |
+| `make elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
+| `make test` | Golden image check against cocotbext-pcie, the unit testbenches, then every top-level test of `dv/tests/tests.txt` on its fixed seed with random initial state and assertions on |
+| `make formal` | Ten SymbiYosys proofs in parallel at reduced sizes |
+| `make mutants-ci` | The 30 mutants of the table, each on a copy, against the test that kills it |
+
+Outside CI, `make test-seed2` runs every top-level test once more on a second
+seed of random initial state, `make model` runs the Murphi models,
+`make mutants` runs the whole table, and `make synth` runs synthesis and
+timing unit by unit.
 
 ## Features
 
@@ -56,64 +66,78 @@ top level by `make test`.
 
 | Area | Works |
 |---|---|
-| Inbound writes | MWr from all four ports to both masters, payload stored in address lanes, AWID = port, AWUSER = Requester ID, exact WSTRB, B into the epoch counters |
-| Inbound reads | MRd of 4 to 512 bytes, aligned and unaligned, one AR per read, 64 AR slots and a 512-line reorder buffer per master, CplD split on MPS and RCB with exact byte count and lower address, zero-length read as a flush |
-| Inbound ordering | Posted, non-posted and completion queues per port, one posted queue per destination, 32-epoch rings with four Requester ID streams, the barrier table with the per-destination rule, MSI window and INTx barriers, peer doorbell ordering, full-ring hold |
-| Outbound | s_axi decode of ECAM and windows, MWr, MRd, CfgRd and CfgWr TLPs, 32 tags per port with generation, completion pool with reservation, RCB 64 and 128 reassembly, completion timeout with the completion winning a tie, late completions dropped after tag reuse, unclaimed configuration space answered locally, ECAM bus 0 root port headers |
-| Flow control | Receive credits advertised at link-up and returned at disposal, transmit credits per class |
-| Containment | Every trigger with its enable, surprise link-down in a split read, flush answers, release by enable, `link_up` and commit, reset in mid-traffic |
-| Registers | APB register block, shadow and active sets committed while traffic runs, error status and logs, INTx levels |
-| Verification | Transaction-level reference model, DLL, AXI memory, CPU and APB models, golden TLP images from cocotbext-pcie replayed with `$readmemh`, bound checkers on every unit, FIFO and RAM wrapper, Murphi models of the ordering protocol, unit testbenches of trv_ord and trv_obreq, mutants of trv_ord and trv_obreq |
+| Inbound checks and routing | Fmt/Type, length against beats, MPS, 4 KB crossing, byte enables with the zero-length read legal, Requester ID bus range, poisoned data, prefixed and TD TLPs malformed, every route of the routing table, peer-to-peer writes, UR for unsupported requests, error, INTx and PM_PME messages, Bus Master Enable |
+| Inbound writes | MWr from all four ports to both masters, payload stored in address lanes, AWID = port, AWUSER = Requester ID, exact WSTRB, 128 writes outstanding per master, B into the epoch counters |
+| Inbound reads | MRd of 4 to 512 bytes, aligned and unaligned, 64 AR slots and a 512-line reorder buffer per master with per-port limits of 32 slots and 256 lines, CplD split on MPS and RCB with exact byte count and lower address, RRESP errors as CA or UR, zero-length read as a flush |
+| Inbound ordering | Posted, non-posted and completion queues per port, one posted queue per destination, 32-epoch rings with four Requester ID streams, the barrier table with the per-destination rule, MSI window and INTx barriers, RO, IDO and relaxed mode, full-ring hold, peer copy |
+| Outbound | s_axi decode of ECAM and windows with Memory Space Enable, MWr, MRd, CfgRd and CfgWr TLPs, 32 tags per port with generation, completion pool and R beat reservation, RCB 64 and 128 reassembly with byte count and lower address checked, poisoned split reads answered at the last completion, completion timeout with the completion winning a tie, late completions dropped after tag reuse, unclaimed configuration space answered locally, ECAM bus 0 root port headers, ID order per AXI ID with reads and configuration writes parked in side queues so a hung drive holds only its own IDs |
+| Flow control | Receive credits advertised at link-up and returned at disposal, malformed non-posted TLPs included, transmit credits per class with infinite flags |
+| Containment | Every trigger with its enable, transmit stopped within 3 cycles with a TLP in progress nullified, receive discarded from cycle 3, flush answers with priority on R and B, INTx levels cleared, release by link enable, `link_up` and commit |
+| Registers | APB register block, shadow and active sets committed in a few cycles while traffic runs, error status and logs, counters, INTx levels |
+| Verification | Transaction-level reference model, DLL, AXI memory, CPU and APB models, golden TLP images replayed with `$readmemh`, bound checkers on every unit, Murphi models, SymbiYosys proofs with concurrent twins, random traffic with errors and backpressure on several seeds, random containment, 30 mutants |
 
 ## Measured results
 
 The figures in the following table were measured by `make test` on seed 1
-with random initial state (each test prints its figures as `FIGURE` lines).
+with random initial state. Each test prints its figures as `FIGURE` lines.
 
 | Figure | Test | Measured | Target |
 |---|---|---|---|
-| W channel busy, master 0 and master 1, 256-byte writes from four ports, 300-cycle B latency, RO set | `ib_write` | 91.2 % and 92.4 % | at least 90 % |
-| Completions per port, 512-byte reads, 400-cycle read latency | `ib_read` | 97.5, 90.8, 70.0, 84.4 % of link rate | at least 90 % |
+| W channel busy, master 0 and master 1, 256-byte writes from four ports, 300-cycle B latency, RO set | `ib_write` | 92.5 % and 92.5 % | at least 90 % |
+| The same with RO clear in relaxed mode | `ib_write_no_ro_relaxed` | 92.5 % and 92.5 % | at least 90 % |
+| The same with RO clear in the default mode, masters alternating per write | `ib_write_no_ro_default` | 2.1 % and 2.3 % | none, one B latency per change of master |
+| The same with RO clear in the default mode, 16 writes per 4 KB page | `ib_write_no_ro_default` | 26.1 % and 29.9 % | none |
+| Completions per port, 512-byte reads, 400-cycle read latency, MPS 256/512/512/256 | `ib_read` | 100, 92.5, 92.2, 100 % of link beat slots | at least 90 % |
+| The same over three MPS and RCB mixes, aligned and unaligned | `ib_read_rate_*` | 71.7 to 100 %, 14 of 24 port figures below 90 % | at least 90 % |
 | 4-byte MMIO read, AR to first TLP beat | `ob_read` | 7 cycles | at most 10 |
 | 4-byte MMIO read, last completion beat to R | `ob_read` | 7 cycles | at most 8 |
-| Containment, trigger to the last TLP beat on the port | `ctn_target` | 5 cycles | at most 3 |
+| Containment, last live transmit beat after the trigger, every trigger kind with a TLP in progress | `ctn_trigger_cycles` | within 3 cycles | at most 3 |
 | Containment, 32 outstanding reads answered | `ctn_target` | 96 cycles | at most 100 |
+| Containment, throughput change of the other three ports | `ctn_target` | gains of 16 to 38 % | loss below 5 % |
+| Pulled peer target, throughput loss of the other ports | `dr07_pulled_peer` | 0, 0 and 0.07 % | below 5 % |
+| Slow port 3, read rate of the other ports | `dr08_slow_port_reads` | 97.3, 99.9, 97.3 % | at least 90 % |
+| Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 75.4 cycles against 77.3 without | at most 10 % above |
+| Commit under traffic | `commit_random` | 8 cycles | a few cycles |
 | Surprise link-down in a split read, read answered | `ctn_linkdown_split_read` | 11 cycles | at most 100 |
-| Unclaimed configuration read, AR to R | `bus_scan_empty_bay` | 5 cycles | none |
+
+`make formal` runs ten SymbiYosys proofs in parallel at two ports, four
+tags, four epochs and four writes outstanding per master. No read,
+completion, MSI or INTx is released before the writes it waits for (bounded
+at 10 cycles, which reach a full epoch ring at cycle 6 and four writes
+outstanding at cycle 9). A queue head whose writes are complete is offered
+within 6 cycles while reads are blocked (bounded at 12). Every tag is
+answered at most once and freed only when answered with no completion
+queued (bounded at 12, all tags allocated at cycle 6). A commit switches the
+active set whole, no s_axi request is decoded across a commit, and a
+received TLP's routing is held from its sop, proved by 4-step induction.
+`doc/formal.rst` gives each property, its assumptions and its run time.
 
 The Murphi models (`make model`) explore 2.26 million states (message level)
 and 3.01 million states (epoch pipeline) with no error, in about 2 and 3
-minutes. `make formal` runs six SymbiYosys proofs, all passing in about 13 minutes.
-At two ports and four writes outstanding per master, no read, completion,
-MSI or INTx is released before the earlier writes it waits for. Posted
-writes progress within 6 cycles while non-posted traffic is blocked. These
-two properties are bounded at 10 cycles. At 32 tags, every tag is answered
-at most once and freed only when answered with no completion queued, bounded
-at 15 cycles. A commit changes the active set only as a whole, which is
-proved by 4-step induction. `doc/formal.rst` gives each property with its
-assumptions.
+minutes.
 
-The mutant table holds 30 one-line faults across the units. `make
-mutants-ci` runs the 17 of trv_ord and trv_obreq against their unit
-testbenches: 15 are killed, and the other two are waived as equivalent with
-their reasons in `dv/mutants/waived.txt`.
+`make mutants-ci` runs all 30 rows of the mutant table: 28 are killed and two
+(M02 and M15) are waived as equivalent, with their reasons in
+`dv/mutants/waived.txt`.
+
+`make synth` synthesizes the design unit by unit at full size from one
+configuration and one SDC, because the flattened block did not map within
+an hour. Every unit meets 425 MHz setup at the slow corner before placement.
+`doc/synthesis.rst` gives cells, slack and the worst paths per unit.
 
 ## Known issues
 
 Each line below is a missed target, a failing test, a feature not yet built
-or exercised, or a weakness found by review, with its reason.
+or exercised, or a weakness found by review, with its reason. The failing
+tests are also listed in `dv/tests/known_failures.txt`.
 
 | Item | Reason |
 |---|---|
-| `ctn_target` fails: port 1 transmits until 5 cycles after the ERR_FATAL eop beat, against 3 | The message is parsed, then the trigger is registered in trv_ctn and again in trv_ord, which adds two cycles to the path. |
-| `cpl_poison_split` fails: a poisoned completion of a split read is answered at once | trv_obreq answers at the poisoned completion instead of at the release of the last one, so the later completions of that read are dropped as unexpected and counted. |
-| Read rate of ports 2 and 3 is 70 % and 84 % of link rate (`ib_read`) | Below the 90 % target. trv_dmar forms a completion only when all its lines have arrived, and the slower ports fall behind in the share of slots and lines. |
-| Other ports' throughput during containment | `ctn_target` prints a loss of 0 %, but its window starts while traffic is still ramping up, so the figure is not yet meaningful. |
-| Write rate with RO clear, default and relaxed mode | Not yet measured. |
-| Design review findings 7 (pulled peer target), 8 (slow port) and second-review cases R3 and R4 | Not yet covered by a test. The fixes for R3 and R4 are specified and R4 is built in trv_regs. |
-| With some seeds of random initial state, `trv_obreq_chk` sees a valid in the first reset cycles | Seen with seed 2 only. trv_obreq does not gate every output valid with the reset. |
-| Malformed non-posted TLPs do not return their non-posted credits | trv_tlrx has no non-posted credit return path. The credits come back at the next link-up. |
-| Bus master enable and memory space enable are not enforced | The bits are stored and read back only. |
-| Mutants of trv_tlrx, trv_dmaw, trv_dmar, trv_fc, trv_ctn and trv_regs are not run in CI | These units have no unit testbench yet, and their top-level tests are not complete. |
-| Formal proofs and coverage are not part of CI | The proofs take about 13 minutes and are bounded at 10 cycles for trv_ord, so the 32-epoch ring is never full in them. The tag proof runs at 32 tags because the tag count is not a build option. Coverage is not yet measured. |
-| Synthesis at 425 MHz (`make synth`) | Not yet run to completion. |
+| Read sweep `ib_read_rate_*` below 90 % on some ports (71.7 to 88 %) | Each master's reorder buffer has one read port, shared round-robin by the four ports' completion walkers. When ports converge on one master the walkers starve, and a read holds its slot and lines past the hold time the pools allow. A second reorder buffer read per master is the proposed change and needs the design review first. |
+| Containment loss figure of `ctn_target` is weak | Before the trigger the other ports run below link rate, because they share the masters with the port that is contained. They gain once it stops, and a gain can hide a short stall. |
+| Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
+| Root port header accesses and locally answered writes whose ID has responses owed elsewhere wait at the head of their address channel | The side queues do not hold these kinds. |
+| The long run that checks the credit totals with dropped posted TLPs is not written | Design review finding 3 is covered by `main_mix` and `np_malformed_credits` only. |
+| Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | A 12-deep ordering run did not finish in the time budget, and the tag proof did not close by induction in 15 minutes. The ordering harness drives only MRd and UR non-posted kinds, not the drop kind of a malformed request. |
+| Synthesis of the hierarchical `trv_top` did not finish in 90 minutes, and trv_ord's figures predate its transmit-queue split | Paths between units are not timed. trv_ord and trv_dmar are far above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
+| Coverage is not measured | The coverage target joins CI with the closure work. |
