@@ -12,7 +12,10 @@ RTL_F      := rtl/trv_top.f
 TB_F       := dv/tb/trv_tb.f
 CHECKERS   := $(sort $(wildcard dv/checkers/*_chk.sv)) $(sort $(wildcard dv/checkers/*_bind.sv))
 VERILATOR  := verilator
-VFLAGS     := -Wno-fatal -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
+# Output is left ungrouped, so that a mutant copy recompiles only the files
+# holding the mutated logic and takes the rest from the compiler cache
+VFLAGS     := -Wno-fatal -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique --output-split 20000 \
+              --output-split-cfuncs 2000 --output-groups 0
 TB_BIN     := $(BUILD)/tb/Vtb
 
 # Compiler cache shared by the testbench and mutant builds
@@ -149,16 +152,11 @@ ALL_UNITS    := trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_
 # Units whose mutants run in CI
 MUTANT_UNITS ?= $(ALL_UNITS)
 
-# Verilator joins its output into one file per build job by default, so that
-# one mutated line recompiles a whole group. Copies are built ungrouped and
-# only the files holding the mutated logic miss the compiler cache.
-MUTANT_VFLAGS := $(VFLAGS) --output-groups 0
-
 mutants-ci:
-	BUILD=$(BUILD) MUTANT_VFLAGS="$(MUTANT_VFLAGS)" bash dv/mutants/run.sh $(MUTANT_UNITS)
+	BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 mutants:
-	BUILD=$(BUILD) MUTANT_VFLAGS="$(MUTANT_VFLAGS)" bash dv/mutants/run.sh $(ALL_UNITS)
+	BUILD=$(BUILD) bash dv/mutants/run.sh $(ALL_UNITS)
 
 # ----------------------------------------------------------------------------
 # Protocol models

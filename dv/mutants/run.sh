@@ -20,7 +20,7 @@ build_copy() {
   local dir=$1 jobs=$2
   shift 2
   (cd "$dir" && make -s BUILD=build JOBS="$jobs" CCACHE_DIR="$CCACHE_DIR" CCACHE_BASEDIR="$(pwd)" \
-    ${MUTANT_VFLAGS:+"VFLAGS=$MUTANT_VFLAGS"} "$@" >build.log 2>&1)
+    "$@" >build.log 2>&1)
 }
 export -f build_copy
 
