@@ -153,9 +153,7 @@ following table.
        Requester IDs open the same hole.
      - high
      - Per-destination unfinished counts. A write without RO skips the wait
-       when no other destination has unfinished writes, or when a barrier
-       write on all streams to its own destination has been queued since
-       the last write elsewhere.
+       only when every other destination has none.
      - ``ord_cex_dest_return``, ``ord_cex_dest_return_ido``,
        ``ord_cex_dest_return_msi``, ``make model`` (passes under the fix) and
        ``make model-cex`` (reproduces the case under the original rule)
