@@ -324,6 +324,20 @@ class trv_scoreboard;
     end
   endfunction
 
+  // The same rule as a test, to tell which of two identical reads was answered
+  function bit barrier_met(int port, trv_tlp cpl, longint limit);
+    if (cpl.relaxed()) return 1;
+    foreach (wr_hist[port][i]) begin
+      trv_ib_write earlier;
+      earlier = wr_hist[port][i];
+      if (earlier.seq >= cpl.seq) break;
+      if (earlier.route != ROUTE_MEM && earlier.route != ROUTE_MSI) continue;
+      if (cpl.id_ordered() && earlier.tlp.requester[1:0] != cpl.requester[1:0]) continue;
+      if (!earlier.complete_before(limit)) return 0;
+    end
+    return 1;
+  endfunction
+
   // Every AR must serve an open read of the same requester that it overlaps,
   // and a zero-length read must not reach memory.
   function void check_read_burst(trv_mem_read seen);
@@ -833,11 +847,12 @@ class trv_scoreboard;
 
   // Two open reads with equal headers and different IDs may send their TLPs in
   // either order, so the TLP credited to the older one changes owner when the
-  // read without a TLP is answered first.
+  // other read is answered first.
   function void claim_twin_request(trv_cpu_req req);
     trv_ob_read own;
     trv_ob_read twin;
     trv_cpu_req other;
+    bit own_tlp;
     int index;
     int slot;
     index = -1;
@@ -850,14 +865,18 @@ class trv_scoreboard;
     if (index < 0) return;
     own = obr_open[index];
     obr_open.delete(index);
-    if (own.sent != null || req.exp_known) return;
+    own_tlp = own.sent != null || req.exp_known;
+    if (own_tlp && arrived(req)) return;
 
+    // A request whose own TLP is still unanswered takes a twin whose last
+    // completion has arrived, because the block pairs identical TLPs freely
     foreach (obr_open[i]) begin
       trv_ob_read candidate;
       candidate = obr_open[i];
       if (candidate.port != own.port || candidate.sent == null || candidate.req.done ||
           candidate.req.id == req.id || candidate.req.write != req.write)
         continue;
+      if (own_tlp && !arrived(candidate.req)) continue;
       if (compare_dws(candidate.expected.pack(), own.expected.pack(), 1, 32'h0000_FF00) != "")
         continue;
       twin = candidate;
@@ -875,6 +894,12 @@ class trv_scoreboard;
     obr_open[slot] = own;
     swap_expectations(req, other);
     check_posted_lead(twin.port, twin);
+  endfunction
+
+  // The last completion has arrived and may have been released by now
+  function bit arrived(trv_cpu_req req);
+    return req.last_cpl != null && req.last_cpl.last_cycle != 0 &&
+           barrier_met(req.port, req.last_cpl, cycle);
   endfunction
 
   function void swap_expectations(trv_cpu_req first, trv_cpu_req second);
