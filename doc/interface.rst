@@ -342,19 +342,21 @@ Later TLP                                             Released after
 ===================================================== =================================================
 Read (including zero-length)                          Every earlier write of the port
 Completion, MSI-window write, INTx message            Every earlier write of the port
-Write without RO, when earlier writes of the port     Every earlier write of the port
-are still incomplete on another destination
-Write without RO, when every incomplete earlier       Nothing (same AWID keeps the order)
-write of the port has the same destination
+Write without RO                                      Every earlier write of the port to another
+                                                      destination (earlier writes to its own
+                                                      destination are issued ahead of it with the
+                                                      same AWID)
 Any of the above with IDO                             Only earlier writes with the same Requester ID stream
                                                       (RID bits 1:0), the Completer ID for a completion
 Write, completion or MSI-window write with RO         Nothing
 ===================================================== =================================================
 
-Destinations are master 0, master 1 and each peer port. In relaxed mode
-(per port) the destination rule is dropped and a write without RO waits for
-nothing. A read or any non-posted TLP never delays a posted TLP. Traffic of
-different ports is not ordered.
+Destinations are master 0, master 1 and each peer port. A run of writes
+without RO or IDO to one master therefore waits for the other destinations
+only at its first write, and the rest of the run follows it without a
+further wait. In relaxed mode (per port) the destination rule is dropped and
+a write without RO waits for nothing. A read or any non-posted TLP never
+delays a posted TLP. Traffic of different ports is not ordered.
 
 The outcomes where two requests meet on one address are the following.
 

@@ -80,10 +80,13 @@ INTx message (RO ignored)       yes        every earlier write of the port
 Write without RO, while some    yes        every earlier write of the port
 other destination has an
 unfinished write (dcnt != 0)
+and unc[dest] is set
 Write without RO, while every   no         nothing: earlier writes to its own
 other destination has                      destination are ahead of it in the
-dcnt = 0                                   same queue (same AWID, or the
-                                           in-order peer queue)
+dcnt = 0, or unc[dest] is                  same queue (same AWID, or the
+clear                                      in-order peer queue), and with
+                                           unc clear so is a barrier write
+                                           that waits for every other write
 Write with RO                   no         nothing
 Any barrier above with IDO      yes        only earlier writes of its own
                                            stream
@@ -92,9 +95,19 @@ Any barrier above with IDO      yes        only earlier writes of its own
 ``dcnt[d]`` counts the port's writes to destination ``d`` from enqueue to
 completion, MSI-window writes included (section 4.2). The test uses all
 streams, also for an IDO write; an IDO write found to be a barrier then waits
-only for its own stream. In relaxed mode (per port, off by default) a write
-without RO is never a barrier; ordering across the two masters is then the
-interconnect's, and the models do not cover it.
+only for its own stream.
+
+``unc[d]`` is set by the enqueue of a write to any destination other than
+``d`` and cleared by the enqueue of a barrier write to ``d`` whose stream mask
+is all ones. While it is clear, every earlier write to another destination
+is older than a barrier write ahead in the queue of ``d``, and that barrier is
+released only after those writes are complete. A run of writes to one master
+then pays the B latency once, at its first write, instead of once per write.
+A B never clears ``unc``, so a stale bit only adds a wait.
+
+In relaxed mode (per port, off by default) a write without RO is never a
+barrier; ordering across the two masters is then the interconnect's, and the
+models do not cover it.
 
 2.3 What a release means
 ------------------------
@@ -136,6 +149,9 @@ Register             Width                Content
                                           or peer writes (one buffer line each)
 ``dcnt[3]``          9 each               unfinished writes per destination
                                           (master 0, master 1, peer)
+``unc[3]``           1 each               a write to another destination was
+                                          enqueued after the last all-stream
+                                          barrier write to this one
 ``nz[32][4]``        derived              ``cnt != 0``, combinational
 ===================  ===================  ======================================
 
@@ -166,7 +182,8 @@ tag FIFO is empty is an error (logged, ignored).
 
 At enqueue of TLP ``X`` (registered values only):
 
-* ``bar = barrier(X)`` by the table of section 2.2, using ``dcnt``.
+* ``bar = barrier(X)`` by the table of section 2.2, using ``dcnt`` and
+  ``unc``.
 * ``close = bar & |nz[cur[4:0]][*]`` (the open epoch has a write in flight,
   of any stream).
 * ``full = ((cur - old) mod 256 == E - 1)``.
@@ -174,7 +191,9 @@ At enqueue of TLP ``X`` (registered values only):
   TLP behind it.
 * Otherwise ``X`` enters its queue with ``bseq = close ? cur + 1 : cur``;
   ``cur`` becomes ``cur + close``; a write gets ``ep = bseq[4:0]`` and
-  increments ``cnt[ep][strm]`` and ``dcnt[dest]``.
+  increments ``cnt[ep][strm]`` and ``dcnt[dest]``, and sets ``unc`` of the
+  other destinations. A write with ``bar`` and all streams in ``smask``
+  clears ``unc[dest]``.
 
 A barrier therefore waits only for epochs before its own boundary and never
 for a write enqueued after it: a barrier write is counted in the epoch it
@@ -245,8 +264,8 @@ table.
 Step               Reads (cycle t)                        Writes (edge)
 =================  =====================================  =====================
 Enqueue            ``cur``, ``old``, ``nz[cur]``,         ``cur``, queue entry,
-                   ``dcnt``, TLP header                   ``cnt`` inc, ``dcnt``
-                                                          inc
+                   ``dcnt``, ``unc``, TLP header          ``cnt`` inc, ``dcnt``
+                                                          inc, ``unc``
 Release (one per   ``old``, ``nz``, the entry at the      entry ``rel``
 queue)             queue's release pointer
 Issue (per P       head entry with ``rel``                AW, tag FIFO push
@@ -318,17 +337,17 @@ TLPs                3 from reset, or 2           3 from reset, or 2
                     (full ring)                  (full ring)
 Read engine         free or stalled for ever     free
 Deadlock check      no stuck state               liveness: every TLP finishes
-States              2,263,072                    3,011,302
-Run time            122 s                        192 s
+States              2,259,376                    3,012,582
+Run time            128 s                        180 s
 Result              no error                     no error
 ==================  ===========================  =============================
 
-Run times are wall-clock on an 8-core machine that was also compiling a
-Verilator testbench, with the models run one after the other (100 s and
-173 s on the idle machine); ``make model`` took 5 min 43 s including the two
-rumur and gcc compiles. Rumur's verifier uses every core, so a 2-core machine
-takes longer, and the pipeline model is the one closest to the five-minute
-limit that ``model.mk`` enforces per model (``MODEL_TIMEOUT``).
+Run times are wall-clock on an 8-core machine that was also running other
+builds and simulations (load average about 20), with the models run one after
+the other; ``make model`` took 5 min 34 s including the two rumur and gcc
+compiles. Rumur's verifier uses every core, so a 2-core machine takes
+longer, and the pipeline model is the one closest to the five-minute limit
+that ``model.mk`` enforces per model (``MODEL_TIMEOUT``).
 
 6.1 Message model
 -----------------
@@ -387,8 +406,10 @@ Modular release decision is exact            pipe: assertion every cycle
 Cover points confirm that the runs reach the full-ring hold (any TLP, and an
 MSI-window write), a write joining the epoch of a waiting barrier write
 (finding 2), a completion flushed while it waits (finding 5, message model),
-and an IDO barrier released past another stream's earlier write (pipeline
-model). ``make model`` prints their hit counts.
+an IDO barrier released past another stream's earlier write (pipeline
+model), and a write without RO that enters behind a waiting barrier write to
+its own destination and is no barrier itself (both models). ``make model``
+prints their hit counts.
 
 8 What the models leave out
 ===========================
@@ -497,7 +518,9 @@ were settled as shown.
 No   Decision
 ===  ===========================================================================
 1    A write without RO is a barrier when any other destination of its port
-     has an unfinished write (``dcnt``), whatever the streams; the original
+     has an unfinished write (``dcnt``), whatever the streams, unless an
+     all-stream barrier write to its own destination has been enqueued
+     since the last write to another destination (``unc``); the original
      "previous write" rule is wrong (section 9.1).
 2    A barrier closes the open epoch when it holds a write of any stream, also
      for an IDO barrier (one OR per slot instead of a per-stream test; costs

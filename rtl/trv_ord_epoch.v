@@ -56,6 +56,7 @@ module trv_ord_epoch (
   reg  [   SEQ_W-1:0] old_reg;
   reg  [   CNT_W-1:0] cnt_reg [0:COUNTERS-1];
   reg  [   CNT_W-1:0] dcnt_reg[   0:DESTS-1];
+  reg  [   DESTS-1:0] uncovered_reg;
   wire [COUNTERS-1:0] nz;
   wire [  EPOCHS-1:0] nz_any;
 
@@ -86,8 +87,12 @@ module trv_ord_epoch (
                            || ((enq_dest != 2'd2) && (dcnt_reg[DEST_PEER] != {CNT_W{1'b0}}));
 
   // A plain write is a barrier only while another destination still has
-  // writes in flight, because same-destination writes share one AWID.
-  assign write_barrier = enq_write && !enq_msi && !enq_ro && !relaxed && other_dest_busy;
+  // writes in flight, because same-destination writes share one AWID. It is
+  // not one when a barrier write of all streams sits ahead of it in its own
+  // queue and no write to another destination has been enqueued since, so a
+  // run of writes to one master pays the B latency once.
+  assign write_barrier = enq_write && !enq_msi && !enq_ro && !relaxed && other_dest_busy
+                         && uncovered_reg[enq_dest];
 
   assign enq_barrier = enq_barrier_kind || write_barrier;
   assign close = enq_barrier && nz_any[cur_reg[`TRV_EPOCH_W-1:0]];
@@ -97,6 +102,26 @@ module trv_ord_epoch (
   assign enq_bseq = close ? cur_plus : cur_reg;
   assign enq_ep = enq_bseq[`TRV_EPOCH_W-1:0];
   assign enq_smask = enq_ido ? ({{(STREAMS - 1) {1'b0}}, 1'b1} << enq_stream) : {STREAMS{1'b1}};
+
+  // ==========================================================================
+  // Uncovered writes per destination
+  // ==========================================================================
+  // Bit d is set by a write to another destination and cleared by a barrier
+  // write to d that waits on every stream. It is never cleared by a B, which
+  // can only cost a needless wait.
+  wire             covering_write;
+  wire [DESTS-1:0] dest_onehot;
+
+  assign covering_write = enq_take && enq_write && enq_barrier && !enq_ido;
+  assign dest_onehot = 3'b001 << enq_dest;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uncovered_reg <= {DESTS{1'b0}};
+    end else if (enq_take && enq_write) begin
+      uncovered_reg <= (uncovered_reg | ~dest_onehot) & ~(covering_write ? dest_onehot : {DESTS{1'b0}});
+    end
+  end
 
   // ==========================================================================
   // Sequence pointers

@@ -78,6 +78,9 @@ type
     cnt    : array [slot_t] of array [strm_t] of cnt_t;
     dcnt   : array [dest_t] of cnt_t;         -- unfinished writes per destination
     prevd  : dest_t;                          -- PLAN_RULE only
+    unc    : array [dest_t] of boolean;       -- a write to another destination
+                                              -- since the last barrier write of
+                                              -- all streams to this one
     tagq   : array [dest_t] of fifo_t;        -- per-AWID (and peer) tag FIFO
     npstall: boolean;                         -- read engine never takes a read
     lim    : nidx_t;                          -- TLPs offered in this run
@@ -152,7 +155,8 @@ begin
     if isundefined(P[p].prevd) then return false; end;
     return P[p].prevd != P[p].t[i].dest;
   else
-    return exists d: dest_t do d != P[p].t[i].dest & P[p].dcnt[d] > 0 end;
+    return P[p].unc[P[p].t[i].dest] &
+           exists d: dest_t do d != P[p].t[i].dest & P[p].dcnt[d] > 0 end;
   end;
 end;
 
@@ -283,6 +287,13 @@ begin
     P[p].cnt[P[p].cur % NE][P[p].t[i].strm] := P[p].cnt[P[p].cur % NE][P[p].t[i].strm] + 1;
     P[p].dcnt[P[p].t[i].dest] := P[p].dcnt[P[p].t[i].dest] + 1;
     P[p].prevd := P[p].t[i].dest;
+    for d: dest_t do
+      if d != P[p].t[i].dest then
+        P[p].unc[d] := true;
+      elsif P[p].t[i].bar & !P[p].t[i].ido then
+        P[p].unc[d] := false;
+      end;
+    end;
   end;
   -- a write that is no barrier is released at once (its queue still orders it)
   P[p].t[i].st := (is_write(P[p].t[i].kind) & !P[p].t[i].bar) ? REL : QUE;
@@ -317,7 +328,7 @@ startstate "reset"
     P[p].cur := 0;
     P[p].old := 0;
     for e: slot_t do for s: strm_t do P[p].cnt[e][s] := 0; end; end;
-    for d: dest_t do P[p].dcnt[d] := 0; P[p].tagq[d].n := 0; end;
+    for d: dest_t do P[p].dcnt[d] := 0; P[p].tagq[d].n := 0; P[p].unc[d] := false; end;
     P[p].npstall := stall & p = 0;
     P[p].lim := (warm & SCENARIO = 0) ? K : KCOLD;
     if warm & SCENARIO = 0 then
@@ -542,3 +553,9 @@ cover "a write joins the epoch of a waiting barrier write (finding 2)"
 cover "a completion is flushed while waiting (finding 5)"
   exists p: port_t do exists i: idx_t do
     P[p].t[i].st = QUE & P[p].t[i].kind = CPL & P[p].t[i].dead end end;
+
+cover "a write without RO enters behind a waiting barrier write to its destination"
+  exists p: port_t do exists i: idx_t do exists j: idx_t do
+    i < j & P[p].t[i].st = QUE & P[p].t[j].st = REL & is_write(P[p].t[i].kind) &
+    P[p].t[i].bar & !P[p].t[i].ido & P[p].t[j].kind = WR & !P[p].t[j].ro &
+    !P[p].t[j].bar & P[p].t[j].dest = P[p].t[i].dest end end end;

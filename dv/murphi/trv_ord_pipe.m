@@ -70,6 +70,8 @@ type
     cnt   : array [slot_t] of array [strm_t] of cnt_t;
     dcnt  : array [dest_t] of cnt_t;
     prevd : dest_t;
+    unc   : array [dest_t] of boolean;  -- write elsewhere since the last
+                                        -- all-stream barrier write here
     tagq  : array [dest_t] of fifo_t;   -- B-tag FIFO per AWID, peer FIFO
     npstall : boolean;
     lim   : nidx_t;
@@ -179,7 +181,8 @@ begin
     if isundefined(S.prevd) then return false; end;
     return S.prevd != S.t[i].dest;
   else
-    return exists d: dest_t do d != S.t[i].dest & S.dcnt[d] > 0 end;
+    return S.unc[S.t[i].dest] &
+           exists d: dest_t do d != S.t[i].dest & S.dcnt[d] > 0 end;
   end;
 end;
 
@@ -275,7 +278,7 @@ startstate "reset"
   for i: idx_t do S.t[i].st := NONE; end;
   S.nxt := 0; S.cur := 0; S.old := 0; S.gcur := 0; S.gold := 0;
   for e: slot_t do for s: strm_t do S.cnt[e][s] := 0; end; end;
-  for d: dest_t do S.dcnt[d] := 0; S.tagq[d].n := 0; end;
+  for d: dest_t do S.dcnt[d] := 0; S.tagq[d].n := 0; S.unc[d] := false; end;
   S.npstall := false;
   S.ph := 0;
   S.lim := warm ? K : KCOLD;
@@ -290,6 +293,7 @@ startstate "reset"
     end;
     S.t[1].bseq := 1; S.t[1].gbnd := 1;
     S.cur := 1; S.gcur := 1; S.prevd := 1; S.nxt := 2;
+    S.unc[0] := true; S.unc[2] := true;
   end;
 end;
 end;
@@ -379,6 +383,13 @@ begin
         N.cnt[sl][S.t[e].strm] := N.cnt[sl][S.t[e].strm] + 1;   -- summed below
         N.dcnt[S.t[e].dest] := N.dcnt[S.t[e].dest] + 1;
         N.prevd := S.t[e].dest;
+        for d: dest_t do
+          if d != S.t[e].dest then
+            N.unc[d] := true;
+          elsif bar & !S.t[e].ido then
+            N.unc[d] := false;
+          end;
+        end;
       end;
       N.t[e].st := QUE;
       have := false;                              -- stage free for an arrival
@@ -533,3 +544,9 @@ cover "an IDO barrier released while another stream's write is in an earlier epo
   exists i: idx_t do S.t[i].st = ISS & S.t[i].bar & S.t[i].ido &
     exists j: idx_t do j < i & live(j) & S.t[j].st != DONE & is_write(S.t[j].kind) &
       S.t[j].strm != S.t[i].strm & S.t[j].gep < S.t[i].gbnd end end;
+
+cover "a write without RO enters behind a waiting barrier write to its destination"
+  exists i: idx_t do exists j: idx_t do
+    i < j & live(i) & S.t[i].st = QUE & is_write(S.t[i].kind) & S.t[i].bar & !S.t[i].ido &
+    live(j) & S.t[j].st = QUE & S.t[j].kind = WR & !S.t[j].ro & !S.t[j].bar &
+    S.t[j].dest = S.t[i].dest end end;
