@@ -53,6 +53,9 @@ module trv_ord_fv_chk #(
 
   typedef struct packed {
     logic        barrier;
+    logic        plain;
+    logic        hold;
+    logic [1:0]  dest;
     logic        ido;
     logic [1:0]  stream;
     logic [31:0] prior;
@@ -86,6 +89,9 @@ module trv_ord_fv_chk #(
   int unsigned written;
   int unsigned oldest;
   int unsigned oldest_stream[4];
+  int unsigned oldest_dest[DESTS][4];
+  bit [DESTS-1:0] uncovered;
+  bit [1:0]    dest_of[RING];
   bit          complete_flag[RING];
   bit [1:0]    stream_of[RING];
   bit [`TRV_EPOCH_W-1:0] epoch_of[RING];
@@ -112,10 +118,31 @@ module trv_ord_fv_chk #(
   bit          intx_head_ok;
   bit   [ 2:0] dest_head;
   bit   [ 2:0] dest_head_ok;
+  bit   [ 2:0] dest_head_go;
   logic [63:0] dest_head_addr[DESTS];
 
+  // A plain write waits only for earlier writes to the other destinations
   function automatic bit waits_met(entry_t e);
     if (!e.barrier) return 1'b1;
+    if (e.plain) begin
+      for (int d = 0; d < DESTS; d++) begin
+        if (d == int'(e.dest)) continue;
+        for (int s = 0; s < 4; s++) begin
+          if ((!e.ido || s == int'(e.stream)) && oldest_dest[d][s] < e.prior) return 1'b0;
+        end
+      end
+      return 1'b1;
+    end
+    if (e.ido) return oldest_stream[e.stream] >= e.prior;
+    return oldest >= e.prior;
+  endfunction
+
+  // The RTL holds a plain write for every earlier write while another
+  // destination has writes in flight and no all-stream barrier write is ahead
+  // of it in its own queue
+  function automatic bit hold_met(entry_t e);
+    if (!e.plain) return waits_met(e);
+    if (!e.hold) return 1'b1;
     if (e.ido) return oldest_stream[e.stream] >= e.prior;
     return oldest >= e.prior;
   endfunction
@@ -137,6 +164,10 @@ module trv_ord_fv_chk #(
       written = 0;
       oldest  = 0;
       for (int s = 0; s < 4; s++) oldest_stream[s] = 0;
+      uncovered = '0;
+      for (int d = 0; d < DESTS; d++) begin
+        for (int s = 0; s < 4; s++) oldest_dest[d][s] = 0;
+      end
       for (int c = 0; c < `TRV_EPOCHS * `TRV_STREAMS; c++) flight[c] = 0;
       for (int d = 0; d < DESTS; d++) begin
         dest_busy[d] = 0;
@@ -160,6 +191,9 @@ module trv_ord_fv_chk #(
       end
       e.barrier = in_np || in_intx || ((in_cpl || in_msi) && !in_ro)
                   || (in_write && !in_msi && !in_ro && !relaxed && other_busy);
+      e.plain   = in_write && !in_msi;
+      e.hold    = e.barrier && uncovered[in_dest_index];
+      e.dest    = in_dest_index;
       e.ido     = in_ido;
       e.stream  = in_rid[1:0];
       e.prior  = written;
@@ -212,6 +246,12 @@ module trv_ord_fv_chk #(
         if (in_write) begin
           complete_flag[written%RING] = 1'b0;
           stream_of[written%RING] = in_rid[1:0];
+          dest_of[written%RING] = in_dest_index;
+          if ((e.plain ? e.hold : e.barrier) && !in_ido) begin
+            uncovered = (uncovered | ~(3'b001 << in_dest_index)) & ~(3'b001 << in_dest_index);
+          end else begin
+            uncovered = uncovered | ~(3'b001 << in_dest_index);
+          end
           counted_in[written%RING] = enq_ep;
           seq = int'(enq_ep) * `TRV_STREAMS + int'(in_rid[1:0]);
           flight[seq] = flight[seq] + 1;
@@ -229,6 +269,13 @@ module trv_ord_fv_chk #(
                && (complete_flag[oldest_stream[s]%RING] || stream_of[oldest_stream[s]%RING] != s[1:0])) begin
           oldest_stream[s] = oldest_stream[s] + 1;
         end
+        for (int d = 0; d < DESTS; d++) begin
+          while (oldest_dest[d][s] < written
+                 && (complete_flag[oldest_dest[d][s]%RING] || stream_of[oldest_dest[d][s]%RING] != s[1:0]
+                     || dest_of[oldest_dest[d][s]%RING] != d[1:0])) begin
+            oldest_dest[d][s] = oldest_dest[d][s] + 1;
+          end
+        end
       end
     end
 
@@ -243,6 +290,7 @@ module trv_ord_fv_chk #(
     for (int d = 0; d < DESTS; d++) begin
       dest_head[d]      = (dest_entry[d].size() != 0);
       dest_head_ok[d]   = !dest_head[d] || waits_met(dest_entry[d][0]);
+      dest_head_go[d]   = !dest_head[d] || hold_met(dest_entry[d][0]);
       dest_head_addr[d] = dest_head[d] ? dest_entry[d][0].addr : 64'd0;
     end
   end
@@ -291,9 +339,9 @@ module trv_ord_fv_chk #(
     np_head && np_head_ok && !np_valid && !np_leave,
     cpl_head && cpl_head_ok && !cpl_valid,
     intx_head && intx_head_ok && !intx_out,
-    dest_head[2] && dest_head_ok[2] && !peer_valid,
-    dest_head[1] && dest_head_ok[1] && !wr1_valid,
-    dest_head[0] && dest_head_ok[0] && !wr0_valid
+    dest_head[2] && dest_head_go[2] && !peer_valid,
+    dest_head[1] && dest_head_go[1] && !wr1_valid,
+    dest_head[0] && dest_head_go[0] && !wr0_valid
   };
 
   int unsigned age[6];
