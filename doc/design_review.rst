@@ -153,7 +153,9 @@ following table.
        Requester IDs open the same hole.
      - high
      - Per-destination unfinished counts. A write without RO skips the wait
-       only when every other destination has none.
+       when no other destination has unfinished writes, or when a barrier
+       write on all streams to its own destination has been queued since
+       the last write elsewhere.
      - ``ord_cex_dest_return``, ``ord_cex_dest_return_ido``,
        ``ord_cex_dest_return_msi``, ``make model`` (passes under the fix) and
        ``make model-cex`` (reproduces the case under the original rule)
