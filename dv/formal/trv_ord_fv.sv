@@ -248,8 +248,11 @@ module trv_ord_fv #(
       wire [         IDS-1:0] same_stream;
       wire                    write_barrier;
       wire                    barrier;
+      wire                    held;
       wire [         IDS-1:0] wait_set;
+      wire [         IDS-1:0] hold_set;
       reg  [         IDS-1:0] busy_reg;
+      reg  [             2:0] uncovered_reg;
       reg  [             1:0] stream_reg     [0:IDS-1];
       reg  [             1:0] dest_reg       [0:IDS-1];
       reg  [`TRV_EPOCH_W-1:0] epoch_reg      [0:IDS-1];
@@ -343,7 +346,17 @@ module trv_ord_fv #(
 
       assign write_barrier = in_write && !in_msi && !in_ro && !relaxed && (other_dest != 0);
       assign barrier = in_np || in_intx || ((in_cpl || in_msi) && !in_ro) || write_barrier;
-      assign wait_set = barrier ? (busy_reg & ~done & same_stream) : {IDS{1'b0}};
+
+      // A plain write must wait only for the earlier writes to other
+      // destinations, because those to its own share its in-order queue
+      assign wait_set = barrier ? (busy_reg & ~done & same_stream & (write_barrier ? other_dest : {IDS{1'b1}}))
+                                : {IDS{1'b0}};
+
+      // What the RTL holds for. A plain write is let go when a barrier write
+      // of all streams to its destination sits ahead of it with no write to
+      // another destination since, which the ordering proofs must justify.
+      assign held = barrier && (!write_barrier || uncovered_reg[in_dest_index]);
+      assign hold_set = held ? (busy_reg & ~done & same_stream) : {IDS{1'b0}};
 
       // Queue pops
       assign np_pop    = np_valid[p] && np_ready[p];
@@ -357,6 +370,7 @@ module trv_ord_fv #(
       always @(posedge clk) begin
         if (!rst_n) begin
           busy_reg       <= {IDS{1'b0}};
+          uncovered_reg  <= 3'b000;
           np_count_reg   <= 6'd0;
           cpl_count_reg  <= 6'd0;
           intx_count_reg <= 4'd0;
@@ -366,6 +380,10 @@ module trv_ord_fv #(
           end
         end else begin
           busy_reg <= (busy_reg & ~done) | ((enq && in_write) ? (ONE << in_id) : {IDS{1'b0}});
+          if (enq && in_write) begin
+            uncovered_reg <= (uncovered_reg | ~(3'b001 << in_dest_index))
+                             & ~((held && !in_ido) ? (3'b001 << in_dest_index) : 3'b000);
+          end
           np_count_reg <= np_count_reg + (enq && in_np) - np_pop;
           cpl_count_reg <= cpl_count_reg + (enq && in_cpl) - cpl_pop;
           intx_count_reg <= intx_count_reg + (enq && in_intx) - intx_pop;
@@ -407,6 +425,12 @@ module trv_ord_fv #(
               assert (u_dut.g_port[p].u_rx.u_epoch.cnt_reg[e*`TRV_STREAMS+t] == {5'd0, flight});
             end
           end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst_n && (COUNTS != 0)) begin
+          assert (u_dut.g_port[p].u_rx.u_epoch.uncovered_reg == uncovered_reg);
         end
       end
 
@@ -503,6 +527,8 @@ module trv_ord_fv #(
   reg  [ID_W-1:0] watch_id_reg;
   reg  [     5:0] watch_ahead_reg;
   reg  [ IDS-1:0] watch_wait_reg;
+  reg  [ IDS-1:0] watch_hold_reg;
+  reg             watch_covered_reg;
   reg  [     4:0] watch_age_reg;
 
   wire            start_port = watch_port_pick;
@@ -511,6 +537,7 @@ module trv_ord_fv #(
   wire [     1:0] start_dest;
   wire [     5:0] start_ahead;
   wire [ IDS-1:0] start_wait;
+  wire [ IDS-1:0] start_hold;
   wire [ID_W-1:0] start_id;
 
   wire [     5:0] ahead_np                     [0:1];
@@ -539,6 +566,7 @@ module trv_ord_fv #(
   assign start_dest = start_port ? g_port[1].in_dest_index : g_port[0].in_dest_index;
   assign start_id = start_port ? g_port[1].in_id : g_port[0].in_id;
   assign start_wait = start_port ? g_port[1].wait_set : g_port[0].wait_set;
+  assign start_hold = start_port ? g_port[1].hold_set : g_port[0].hold_set;
   assign start_ahead = in_np ? ahead_np[start_port] : in_cpl ? ahead_cpl[start_port]
                      : in_intx ? ahead_intx[start_port] : ahead_dq[start_port];
 
@@ -593,15 +621,18 @@ module trv_ord_fv #(
     if (!rst_n) begin
       watch_reg <= 1'b0;
     end else if (start) begin
-      watch_reg       <= 1'b1;
-      watch_port_reg  <= start_port;
-      watch_kind_reg  <= start_kind;
-      watch_dest_reg  <= start_dest;
-      watch_id_reg    <= start_id;
-      watch_ahead_reg <= start_ahead;
-      watch_wait_reg  <= start_wait;
+      watch_reg         <= 1'b1;
+      watch_port_reg    <= start_port;
+      watch_kind_reg    <= start_kind;
+      watch_dest_reg    <= start_dest;
+      watch_id_reg      <= start_id;
+      watch_ahead_reg   <= start_ahead;
+      watch_wait_reg    <= start_wait;
+      watch_hold_reg    <= start_hold;
+      watch_covered_reg <= (start_wait != 0) && (start_hold == 0);
     end else if (watch_reg) begin
       watch_wait_reg <= watch_wait_reg & ~watch_done;
+      watch_hold_reg <= watch_hold_reg & ~watch_done;
       if (watch_pop) begin
         if (watch_ahead_reg == 0) begin
           watch_reg <= 1'b0;
@@ -626,9 +657,10 @@ module trv_ord_fv #(
     end
   end
 
-  // Progress: once the watched TLP is at the head of its queue with an
-  // empty wait set, it is offered within WAIT_LIMIT cycles.
-  wire waiting = watch_reg && (watch_ahead_reg == 0) && (watch_wait_reg == 0) && !offer_any;
+  // Progress: once the watched TLP is at the head of its queue and every
+  // write the RTL holds it for is complete, it is offered within WAIT_LIMIT
+  // cycles.
+  wire waiting = watch_reg && (watch_ahead_reg == 0) && (watch_hold_reg == 0) && !offer_any;
 
   always @(posedge clk) begin
     if (!rst_n || !waiting) begin
@@ -657,6 +689,9 @@ module trv_ord_fv #(
 
       // The watched barrier offered after its writes complete
       cover (watch_offer && (watch_kind_reg != KIND_WR) && (watch_kind_reg != KIND_PEER));
+
+      // A write let go with writes to other destinations incomplete
+      cover (watch_reg && watch_covered_reg);
     end
   end
 
