@@ -51,19 +51,19 @@ engine times are the solver's own.
 Proof              Property  Engine        Depth        Run time  Engine  Result
                                                                   time
 =================  ========  ============  ===========  ========  ======  ======
-``order_cpl``      O1-O3     abc bmc3      10           437 s     210 s   pass
-``order_write``    O1-O3     abc bmc3      10           273 s     73 s    pass
-``order_read``     O1-O3     abc bmc3      10           266 s     71 s    pass
-``counts``         C1        abc bmc3      7            237 s     62 s    pass
-``progress``       P1        abc bmc3      12           200 s     51 s    pass
-``tags``           T1-T4     abc bmc3      12           57 s      13 s    pass
-``commit``         R1-R5     smtbmc yices  induction 4  20 s      6 s     pass
+``order_cpl``      O1-O3     abc bmc3      10           279 s     206 s   pass
+``order_write``    O1-O3     abc bmc3      10           147 s     74 s    pass
+``order_read``     O1-O3     abc bmc3      10           140 s     68 s    pass
+``counts``         C1        abc bmc3      7            133 s     62 s    pass
+``progress``       P1        abc bmc3      12           121 s     51 s    pass
+``tags``           T1-T4     abc bmc3      12           41 s      12 s    pass
+``commit``         R1-R5     smtbmc yices  induction 4  17 s      5 s     pass
 =================  ========  ============  ===========  ========  ======  ======
 
-The whole set took 7 min 18 s of wall-clock time and 8 min 41 s of
+The whole set took 4 min 40 s of wall-clock time and 8 min 48 s of
 processor time. The three cover runs (``cover`` of each harness, to depth
-10) took 97 s, 9 s and 14 s and reached every cover. The longest proof,
-``order_cpl``, needed 210 s of engine time. In an earlier run on the same
+10) took 90 s, 7 s and 10 s and reached every cover. The longest proof,
+``order_cpl``, needed 206 s of engine time. In an earlier run on the same
 machine under heavier load it came within 15 s of its 600 s limit.
 
 The cover statements and the step at which each is first reached are given in
@@ -76,20 +76,21 @@ contains every tag allocated at once (step 6) and a timeout answer (step 8),
 and T4 has a bound of one cycle. The count proof at depth 7 contains the
 full ring but not four writes outstanding.
 
-=====================================================  ============  ====
-Cover                                                  Harness       Step
-=====================================================  ============  ====
-The watched barrier offered after its writes complete  trv_ord_fv    3
-Full epoch ring holding an enqueue                     trv_ord_fv    6
-Four writes outstanding on a master                    trv_ord_fv    9
-Flush while a completion of the watched tag is queued  trv_obreq_fv  4
-Retirement of that tag after its dead completion       trv_obreq_fv  5
-Every tag of the port allocated at once                trv_obreq_fv  6
-A timeout answer for the watched tag                   trv_obreq_fv  8
-A commit while a read request waits at the decoder     trv_regs_fv   3
-A commit inside a received TLP                         trv_regs_fv   3
-A read decoded under the sets of a later commit        trv_regs_fv   6
-=====================================================  ============  ====
+============================================================  ============  ====
+Cover                                                         Harness       Step
+============================================================  ============  ====
+The watched barrier offered after its writes complete         trv_ord_fv    3
+A write let go with writes to other destinations incomplete   trv_ord_fv    5
+Full epoch ring holding an enqueue                            trv_ord_fv    6
+Four writes outstanding on a master                           trv_ord_fv    9
+Flush while a completion of the watched tag is queued         trv_obreq_fv  4
+Retirement of that tag after its dead completion              trv_obreq_fv  5
+Every tag of the port allocated at once                       trv_obreq_fv  6
+A timeout answer for the watched tag                          trv_obreq_fv  8
+A commit while a read request waits at the decoder            trv_regs_fv   3
+A commit inside a received TLP                                trv_regs_fv   3
+A read decoded under the sets of a later commit               trv_regs_fv   6
+============================================================  ============  ====
 
 3 Tag answers (trv_obreq)
 =========================
@@ -200,6 +201,32 @@ write, acceptance or the drop for a port that is not running for a peer
 write. Because the watched TLP can be any TLP, a property proved for it holds
 for every TLP up to the depth.
 
+For a write without RO the wait set holds only the earlier writes to the
+other destinations while one of them has a write in flight, and nothing
+otherwise. Earlier writes to its own destination are ahead of it in the same
+queue (same AWID, or the in-order peer queue), which O2 checks. Reads, INTx
+messages, and completions and MSI-window writes without RO wait for every
+earlier write, or every earlier write of their stream with IDO.
+
+The harness also records a hold set, which P1 uses. It is the set of earlier
+writes that the RTL itself waits for, and it equals the wait set for every
+TLP except a write without RO. Such a write is held for every earlier write
+(of its stream with IDO) when the RTL makes it a barrier, and for nothing
+otherwise. The RTL makes it a barrier only while another destination has a
+write in flight and the uncovered bit of its own destination is set
+(Torrevieja-RC Ordering Engine, section 2.2). The harness keeps its own copy
+of the three uncovered bits of each port. A bit is set by the enqueue of a
+write to another destination. It is cleared by the enqueue of a write to its
+destination that the RTL makes a barrier and that does not have IDO, which
+includes an MSI-window write without RO.
+
+A write that is let go this way has an empty hold set, but its wait set can
+still hold writes to the other destinations. O1 then shows that it is not
+offered before they complete, because the barrier write ahead of it in its
+queue waited for them. A cover shows that such a write is enqueued within
+the depth. Its offer comes later than step 9 and is therefore outside the
+order proofs (section 6).
+
 The properties are listed in the following table with their twins in
 ``trv_ord_fv_chk`` (bound into every trv_ord_rx).
 
@@ -208,23 +235,24 @@ No    Property                                    Concurrent twin
 ====  ==========================================  ============================
 O1    A read (``np_valid``), completion           ``a_np_order``,
       (``cpl_valid`` of the port), INTx release   ``a_cpl_order``,
-      or MSI-window write (``wrM_valid``) is      ``a_intx_order``,
+      or write (``wrM_valid``, peer queue) is     ``a_intx_order``,
       offered only when its wait set is empty.    ``a_wr0_order``,
-      Plain and peer writes that are barriers     ``a_wr1_order``,
-      are checked the same way.                   ``a_peer_order``
+                                                  ``a_wr1_order``,
+                                                  ``a_peer_order``
 O2    A write is offered only at the head of      ``a_wr0_head``,
       its destination queue (enqueue order per    ``a_wr1_head``,
       destination).                               ``a_peer_head``
 O3    A write issued is in flight and meant for   implied by O2 in
       the master or path that takes it.           simulation
-P1    A TLP at the head of its queue whose wait   ``g_progress[*].
+P1    A TLP at the head of its queue whose hold   ``g_progress[*].
       set is empty is offered within 6 cycles     a_head_progress``
       (N = 6), counted from the first cycle in
       which both hold.
 C1    Every epoch count equals the writes in      ``a_epoch_counts``
-      flight with that epoch and stream, and      (nonzero flags only)
-      every destination count the writes in
-      flight to that destination.
+      flight with that epoch and stream, every    (nonzero flags only)
+      destination count the writes in flight to
+      that destination, and the uncovered bits
+      of each port equal the harness copy.
 ====  ==========================================  ============================
 
 O1 to O3 are checked with ``np_ready`` free by three proofs that differ
@@ -235,7 +263,9 @@ progress proof checks P1 with ``np_ready`` held low for the whole run, so
 posted writes, completions, INTx messages and the first read of each port
 must keep moving while no read is ever taken. P1 applies to barriers as
 well, so every barrier is offered within N cycles of reaching the head of
-its queue with its earlier writes complete. C1 has a proof of its own.
+its queue with its earlier writes complete. C1 has a proof of its own. The
+simulation twin keeps its own uncovered bits for its progress check and has
+no assertion that compares them with the RTL.
 
 N = 6 comes from the release path of a write: one cycle for the counts to
 update, one for the release pointer, up to two lost to the round-robin among
@@ -330,6 +360,11 @@ The following are outside these proofs.
 * The transmit queues and scheduler of trv_ord, the data paths and credit
   returns.
 * Reset in mid-traffic. The bounded proofs start from one reset.
+* The offer of a write without RO that was let go behind a barrier write to
+  its own destination while a write to another destination was incomplete.
+  A cover of that offer to depth 10 was not reached, so O1 checks such a
+  write only against an offer before step 10. The second fault check of
+  section 7 shows that an early offer of this kind is caught.
 * Relaxed mode is free, but no property checks the order of plain writes
   across masters in that mode, which belongs to the interconnect.
 
@@ -345,7 +380,10 @@ Fault                                              Result
 =================================================  ============================
 trv_ord_rx: the release check always passes        ``order_cpl`` fails O1 at
                                                    step 5, ``order_read`` at
-                                                   step 6
+                                                   step 6, ``order_write``
+                                                   at step 7
+trv_ord_epoch: the uncovered bits are never set    ``order_write`` fails O1
+                                                   at step 6
 trv_obreq_tags: a tag retires with a completion    ``tags`` fails T2 at step 5
 still queued
 trv_obreq_decode: ``busy`` ignores the second      a bounded run of the commit
