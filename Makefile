@@ -12,7 +12,10 @@ RTL_F      := rtl/trv_top.f
 TB_F       := dv/tb/trv_tb.f
 CHECKERS   := $(sort $(wildcard dv/checkers/*_chk.sv)) $(sort $(wildcard dv/checkers/*_bind.sv))
 VERILATOR  := verilator
-VFLAGS     := -Wno-fatal -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
+# Output is left ungrouped, so that a mutant copy recompiles only the files
+# holding the mutated logic and takes the rest from the compiler cache
+VFLAGS     := -Wno-fatal -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique --output-split 20000 \
+              --output-split-cfuncs 2000 --output-groups 0
 TB_BIN     := $(BUILD)/tb/Vtb
 
 # Compiler cache shared by the testbench and mutant builds
@@ -146,15 +149,11 @@ synth:
 # Mutants (deliberate test bugs applied to copies of the RTL)
 # ----------------------------------------------------------------------------
 ALL_UNITS    := trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_regs
-# Units whose own testbench passes; their mutants run in CI
-MUTANT_UNITS ?= trv_ord trv_obreq
+# Units whose mutants run in CI
+MUTANT_UNITS ?= $(ALL_UNITS)
 
 mutants-ci:
-	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
-	  echo "mutants: no unit has passing tests of its own yet, none run"; \
-	else \
-	  BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_UNITS); \
-	fi
+	BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh $(ALL_UNITS)
