@@ -224,7 +224,7 @@ A write that is let go this way has an empty hold set, but its wait set can
 still hold writes to the other destinations. O1 then shows that it is not
 offered before they complete, because the barrier write ahead of it in its
 queue waited for them. A cover shows that such a write is enqueued within
-the depth. Its offer comes later than step 9 and is therefore outside the
+the depth. Its offer is first reached at step 11, which is outside the
 order proofs (section 6).
 
 The properties are listed in the following table with their twins in
@@ -362,9 +362,12 @@ The following are outside these proofs.
 * Reset in mid-traffic. The bounded proofs start from one reset.
 * The offer of a write without RO that was let go behind a barrier write to
   its own destination while a write to another destination was incomplete.
-  A cover of that offer to depth 10 was not reached, so O1 checks such a
-  write only against an offer before step 10. The second fault check of
-  section 7 shows that an early offer of this kind is caught.
+  A cover of that offer is not reached within depth 10 and was reached at
+  step 11 in a single cover run to depth 14, which took 11 min. O1 therefore
+  checks such a write only against an offer before step 10, and the second
+  fault check of section 7 shows that an early offer of this kind is caught.
+  An ``order_write`` depth of 12 would contain the offer, at a run time that
+  has not been measured.
 * Relaxed mode is free, but no property checks the order of plain writes
   across masters in that mode, which belongs to the interconnect.
 
