@@ -366,8 +366,9 @@ The following are outside these proofs.
   step 11 in a single cover run to depth 14, which took 11 min. O1 therefore
   checks such a write only against an offer before step 10, and the second
   fault check of section 7 shows that an early offer of this kind is caught.
-  An ``order_write`` depth of 12 would contain the offer, at a run time that
-  has not been measured.
+  A depth of 12 would contain the offer but does not fit the 600 s limit.
+  In a single run of ``order_write`` on abc bmc3, step 11 alone was still
+  undecided after 736 s.
 * Relaxed mode is free, but no property checks the order of plain writes
   across masters in that mode, which belongs to the interconnect.
 
