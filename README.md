@@ -86,7 +86,7 @@ with random initial state. Each test prints its figures as `FIGURE` lines.
 | W channel busy, master 0 and master 1, 256-byte writes from four ports, 300-cycle B latency, RO set | `ib_write` | 92.5 % and 92.5 % | at least 90 % |
 | The same with RO clear in relaxed mode | `ib_write_no_ro_relaxed` | 92.5 % and 92.5 % | at least 90 % |
 | The same with RO clear in the default mode, masters alternating per write | `ib_write_no_ro_default` | 2.1 % and 2.3 % | none, one B latency per change of master |
-| The same with RO clear in the default mode, 16 writes per 4 KB page | `ib_write_no_ro_default` | SEQFIG | none |
+| The same with RO clear in the default mode, 16 writes per 4 KB page | `ib_write_no_ro_default` | 26.1 % and 29.9 % | none |
 | Completions per port, 512-byte reads, 400-cycle read latency, MPS 256/512/512/256 | `ib_read` | 100, 92.5, 92.2, 100 % of link beat slots | at least 90 % |
 | The same over three MPS and RCB mixes, aligned and unaligned | `ib_read_rate_*` | 71.7 to 100 %, 14 of 24 port figures below 90 % | at least 90 % |
 | 4-byte MMIO read, AR to first TLP beat | `ob_read` | 7 cycles | at most 10 |
@@ -101,10 +101,11 @@ with random initial state. Each test prints its figures as `FIGURE` lines.
 | Surprise link-down in a split read, read answered | `ctn_linkdown_split_read` | 11 cycles | at most 100 |
 
 `make formal` runs ten SymbiYosys proofs in parallel at two ports, four
-tags, four epochs and four writes outstanding per master. No read,
-completion, MSI or INTx is released before the writes it waits for (bounded
-at 10 cycles, which reach a full epoch ring at cycle 6 and four writes
-outstanding at cycle 9). A queue head whose writes are complete is offered
+tags, four epochs and four writes outstanding per master, all passing in
+under 5 minutes here. No read, completion, MSI or INTx is released before
+the writes it waits for, and no write before the earlier writes of its port
+to other destinations (bounded at 10 cycles, which reach a full epoch ring
+at cycle 6 and four writes outstanding at cycle 9). A queue head whose writes are complete is offered
 within 6 cycles while reads are blocked (bounded at 12). Every tag is
 answered at most once and freed only when answered with no completion
 queued (bounded at 12, all tags allocated at cycle 6). A commit switches the
@@ -134,11 +135,10 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Item | Reason |
 |---|---|
 | Read sweep `ib_read_rate_*` below 90 % on some ports (71.7 to 88 %) | Each master's reorder buffer has one read port, shared round-robin by the four ports' completion walkers. When ports converge on one master the walkers starve, and a read holds its slot and lines past the hold time the pools allow. A second reorder buffer read per master is the proposed change and needs the design review first. |
-| With RO clear in the default mode, a run of writes to one master pays one B latency per write (SEQFIG W busy) | While the other master still has writes of the port in flight, every write without RO is a barrier. A rule that lets the writes behind a barrier write to their own master go at once was tried and taken back, because with it `main_mix_errors` seed 1 released a completion before an earlier write had its B. |
 | Containment loss figure of `ctn_target` is weak | Before the trigger the other ports run below link rate, because they share the masters with the port that is contained. They gain once it stops, and a gain can hide a short stall. |
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
 | Root port header accesses and locally answered writes whose ID has responses owed elsewhere wait at the head of their address channel | The side queues do not hold these kinds. |
 | The long run that checks the credit totals with dropped posted TLPs is not written | Design review finding 3 is covered by `main_mix` and `np_malformed_credits` only. |
-| Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | A 12-deep ordering run did not finish in the time budget, and the tag proof did not close by induction in 15 minutes. The ordering harness drives only MRd and UR non-posted kinds, not the drop kind of a malformed request. |
+| Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | A 12-deep ordering run did not finish in the time budget, and the tag proof did not close by induction in 15 minutes. A write without RO let go behind a barrier write to its own destination is first released at step 11, so the proofs show only that it is never released early. The ordering harness drives only MRd and UR non-posted kinds, not the drop kind of a malformed request. |
 | Synthesis of the hierarchical `trv_top` did not finish in 90 minutes, and trv_ord's figures predate its transmit-queue split | Paths between units are not timed. trv_ord and trv_dmar are far above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
 | Coverage is not measured | The coverage target joins CI with the closure work. |
