@@ -101,8 +101,8 @@ with random initial state. Each test prints its figures as `FIGURE` lines.
 | Surprise link-down in a split read, read answered | `ctn_linkdown_split_read` | 11 cycles | at most 100 |
 
 `make test-seed2` runs every top-level test once more with its seed raised by
-1000: 58 pass, and the six read sweep tests fail as on their CI seed (71.7 to
-100 %), with nothing else failing.
+1000: 58 pass, and the six read sweep tests fail as on their CI seed (lowest
+port figure 74.0 %), with nothing else failing.
 
 `make formal` runs ten SymbiYosys proofs in parallel at two ports, four
 tags, four epochs and four writes outstanding per master, all passing in
