@@ -1087,6 +1087,22 @@ module trv_obreq_tb;
     join
   endtask
 
+  // Port 1 hangs on a read of ID 5, and more reads of ID 5 to port 2 than
+  // the read side queue holds follow it
+  task automatic fill_read_side_queue();
+    hung_port = 1;
+    cto_cycle[1] = 0;
+    send_ar(8'h05, mem_base(1) + 48'h40, 6, 0);
+    for (int k = 0; k < `TRV_OB_PARK_DEPTH + 1; k++) begin
+      read_expect_t e;
+      e.addr = mem_base(2) + 48'h200 + 48'(64 * k);
+      e.size = 6;
+      e.len  = 0;
+      read_expect[8'h05].push_back(e);
+      send_ar(8'h05, e.addr, 6, 0);
+    end
+  endtask
+
   // B results of one ID counted, and the cycle of the first one
   function automatic int b_count(input logic [7:0] id);
     return write_results[id].size();
@@ -1519,17 +1535,7 @@ module trv_obreq_tb;
     $display("full read side queue");
     begin
       longint held_at;
-      hung_port = 1;
-      cto_cycle[1] = 0;
-      send_ar(8'h05, mem_base(1) + 48'h40, 6, 0);
-      for (int k = 0; k < `TRV_OB_PARK_DEPTH + 1; k++) begin
-        read_expect_t e;
-        e.addr = mem_base(2) + 48'h200 + 48'(64 * k);
-        e.size = 6;
-        e.len = 0;
-        read_expect[8'h05].push_back(e);
-        send_ar(8'h05, e.addr, 6, 0);
-      end
+      fill_read_side_queue();
       send_ar(8'h06, mem_base(3) + 48'h40, 6, 0);
       wait_read(8'h06, r);
       held_at = r.last_cycle;
@@ -1548,17 +1554,7 @@ module trv_obreq_tb;
     $display("commit while a read waits at the issue side");
     begin
       int waited;
-      hung_port = 1;
-      cto_cycle[1] = 0;
-      send_ar(8'h05, mem_base(1) + 48'h40, 6, 0);
-      for (int k = 0; k < `TRV_OB_PARK_DEPTH + 1; k++) begin
-        read_expect_t e;
-        e.addr = mem_base(2) + 48'h200 + 48'(64 * k);
-        e.size = 6;
-        e.len  = 0;
-        read_expect[8'h05].push_back(e);
-        send_ar(8'h05, e.addr, 6, 0);
-      end
+      fill_read_side_queue();
       repeat (4) @(posedge clk);
       @(negedge clk);
       commit_pending = 1'b1;
