@@ -54,6 +54,8 @@ It runs, in this order:
 | `make formal` | Ten SymbiYosys proofs in parallel at reduced sizes |
 | `make mutants-ci` | The 30 mutants of the table, each on a copy, against the test that kills it |
 
+On a fresh clone with an empty HOME, `.ci/run` took 15 minutes on 8 cores.
+
 Outside CI, `make test-seed2` runs every top-level test once more on a second
 seed of random initial state, `make model` runs the Murphi models,
 `make mutants` runs the whole table, and `make synth` runs synthesis and
