@@ -290,9 +290,11 @@ is split into bursts of at most 512 bytes. ARID is chosen by the block and has
 no meaning outside it. ARUSER is the Requester ID, ARCACHE 4'b0011 and ARPROT
 3'b000.
 
-Completions of one request return in address order, and the completions of a
-port return in the order in which its reads were released, even when the
-reads use both masters. Each completion carries at most the port's maximum
+Completions of one request return in address order. Completions of
+different requests of a port return in the order in which their data is
+complete, the oldest first among those ready, so the order between requests
+is free. A read whose memory latency is long therefore delays only its own
+completions. Each completion carries at most the port's maximum
 payload size and ends on a read completion boundary (RCB, 64 or 128 bytes
 per port) unless it is the last. The block sends the largest completion
 these rules allow. Header fields follow the PCI Express Base Specification.
@@ -301,6 +303,13 @@ attributes (RO, IDO, NS) are the request's, status is SC, byte count is the
 number of bytes still to be returned including this completion, and lower
 address is the address of the first enabled byte of this completion (bits
 6:0).
+
+The read rate is bounded by the two R channels, which bring one 64-byte
+beat a cycle each. An unaligned 512-byte read needs 9 R beats and, at MPS
+512, 9 link beats. With such reads on all four ports at 90 % of their link
+beat slots the ports ask 2.08 R beats a cycle, so the rate of this case is
+capped at 86.5 % of link beat slots. Aligned reads at every MPS and RCB, and
+unaligned reads at MPS 128 or 256, stay within the two channels.
 
 An RRESP of SLVERR ends the request with a completion with status CA for the
 remaining bytes, and DECERR with status UR. Data already sent stays valid.
@@ -319,8 +328,10 @@ memory writes and need no support beyond the MSI window ordering rule.
 ================
 
 Both masters follow AXI4. The block keeps at most 128 writes and 64 reads
-outstanding per master, and at most 32 of the reads of a master belong to
-one root port. The block relies on one property of the SoC interconnect:
+outstanding per master. At most 18 of the reads of a master and 144 of its
+512 reorder lines belong to one root port, so a port whose drive has stopped
+taking completions leaves 46 reads and 368 lines of each master to the
+other three ports. The block relies on one property of the SoC interconnect:
 writes with the same AWID on one master are observed in memory in the order
 they were issued (ordered write observation). B responses of one AWID return
 in order, and B responses of different AWIDs and R data of different ARIDs
@@ -534,8 +545,9 @@ CONTAINING   A trigger while RUNNING                             Transmit stoppe
 
 The triggers are surprise link-down (always enabled), ERR_FATAL,
 ERR_NONFATAL, completion timeout, malformed TLP and transmit stall, each with
-its enable bit. A transmit stall is a transmit class head that has waited for
-credits longer than the port's stall timeout. A disabled trigger is still
+its enable bit. A transmit stall is a transmit class head that has waited to be
+sent, for credits or for ``m_tx_ready``, longer than the port's stall
+timeout. A disabled trigger is still
 logged. Entry to CONTAINING clears LINK_CTRL.EN.
 
 The trigger cycle, counted as cycle 0, is the cycle in which the cause is
