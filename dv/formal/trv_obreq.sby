@@ -1,17 +1,16 @@
 [tasks]
-tags bmc
+tags
 cover
 
 [options]
-bmc: mode bmc
+tags: mode prove
+tags: depth 8
 cover: mode cover
-tags: depth 12
-cover: depth 10
+cover: depth 18
 vcd_sim on
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -I. -D TRV_TAG_IDX_W=2 --top trv_obreq_fv trv_obreq_fv.sv trv_obreq_tags.v trv_fifo.v
@@ -22,9 +21,6 @@ splitnets -driver
 select -set coi t:$check t:$assert t:$assume t:$cover %u %u %u %ci*
 delete t:* @coi %d
 opt_clean -purge
-bmc: techmap
-bmc: opt -fast
-bmc: setundef -anyseq
 
 [files]
 trv_obreq_fv.sv

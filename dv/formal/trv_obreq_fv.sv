@@ -273,8 +273,107 @@ module trv_obreq_fv #(
   end
 
   // ==========================================================================
+  // Lemmas for the induction
+  // ==========================================================================
+  // Each allocation with its answer not yet taken sits exactly once in its
+  // order queue, and the completions held by the ordering engine are exactly
+  // those the tag table counts, all of the live generation.
+  wire [  TAGS-1:0] issued_state = u_dut.issued_reg;
+  wire [IDX_W-1:0] read_rd = u_dut.u_read_order.rd_ptr_reg;
+  wire [IDX_W-1:0] read_wr = u_dut.u_read_order.wr_ptr_reg;
+  wire [IDX_W:0] read_count = u_dut.u_read_order.count_reg;
+  wire [IDX_W-1:0] write_rd = u_dut.u_write_order.rd_ptr_reg;
+  wire [IDX_W-1:0] write_wr = u_dut.u_write_order.wr_ptr_reg;
+  wire [IDX_W:0] write_count = u_dut.u_write_order.count_reg;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (read_count <= TAGS);
+      assert (write_count <= TAGS);
+      assert (read_wr == read_rd + read_count[IDX_W-1:0]);
+      assert (write_wr == write_rd + write_count[IDX_W-1:0]);
+      assert (cpl_count_reg <= CPL_DEPTH);
+    end
+  end
+
+  genvar tag;
+  genvar slot;
+  generate
+    for (slot = 0; slot < CPL_DEPTH; slot = slot + 1) begin : g_held
+      wire [  IDX_W-1:0] index = cpl_tag_reg[slot][IDX_W-1:0];
+      wire [UPPER_W-1:0] upper = cpl_tag_reg[slot][`TRV_TAG_W-1:IDX_W];
+
+      always @(posedge clk) begin
+        if (rst_n && (slot < cpl_count_reg)) begin
+          assert (alloc_state[index]);
+          assert (upper == tag_gen[index*GEN_W+:GEN_W]);
+        end
+      end
+    end
+
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_lemma
+      wire       write = u_dut.write_reg[tag];
+      wire       owed = alloc_state[tag] && !issued_state[tag];
+      reg  [2:0] read_entries;
+      reg  [2:0] write_entries;
+      reg  [3:0] held;
+      integer    j;
+
+      always @(*) begin
+        read_entries  = 3'd0;
+        write_entries = 3'd0;
+        held          = 4'd0;
+        for (j = 0; j < TAGS; j = j + 1) begin
+          if (({1'b0, j[IDX_W-1:0] - read_rd} < read_count) && (u_dut.u_read_order.mem[j] == tag)) begin
+            read_entries = read_entries + 3'd1;
+          end
+          if (({1'b0, j[IDX_W-1:0] - write_rd} < write_count) && (u_dut.u_write_order.mem[j] == tag)) begin
+            write_entries = write_entries + 3'd1;
+          end
+        end
+        for (j = 0; j < CPL_DEPTH; j = j + 1) begin
+          if ((j < cpl_count_reg) && (cpl_tag_reg[j][IDX_W-1:0] == tag)) begin
+            held = held + 4'd1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          assert (read_entries == ((owed && !write) ? 3'd1 : 3'd0));
+          assert (write_entries == ((owed && write) ? 3'd1 : 3'd0));
+          assert (u_dut.queued_reg[tag] == held);
+          if (alloc_state[tag] && issued_state[tag]) begin
+            assert (answered_state[tag]);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // The watched allocation as the tag table holds it
+  always @(posedge clk) begin
+    if (rst_n && watch_reg) begin
+      assert (answers_reg == {1'b0, issued_state[watch_index_reg]});
+      assert (pending_reg == u_dut.queued_reg[watch_index_reg][2:0]);
+      assert (watch_read_reg == !u_dut.write_reg[watch_index_reg]);
+      assert (!flushed_reg || alloc_state[watch_index_reg]);
+    end
+  end
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
+  reg [TAGS-1:0] expired_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expired_seen_reg <= {TAGS{1'b0}};
+    end else if (timeout) begin
+      expired_seen_reg[expired_index] <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       // Every tag of the port allocated at once
@@ -288,6 +387,9 @@ module trv_obreq_fv #(
 
       // A timeout answer for the watched tag
       cover (watch_reg && timeout && (expired_index == watch_index_reg));
+
+      // A tag allocated again after its timeout and cooling period
+      cover (alloc_fire && expired_seen_reg[alloc_index]);
     end
   end
 
