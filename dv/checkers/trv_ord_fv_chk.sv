@@ -44,7 +44,8 @@ module trv_ord_fv_chk #(
     input wire                     pc_done_valid,
 
     input wire [                          `TRV_EPOCH_W-1:0] enq_ep,
-    input wire [`TRV_EPOCHS*`TRV_STREAMS-1:0] nonzero
+    input wire [`TRV_EPOCHS*`TRV_STREAMS-1:0] nonzero,
+    input wire [                                       2:0] epoch_uncovered
 );
 
   // Writes in flight per port stay well below the ring size
@@ -315,6 +316,10 @@ module trv_ord_fv_chk #(
   // stream is in flight
   a_epoch_counts :
   assert property (disable iff (!rst_n) nonzero == flight_nz);
+
+  // The uncovered bits of the epoch logic equal the shadow's
+  a_uncovered :
+  assert property (disable iff (!rst_n) epoch_uncovered == uncovered);
 
   // Each destination queue issues in enqueue order
   a_wr0_head :
