@@ -12,14 +12,16 @@ module trv_ord_fv #(
     parameter COUNTS     = 0,
     parameter ORDER      = 1,
     parameter PROGRESS   = 1,
-    parameter WATCH      = 5'b11111
+    parameter WATCH      = 5'b11111,
+    parameter COVERED    = 0,
+    parameter NARROW     = 0
 ) (
     input wire clk,
 
     // Inbound descriptors and configuration
-    input wire [2*`TRV_CFG_W-1:0] cfg_all,
-    input wire [             1:0] ibd_valid,
-    input wire [2*`TRV_IBD_W-1:0] ibd,
+    input wire [2*`TRV_CFG_W-1:0] cfg_free,
+    input wire [             1:0] ibd_offer,
+    input wire [2*`TRV_IBD_W-1:0] ibd_free,
     input wire [             1:0] port_running,
     input wire [             1:0] tx_stop,
     input wire [             1:0] flush,
@@ -83,7 +85,29 @@ module trv_ord_fv #(
   wire [              1:0] np_valid;
   wire [              1:0] np_ready;
   wire [          2*W-1:0] np_desc;
+  wire [              1:0] np_leave;
+  wire [             11:0] np_credits;
   wire                     rel_ready;
+
+  wire [              1:0] ibd_valid;
+  reg  [          2*W-1:0] ibd;
+  reg  [2*`TRV_CFG_W-1:0] cfg_all;
+
+  // The narrow environment of the deep proof: no traffic on port 1, only
+  // posted TLPs of stream 0 without IDO on port 0, default ordering mode
+  assign ibd_valid = (NARROW != 0) ? {1'b0, ibd_offer[0]} : ibd_offer;
+
+  always @(*) begin
+    ibd     = ibd_free;
+    cfg_all = cfg_free;
+    if (NARROW != 0) begin
+      ibd[`TRV_IBD_CLASS]                       = `TRV_CLASS_P;
+      ibd[`TRV_IBD_IDO]                         = 1'b0;
+      ibd[`TRV_IBD_RID]                         = ibd_free[`TRV_IBD_RID] & 16'hfffc;
+      cfg_all[`TRV_CFG_RELAXED]                 = 1'b0;
+      cfg_all[`TRV_CFG_W+`TRV_CFG_RELAXED]      = 1'b0;
+    end
+  end
 
   assign np_ready  = (NP_BLOCKED != 0) ? 2'b00 : np_ready_free;
   assign rel_ready = (NP_BLOCKED != 0) ? 1'b1 : rel_ready_free;
@@ -114,8 +138,8 @@ module trv_ord_fv #(
       .np_valid        (np_valid),
       .np_ready        (np_ready),
       .np_desc         (np_desc),
-      .ret_nph         (),
-      .ret_npd         (),
+      .ret_nph         (np_leave),
+      .ret_npd         (np_credits),
       .rel_valid       (),
       .rel_ready       (rel_ready),
       .rel_port        (),
@@ -182,6 +206,7 @@ module trv_ord_fv #(
   wire [1:0] peer_accept;
   wire [1:0] peer_running;
   wire [2*W-1:0] peer_desc;
+  wire [1:0] drop_offer;
 
   assign intx_release[0] = u_dut.g_port[0].u_rx.intx_out;
   assign intx_release[1] = u_dut.g_port[1].u_rx.intx_out;
@@ -190,6 +215,11 @@ module trv_ord_fv #(
   assign peer_take   = u_dut.peer_q_valid & u_dut.peer_q_ready;
   assign peer_accept = u_dut.pc_out_valid & u_dut.pc_out_ready & u_dut.pc_out_eop;
   assign peer_desc   = u_dut.peer_q_desc;
+
+  // A dropped request returns its credits from the output of the
+  // non-posted queue, which stands for its offer
+  assign drop_offer[0] = !np_valid[0] && (np_leave[0] || (np_credits[5:0] != 6'd0));
+  assign drop_offer[1] = !np_valid[1] && (np_leave[1] || (np_credits[11:6] != 6'd0));
 
   // ==========================================================================
   // Write acceptance, at most four outstanding per master
@@ -239,6 +269,7 @@ module trv_ord_fv #(
       wire                    in_peer;
       wire                    in_write;
       wire                    in_np;
+      wire                    in_drop;
       wire                    in_cpl;
       wire [             1:0] in_dest_index;
       wire                    relaxed;
@@ -284,6 +315,7 @@ module trv_ord_fv #(
       assign in_peer       = in_posted && (in_kind == `TRV_PK_PEER);
       assign in_write      = in_posted && !in_intx;
       assign in_np         = (in_class == `TRV_CLASS_NP);
+      assign in_drop       = in_np && (in_kind == `TRV_NK_DROP);
       assign in_cpl        = (in_class == `TRV_CLASS_CPL);
       assign in_dest_index = in_peer ? 2'd2 : {1'b0, in_dest[0]};
       assign relaxed       = cfg_all[p*`TRV_CFG_W+`TRV_CFG_RELAXED];
@@ -300,7 +332,7 @@ module trv_ord_fv #(
             assume (in_desc[`TRV_IBD_LEN] <= 10'd128);
           end
           if (in_np) begin
-            assume (in_kind == `TRV_NK_MRD || in_kind == `TRV_NK_UR);
+            assume (in_kind == `TRV_NK_MRD || in_kind == `TRV_NK_UR || in_kind == `TRV_NK_DROP);
           end
           if (in_write && !in_peer) begin
             assume (in_dest[2:1] == 2'b00);
@@ -345,7 +377,7 @@ module trv_ord_fv #(
       end
 
       assign write_barrier = in_write && !in_msi && !in_ro && !relaxed && (other_dest != 0);
-      assign barrier = in_np || in_intx || ((in_cpl || in_msi) && !in_ro) || write_barrier;
+      assign barrier = (in_np && !in_drop) || in_intx || ((in_cpl || in_msi) && !in_ro) || write_barrier;
 
       // A plain write must wait only for the earlier writes to other
       // destinations, because those to its own share its in-order queue
@@ -359,7 +391,7 @@ module trv_ord_fv #(
       assign hold_set = held ? (busy_reg & ~done & same_stream) : {IDS{1'b0}};
 
       // Queue pops
-      assign np_pop    = np_valid[p] && np_ready[p];
+      assign np_pop    = np_leave[p];
       assign cpl_pop   = cpl_take[p];
       assign intx_pop  = intx_release[p];
       assign dq_pop[0] = wr0_valid[p] && wr0_ready[p];
@@ -531,7 +563,7 @@ module trv_ord_fv #(
   reg             watch_covered_reg;
   reg  [     4:0] watch_age_reg;
 
-  wire            start_port = watch_port_pick;
+  wire            start_port = watch_port_pick && (NARROW == 0);
   wire            start;
   wire [     2:0] start_kind;
   wire [     1:0] start_dest;
@@ -562,7 +594,8 @@ module trv_ord_fv #(
   // WATCH selects the kinds that may be watched, one bit per KIND_* value,
   // so that one proof can be split across cores by kind.
   assign start_kind = in_np ? KIND_NP : in_cpl ? KIND_CPL : in_intx ? KIND_INTX : in_peer ? KIND_PEER : KIND_WR;
-  assign start = rst_n && watch_pick && !watch_reg && WATCH[start_kind] && (start_port ? g_port[1].enq : g_port[0].enq);
+  assign start = rst_n && watch_pick && !watch_reg && WATCH[start_kind] && (start_port ? g_port[1].enq : g_port[0].enq)
+                 && ((COVERED == 0) || ((start_wait != 0) && (start_hold == 0)));
   assign start_dest = start_port ? g_port[1].in_dest_index : g_port[0].in_dest_index;
   assign start_id = start_port ? g_port[1].in_id : g_port[0].in_id;
   assign start_wait = start_port ? g_port[1].wait_set : g_port[0].wait_set;
@@ -592,7 +625,7 @@ module trv_ord_fv #(
   always @(*) begin
     case (watch_kind_reg)
       KIND_NP: begin
-        offer_any     = watch_np_valid && (watch_ahead_reg == 0);
+        offer_any     = (watch_np_valid || drop_offer[watch_port_reg]) && (watch_ahead_reg == 0);
         watch_pop_any = watch_port_reg ? g_port[1].np_pop : g_port[0].np_pop;
       end
       KIND_CPL: begin
@@ -680,7 +713,7 @@ module trv_ord_fv #(
   // Reachability
   // ==========================================================================
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && (COVERED == 0)) begin
       // Full epoch ring holding an enqueue
       cover (ibd_valid[0] && u_dut.g_port[0].u_rx.enq_hold);
 
@@ -690,8 +723,19 @@ module trv_ord_fv #(
       // The watched barrier offered after its writes complete
       cover (watch_offer && (watch_kind_reg != KIND_WR) && (watch_kind_reg != KIND_PEER));
 
+      // A dropped request leaving ahead of the watched read
+      cover (watch_reg && (watch_kind_reg == KIND_NP) && (watch_ahead_reg != 0) && drop_offer[watch_port_reg]
+             && np_leave[watch_port_reg]);
+    end
+
+    if (rst_n) begin
       // A write let go with writes to other destinations incomplete
       cover (watch_reg && watch_covered_reg);
+    end
+
+    if (rst_n && (COVERED != 0)) begin
+      // That write offered once they are complete
+      cover (watch_offer && watch_covered_reg);
     end
   end
 
