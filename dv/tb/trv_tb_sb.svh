@@ -388,20 +388,18 @@ class trv_scoreboard;
     trv_tlp want;
     string problem;
     int beats;
-    found = -1;
-    foreach (rd_wait[port][i]) begin
-      if (rd_wait[port][i].tlp.requester == tlp.requester && rd_wait[port][i].tlp.tag == tlp.tag)
-      begin
-        found = i;
-        break;
-      end
-    end
+    longint passed;
+    found = find_read(port, tlp);
     if (found < 0) begin
       tb_error($sformatf("port %0d completion for no open read: %s", port, tlp.show()));
       return;
     end
     read = rd_wait[port][found];
     want = read.cpls[read.next];
+    passed = posted_passed(port, read, tlp);
+    if (passed != 0)
+      tb_error($sformatf("port %0d completion of read %0d passed a posted write answered at cycle %0d",
+                         port, read.seq, passed));
 
     // An RRESP error ends the read with CA or UR for the bytes still owed
     if (read.rresp_error && tlp.status != `TRV_CPL_SC && want.status == `TRV_CPL_SC) begin
@@ -436,6 +434,36 @@ class trv_scoreboard;
       reads_checked++;
       reads_done[port]++;
     end
+  endfunction
+
+  // Completions of different reads of a port may leave in any order, so a
+  // completion is matched by Requester ID and tag. Where two open reads share
+  // both, the one whose next completion it is takes it.
+  function int find_read(int port, trv_tlp tlp);
+    int found;
+    found = -1;
+    foreach (rd_wait[port][i]) begin
+      trv_ib_read read;
+      read = rd_wait[port][i];
+      if (read.tlp.requester != tlp.requester || read.tlp.tag != tlp.tag) continue;
+      if (found < 0) found = i;
+      if (compare_completion(read, tlp, read.cpls[read.next]) == "") return i;
+    end
+    return found;
+  endfunction
+
+  // A completion without RO must follow every posted TLP of its port queued
+  // before it. An s_axi write is queued by its B response, and the completion
+  // no earlier than the eop of its request. Gives the B cycle of a write that
+  // it passed, or 0.
+  function longint posted_passed(int port, trv_ib_read read, trv_tlp tlp);
+    if (tlp.relaxed() || read.tlp.last_cycle == 0) return 0;
+    foreach (obw_wait[port][i]) begin
+      longint answered;
+      answered = obw_wait[port][i].req.resp_cycle;
+      if (answered != 0 && answered < read.tlp.last_cycle) return answered;
+    end
+    return 0;
   endfunction
 
   function string compare_completion(trv_ib_read read, trv_tlp got, trv_tlp want);
