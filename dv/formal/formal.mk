@@ -9,9 +9,9 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS    ?= $(shell nproc)
 
 # Proofs as <sby file>:<task>, longest first
-FORMAL_PROOFS  := trv_ord:order_cpl trv_ord:order_write trv_ord:order_late trv_ord:order_read \
-                  trv_ord:cover_late trv_ord:counts trv_ord:progress trv_ord:cover trv_obreq:tags \
-                  trv_obreq:cover trv_regs:commit trv_regs:cover
+FORMAL_PROOFS  := trv_ord:order_late trv_ord:order_intx trv_ord:order_write trv_ord:order_read \
+                  trv_ord:order_cpl trv_ord:counts trv_ord:progress trv_ord:cover_late trv_ord:cover \
+                  trv_obreq:tags trv_obreq:cover trv_regs:commit trv_regs:cover
 
 .PHONY: formal
 

@@ -1,6 +1,7 @@
 [tasks]
 order_read bmc
 order_cpl bmc
+order_intx bmc
 order_write bmc
 order_late bmc
 progress bmc
@@ -13,6 +14,7 @@ bmc: mode bmc
 covers: mode cover
 order_read: depth 10
 order_cpl: depth 10
+order_intx: depth 10
 order_write: depth 10
 order_late: depth 12
 cover_late: depth 12
@@ -23,17 +25,18 @@ vcd_sim on
 
 [engines]
 bmc: abc bmc3 -c
-covers: smtbmc yices
+covers: smtbmc bitwuzla
 
 [script]
 order_read: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
-order_cpl: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=6 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+order_cpl: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=2 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+order_intx: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=4 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
 order_write: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=24 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
 order_late: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G PROGRESS=0 -G WATCH=24 -G COVERED=1 -G NARROW=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
 progress: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G ORDER=0 -G NP_BLOCKED=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
 counts: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G ORDER=0 -G PROGRESS=0 -G COUNTS=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
 cover: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G ORDER=0 -G PROGRESS=0 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
-cover_late: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G ORDER=0 -G PROGRESS=0 -G WATCH=24 -G COVERED=1 -G NARROW=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
+cover_late: read_slang -I. -D TRV_EPOCH_W=2 --top trv_ord_fv -G ORDER=0 -G PROGRESS=0 -G WATCH=24 -G COVERED=1 -G NARROW=1 -G WITNESS=1 trv_ord_fv.sv trv_ord_tx_free.sv trv_ord.v trv_ord_rx.v trv_ord_epoch.v trv_ord_peer.v trv_fifo.v trv_rr_arb.v trv_ram_1r1w.v
 prep -top trv_ord_fv
 memory_map
 opt -fast

@@ -14,7 +14,8 @@ module trv_ord_fv #(
     parameter PROGRESS   = 1,
     parameter WATCH      = 5'b11111,
     parameter COVERED    = 0,
-    parameter NARROW     = 0
+    parameter NARROW     = 0,
+    parameter WITNESS    = 0
 ) (
     input wire clk,
 
@@ -712,6 +713,18 @@ module trv_ord_fv #(
   // ==========================================================================
   // Reachability
   // ==========================================================================
+  // A cover run may narrow the traffic further, because a trace found in a
+  // narrower environment is also one of the proof's environment.
+  always @(*) begin
+    if (WITNESS != 0) begin
+      assume (port_running == 2'b00);
+      if (ibd_valid[0]) begin
+        assume (g_port[0].in_kind == `TRV_PK_MEM || g_port[0].in_kind == `TRV_PK_PEER);
+        assume (!g_port[0].in_ro);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && (COVERED == 0)) begin
       // Full epoch ring holding an enqueue
@@ -728,7 +741,7 @@ module trv_ord_fv #(
              && np_leave[watch_port_reg]);
     end
 
-    if (rst_n) begin
+    if (rst_n && (COVERED == 0)) begin
       // A write let go with writes to other destinations incomplete
       cover (watch_reg && watch_covered_reg);
     end
