@@ -15,7 +15,8 @@ free environment restricted by assumptions, keeps auxiliary registers (a
 shadow of the writes in flight, of one watched tag or of the commit count)
 and checks immediate assertions. Cover statements in each harness show that
 the limits of the reduced instance are reached within the depth of its
-proofs.
+proofs. The commit and tag proofs are inductions and hold for every length
+of run. The ordering proofs are bounded.
 
 Every proved property is also written as concurrent SVA in a bound checker
 (``dv/checkers/*_fv_chk.sv``), which the top-level Verilator build picks up
@@ -42,51 +43,62 @@ for one port (tag proof)
 
 The proofs and their results from ``make formal`` are given in the following
 table. A bounded proof checks every run from reset up to its depth, counted
-in clock cycles with the reset cycle as step 0. An induction holds for every
-length of run. The run times are wall-clock with ten proofs sharing eight
-cores on a machine loaded by other work, model preparation included, and the
-engine times are the solver's own.
+in clock cycles with the reset cycle as step 0, so a depth of D contains
+steps 0 to D - 1. An induction holds for every length of run. The run times
+are wall-clock with eight of the thirteen tasks sharing eight cores on a
+machine loaded by other work, and the processor times are those SymbiYosys
+reports for the task. Both include model preparation.
 
-=================  ========  ============  ===========  ========  ======  ======
-Proof              Property  Engine        Depth        Run time  Engine  Result
-                                                                  time
-=================  ========  ============  ===========  ========  ======  ======
-``order_cpl``      O1-O3     abc bmc3      10           279 s     206 s   pass
-``order_write``    O1-O3     abc bmc3      10           147 s     74 s    pass
-``order_read``     O1-O3     abc bmc3      10           140 s     68 s    pass
-``counts``         C1        abc bmc3      7            133 s     62 s    pass
-``progress``       P1        abc bmc3      12           121 s     51 s    pass
-``tags``           T1-T4     abc bmc3      12           41 s      12 s    pass
-``commit``         R1-R5     smtbmc yices  induction 4  17 s      5 s     pass
-=================  ========  ============  ===========  ========  ======  ======
+=================  ========  ==============  ===========  ========  ======  ======
+Proof              Property  Engine          Depth        Run time  CPU     Result
+                                                                    time
+=================  ========  ==============  ===========  ========  ======  ======
+``order_cpl``      O1-O3     abc bmc3 -c     10           505 s     121 s   pass
+``order_intx``     O1-O3     abc bmc3 -c     10           506 s     123 s   pass
+``order_write``    O1-O3     abc bmc3 -c     10           471 s     91 s    pass
+``order_read``     O1-O3     abc bmc3 -c     10           453 s     80 s    pass
+``order_late``     O1-O3     abc bmc3 -c     12           488 s     100 s   pass
+``counts``         C1        abc bmc3 -c     7            346 s     61 s    pass
+``progress``       P1        abc bmc3 -c     12           359 s     61 s    pass
+``tags``           T1-T4     smtbmc yices    induction 8  33 s      8 s     pass
+``commit``         R1-R5     smtbmc yices    induction 4  33 s      4 s     pass
+=================  ========  ==============  ===========  ========  ======  ======
 
-The whole set took 4 min 40 s of wall-clock time and 8 min 48 s of
-processor time. The three cover runs (``cover`` of each harness, to depth
-10) took 90 s, 7 s and 10 s and reached every cover. The longest proof,
-``order_cpl``, needed 206 s of engine time. In an earlier run on the same
-machine under heavier load it came within 15 s of its 600 s limit.
+The whole set took 8 min 28 s of wall-clock time and 12 min 31 s of
+processor time, on a machine whose one-minute load average ranged from 9
+to 26 from other work. Most of each run time is model preparation. The seven
+ordering tasks started together and spent 4 to 5 minutes of it in Yosys,
+against about one minute each in earlier single runs, and the longest
+proof finished 94 s inside its 600 s limit. The four cover runs took 200 s
+(``cover`` of trv_ord_fv, to depth 10), 248 s (``cover_late``, to depth 12),
+26 s and 21 s (``cover`` of the tag and commit harnesses, to depths 18 and
+10) and reached every cover.
 
 The cover statements and the step at which each is first reached are given in
 the following table. Each bounded depth is at least the step of the deepest
 cover that its proof must contain plus the bound of its property. The order
 proofs at depth 10 contain the full epoch ring (step 6) and four writes
-outstanding on a master (step 9). The progress proof at depth 12 contains
-the full ring and a wait of N = 6 cycles after it. The tag proof at depth 12
-contains every tag allocated at once (step 6) and a timeout answer (step 8),
-and T4 has a bound of one cycle. The count proof at depth 7 contains the
-full ring but not four writes outstanding.
+outstanding on a master (step 9), and ``order_late`` at depth 12 contains
+the offer of a write let go behind a barrier write (step 11). The progress
+proof at depth 12 contains the full ring and a wait of N = 6 cycles after
+it. The count proof at depth 7 contains the full ring but not four writes
+outstanding. The inductions need no cover for their depth, and their covers
+show that the harnesses reach the states named.
 
 ============================================================  ============  ====
 Cover                                                         Harness       Step
 ============================================================  ============  ====
 The watched barrier offered after its writes complete         trv_ord_fv    3
+A dropped request leaving ahead of the watched read           trv_ord_fv    4
 A write let go with writes to other destinations incomplete   trv_ord_fv    5
 Full epoch ring holding an enqueue                            trv_ord_fv    6
 Four writes outstanding on a master                           trv_ord_fv    9
+That write offered once they are complete (``cover_late``)    trv_ord_fv    11
 Flush while a completion of the watched tag is queued         trv_obreq_fv  4
 Retirement of that tag after its dead completion              trv_obreq_fv  5
 Every tag of the port allocated at once                       trv_obreq_fv  6
 A timeout answer for the watched tag                          trv_obreq_fv  8
+A tag allocated again after its timeout and cooling period    trv_obreq_fv  16
 A commit while a read request waits at the decoder            trv_regs_fv   3
 A commit inside a received TLP                                trv_regs_fv   3
 A read decoded under the sets of a later commit               trv_regs_fv   6
@@ -150,6 +162,38 @@ Together, T1 and T2 make every retired tag answered exactly once, and T3
 names the cause. The watched tag stays allocated until it retires, so it is
 freed once per allocation.
 
+3.3 Induction
+-------------
+
+T1 to T4 alone are not inductive, because an unreachable state can hold a
+tag twice in an answer order queue or a completion of a retired generation.
+The harness therefore also asserts the lemmas in the following table, which
+tie the tag table to its two order queues (trv_fifo) and to the completions
+held by the environment. With them the proof closes by k-induction at
+depth 8. The lemmas are proof aids on internal state and have no
+concurrent twins.
+
+====  ========================================================================
+No    Lemma
+====  ========================================================================
+L1    Each order queue holds between 0 and 4 entries, and its write pointer
+      equals its read pointer plus its count.
+L2    An allocated tag whose answer has not been popped is held exactly once
+      in the order queue of its kind (read answer or configuration write B),
+      and no other tag is held there.
+L3    An allocated tag whose answer has been popped is answered.
+L4    Every completion held by the ordering engine is for an allocated tag
+      of the current generation, and ``queued_reg`` of each tag equals the
+      number held for it.
+L5    For the watched allocation, the answers delivered equal
+      ``issued_reg``, the completions counted by the harness equal
+      ``queued_reg``, and its kind is the one recorded at allocation.
+====  ========================================================================
+
+The cover run of the tag harness goes to depth 18, so that it also reaches
+a tag allocated again after a timeout and the cooling period that follows
+it.
+
 4 Inbound ordering and progress (trv_ord)
 =========================================
 
@@ -175,7 +219,9 @@ Input                              Rule
 ``ibd``                            Class P, NP or Cpl. Posted kinds MEM, MSI,
                                    PEER and INTX, with a master destination
                                    for MEM and MSI and the other port for
-                                   PEER. Length at most 128 DW.
+                                   PEER, length at most 128 DW. Non-posted
+                                   kinds MRd, UR and the drop of a malformed
+                                   request, any length.
 Write name                         Address bits [2:0] name a write. A name is
                                    not reused while its write is in flight,
                                    which limits each port to 8 writes in
@@ -201,6 +247,15 @@ write, acceptance or the drop for a port that is not running for a peer
 write. Because the watched TLP can be any TLP, a property proved for it holds
 for every TLP up to the depth.
 
+A dropped malformed request is no barrier and is never offered to
+trv_dmar. It leaves the non-posted queue by itself while it returns its
+credits, and the harness counts that leaving (``ret_nph``) as its pop and
+the cycles in which it returns credits as its offer. A read behind it
+therefore reaches the head of the queue only after it has left. The
+simulation twin waits for the earlier writes before it expects a dropped
+request to leave, as it does for a read, which can only leave a progress
+check out.
+
 For a write without RO the wait set holds only the earlier writes to the
 other destinations while one of them has a write in flight, and nothing
 otherwise. Earlier writes to its own destination are ahead of it in the same
@@ -223,12 +278,13 @@ includes an MSI-window write without RO.
 A write that is let go this way has an empty hold set, but its wait set can
 still hold writes to the other destinations. O1 then shows that it is not
 offered before they complete, because the barrier write ahead of it in its
-queue waited for them. A cover shows that such a write is enqueued within
-the depth. Its offer is first reached at step 11, which is outside the
-order proofs (section 6).
+queue waited for them. A cover shows that such a write is enqueued at step
+5, but its offer is first reached at step 11, beyond the depth of the
+general order proofs. The deep proof of section 4.3 checks that offer.
 
 The properties are listed in the following table with their twins in
-``trv_ord_fv_chk`` (bound into every trv_ord_rx).
+``trv_ord_fv_chk`` (bound into every trv_ord_rx, with the uncovered bits of
+trv_ord_epoch connected by the binding).
 
 ====  ==========================================  ============================
 No    Property                                    Concurrent twin
@@ -249,23 +305,25 @@ P1    A TLP at the head of its queue whose hold   ``g_progress[*].
       (N = 6), counted from the first cycle in
       which both hold.
 C1    Every epoch count equals the writes in      ``a_epoch_counts``
-      flight with that epoch and stream, every    (nonzero flags only)
-      destination count the writes in flight to
+      flight with that epoch and stream, every    (nonzero flags only),
+      destination count the writes in flight to   ``a_uncovered``
       that destination, and the uncovered bits
       of each port equal the harness copy.
 ====  ==========================================  ============================
 
-O1 to O3 are checked with ``np_ready`` free by three proofs that differ
+O1 to O3 are checked with ``np_ready`` free by four proofs that differ
 only in the kinds the watched TLP may have, so that they run on separate
-cores: reads (``order_read``), completions and INTx messages
-(``order_cpl``), and plain, MSI-window and peer writes (``order_write``). The
+cores: reads and dropped requests (``order_read``), completions
+(``order_cpl``), INTx messages (``order_intx``), and plain, MSI-window and
+peer writes (``order_write``). The
 progress proof checks P1 with ``np_ready`` held low for the whole run, so
 posted writes, completions, INTx messages and the first read of each port
 must keep moving while no read is ever taken. P1 applies to barriers as
 well, so every barrier is offered within N cycles of reaching the head of
 its queue with its earlier writes complete. C1 has a proof of its own. The
-simulation twin keeps its own uncovered bits for its progress check and has
-no assertion that compares them with the RTL.
+simulation twin keeps its own uncovered bits, set and cleared by the rule
+above, uses them for its progress check and compares them with those of
+trv_ord_epoch in every cycle (``a_uncovered``).
 
 N = 6 comes from the release path of a write: one cycle for the counts to
 update, one for the release pointer, up to two lost to the round-robin among
@@ -279,6 +337,48 @@ The barrier decision of the shadow uses the writes in flight at the start of
 the cycle, as the RTL does. A write enqueued in the cycle the last write of
 another destination completes is therefore made a barrier, which the
 Torrevieja-RC Ordering Engine (section 5.2) states as one needless wait.
+
+4.3 Deep proof of a write let go behind a barrier write
+-------------------------------------------------------
+
+The shortest run to the offer of a write let go behind a barrier write is
+long because every step goes through the release pipeline: the write to the
+other destination is enqueued after reset, released, read from the
+descriptor store and completed (at the earliest in the cycle it is taken,
+as a peer write dropped for a port that is not running), the barrier write
+ahead is then released and offered, and the write behind it needs a second
+read of the store. Its offer is first checked at step 11, so a proof must
+have depth 12.
+
+The general order proofs do not finish at that depth within the time limit,
+so ``order_late`` checks O1 to O3 at depth 12 in a narrower environment,
+given in the following table. Everything else is as in section 4.1.
+
+=================================  ===========================================
+Input                              Rule in ``order_late`` and ``cover_late``
+=================================  ===========================================
+``ibd`` of port 1                  Never valid.
+``ibd`` of port 0                  Class P only, without IDO and with
+                                   Requester ID bits [1:0] zero (stream 0).
+``relaxed``                        Low on both ports.
+Watched TLP                        A write of port 0 whose wait set is not
+                                   empty and whose hold set is empty at
+                                   enqueue.
+=================================  ===========================================
+
+Port 1 reaches the writes of port 0 only through the acceptance of the
+shared masters, which ``wr0_ready`` and ``wr1_ready`` already vary freely,
+and through the transmit side, which the stand-in replaces. Reads and
+completions of port 0 act on its epochs only by closing an epoch or holding
+at a full ring, which INTx messages and MSI-window writes, still driven, do
+as well. The writes with IDO or of other streams, and the runs in relaxed
+mode, are checked by ``order_write`` to depth 10 only.
+
+The cover run ``cover_late`` shows that ``order_late`` is not vacuous. It
+narrows the environment further, because a trace found there is also a trace
+of the proof: no port is running (a peer write completes when it is taken),
+and port 0 sends only memory and peer writes without RO. It reaches the
+offer at step 11.
 
 5 Committed window (trv_regs and the routing decoders)
 ======================================================
@@ -352,23 +452,19 @@ R5.
 
 The following are outside these proofs.
 
-* Depth. The bounded proofs cover a few writes, barriers and epochs per
-  port and a few allocations per tag, not long runs.
+* Depth. The bounded ordering proofs cover a few writes, barriers and
+  epochs per port, not long runs.
 * The rest of trv_obreq (pool, answer formation, R and B channels) and its
   effect on when answers are popped.
 * The bound of the containment target (32 answers within 100 cycles).
 * The transmit queues and scheduler of trv_ord, the data paths and credit
   returns.
 * Reset in mid-traffic. The bounded proofs start from one reset.
-* The offer of a write without RO that was let go behind a barrier write to
-  its own destination while a write to another destination was incomplete.
-  A cover of that offer is not reached within depth 10 and was reached at
-  step 11 in a single cover run to depth 14, which took 11 min. O1 therefore
-  checks such a write only against an offer before step 10, and the second
-  fault check of section 7 shows that an early offer of this kind is caught.
-  A depth of 12 would contain the offer but does not fit the 600 s limit.
-  In a single run of ``order_write`` on abc bmc3, step 11 alone was still
-  undecided after 736 s.
+* The offer of a write let go behind a barrier write, at step 11 or later,
+  when the write has IDO or another stream than 0, when reads, completions
+  or relaxed mode are part of the run, or when port 1 carries traffic.
+  ``order_late`` checks only the narrow environment of section 4.3. A run
+  of ``order_write`` at depth 12 did not decide step 11 within 736 s.
 * Relaxed mode is free, but no property checks the order of plain writes
   across masters in that mode, which belongs to the interconnect.
 
@@ -385,15 +481,23 @@ Fault                                              Result
 trv_ord_rx: the release check always passes        ``order_cpl`` fails O1 at
                                                    step 5, ``order_read`` at
                                                    step 6, ``order_write``
-                                                   at step 7
+                                                   at step 7, ``order_late``
+                                                   at step 9
 trv_ord_epoch: the uncovered bits are never set    ``order_write`` fails O1
-                                                   at step 6
+                                                   at step 6, ``order_late``
+                                                   at step 8
 trv_obreq_tags: a tag retires with a completion    ``tags`` fails T2 at step 5
-still queued
+still queued                                       in the base case of its
+                                                   induction
 trv_obreq_decode: ``busy`` ignores the second      a bounded run of the commit
 stage                                              harness (depth 8) fails R4
                                                    at step 5
 =================================================  ============================
+
+The copy of trv_ord_epoch whose uncovered bits are never set was also built
+into the unit ordering bench (trv_ord_tb, seed 1) with ``trv_ord_fv_chk``
+bound, and the run stops at ``a_uncovered``. With the shipped RTL the same
+build passes.
 
 8 Running the proofs
 ====================
@@ -412,6 +516,11 @@ Each model is reduced before the solver sees it. The memories are mapped to
 flops, the nets are split to single bits and everything outside the cone of
 the assertions and assumptions is deleted, which removes the data paths.
 The bounded proofs run on abc bmc3, which is several times faster here than
-smtbmc. Its model is mapped to gates, and bits that the front end leaves
-undefined (out-of-range part selects) are made free inputs, which can only
-add behaviour. Induction and covers run on smtbmc with yices.
+smtbmc, with CaDiCaL as its SAT solver (option ``-c``). On the model of
+``order_late`` that solver took 82 s where the default solver of bmc3 took
+322 s, in single runs on the same machine. The model is mapped to gates,
+and bits that the front end leaves undefined (out-of-range part selects)
+are made free inputs, which can only add behaviour. The inductions and the
+cover runs of the tag and commit harnesses run on smtbmc with yices. The
+cover runs of the ordering harness run on smtbmc with bitwuzla, which
+reached the cover of ``cover_late`` in 45 s where yices took 112 s.

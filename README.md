@@ -51,7 +51,7 @@ It runs, in this order:
 | `make lint` | Verilator `-Wall` and slang at 4 and 2 ports |
 | `make elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `make test` | Golden image check against cocotbext-pcie, the unit testbenches, then every top-level test of `dv/tests/tests.txt` on its fixed seed with random initial state and assertions on |
-| `make formal` | Ten SymbiYosys proofs in parallel at reduced sizes |
+| `make formal` | Nine SymbiYosys proofs and four cover runs in parallel at reduced sizes |
 | `make mutants-ci` | The 30 mutants of the table, each on a copy, against the test that kills it |
 
 On a fresh clone with an empty HOME, `.ci/run` took 15 minutes on 8 cores.
@@ -106,18 +106,23 @@ with random initial state. Each test prints its figures as `FIGURE` lines.
 1000: 58 pass, and the six read sweep tests fail as on their CI seed (lowest
 port figure 74.0 %), with nothing else failing.
 
-`make formal` runs ten SymbiYosys proofs in parallel at two ports, four
-tags, four epochs and four writes outstanding per master, all passing in
-under 5 minutes here. No read, completion, MSI or INTx is released before
-the writes it waits for, and no write before the earlier writes of its port
-to other destinations (bounded at 10 cycles, which reach a full epoch ring
-at cycle 6 and four writes outstanding at cycle 9). A queue head whose writes are complete is offered
-within 6 cycles while reads are blocked (bounded at 12). Every tag is
-answered at most once and freed only when answered with no completion
-queued (bounded at 12, all tags allocated at cycle 6). A commit switches the
-active set whole, no s_axi request is decoded across a commit, and a
-received TLP's routing is held from its sop, proved by 4-step induction.
-`doc/formal.rst` gives each property, its assumptions and its run time.
+`make formal` runs nine SymbiYosys proofs and four cover runs in parallel at
+two ports, four tags, four epochs and four writes outstanding per master,
+all passing in 8 min 28 s here on a machine loaded by other work. No read,
+completion, MSI or INTx is released before the writes it waits for, and no
+write before the earlier writes of its port to other destinations (bounded
+at 10 cycles, which reach a full epoch ring at cycle 6 and four writes
+outstanding at cycle 9). A write let go behind a barrier write to its own
+destination is first offered at cycle 11, and a second proof checks that
+offer at depth 12 with one port, posted traffic of one stream and no IDO. A
+queue head whose writes are complete is offered within 6 cycles while reads
+are blocked (bounded at 12). The traffic includes the drop of a malformed
+non-posted request. Every tag is answered at most once and freed only when
+answered with no completion queued, proved by 8-step induction. A commit
+switches the active set whole, no s_axi request is decoded across a commit,
+and a received TLP's routing is held from its sop, proved by 4-step
+induction. `doc/formal.rst` gives each property, its assumptions and its
+run time.
 
 The Murphi models (`make model`) explore 2.26 million states (message level)
 and 3.01 million states (epoch pipeline) with no error, in about 2 and 3
@@ -145,6 +150,7 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
 | Root port header accesses and locally answered writes whose ID has responses owed elsewhere wait at the head of their address channel | The side queues do not hold these kinds. |
 | The long run that checks the credit totals with dropped posted TLPs is not written | Design review finding 3 is covered by `main_mix` and `np_malformed_credits` only. |
-| Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | A 12-deep ordering run did not finish in the time budget, and the tag proof did not close by induction in 15 minutes. A write without RO let go behind a barrier write to its own destination is first released at step 11, so the proofs show only that it is never released early. The ordering harness drives only MRd and UR non-posted kinds, not the drop kind of a malformed request. |
+| Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
+| `make formal` came within 94 s of its 600 s limit per proof | Under a load average of about 20 from other work, model preparation of the seven ordering tasks took 4 to 5 minutes each instead of about one. |
 | Synthesis of the hierarchical `trv_top` did not finish in 90 minutes, and trv_ord's figures predate its transmit-queue split | Paths between units are not timed. trv_ord and trv_dmar are far above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
 | Coverage is not measured | The coverage target joins CI with the closure work. |
