@@ -278,13 +278,13 @@ module trv_obreq_fv #(
   // Each allocation with its answer not yet taken sits exactly once in its
   // order queue, and the completions held by the ordering engine are exactly
   // those the tag table counts, all of the live generation.
-  wire [  TAGS-1:0] issued_state = u_dut.issued_reg;
+  wire [ TAGS-1:0] issued_state = u_dut.issued_reg;
   wire [IDX_W-1:0] read_rd = u_dut.u_read_order.rd_ptr_reg;
   wire [IDX_W-1:0] read_wr = u_dut.u_read_order.wr_ptr_reg;
-  wire [IDX_W:0] read_count = u_dut.u_read_order.count_reg;
+  wire [  IDX_W:0] read_count = u_dut.u_read_order.count_reg;
   wire [IDX_W-1:0] write_rd = u_dut.u_write_order.rd_ptr_reg;
   wire [IDX_W-1:0] write_wr = u_dut.u_write_order.wr_ptr_reg;
-  wire [IDX_W:0] write_count = u_dut.u_write_order.count_reg;
+  wire [  IDX_W:0] write_count = u_dut.u_write_order.count_reg;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -312,12 +312,12 @@ module trv_obreq_fv #(
     end
 
     for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_lemma
-      wire       write = u_dut.write_reg[tag];
-      wire       owed = alloc_state[tag] && !issued_state[tag];
-      reg  [2:0] read_entries;
-      reg  [2:0] write_entries;
-      reg  [3:0] held;
-      integer    j;
+      wire          write = u_dut.write_reg[tag];
+      wire          owed = alloc_state[tag] && !issued_state[tag];
+      reg     [2:0] read_entries;
+      reg     [2:0] write_entries;
+      reg     [3:0] held;
+      integer       j;
 
       always @(*) begin
         read_entries  = 3'd0;

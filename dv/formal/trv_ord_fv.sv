@@ -92,7 +92,7 @@ module trv_ord_fv #(
 
   wire [              1:0] ibd_valid;
   reg  [          2*W-1:0] ibd;
-  reg  [2*`TRV_CFG_W-1:0] cfg_all;
+  reg  [ 2*`TRV_CFG_W-1:0] cfg_all;
 
   // The narrow environment of the deep proof: no traffic on port 1, only
   // posted TLPs of stream 0 without IDO on port 0, default ordering mode
@@ -102,11 +102,11 @@ module trv_ord_fv #(
     ibd     = ibd_free;
     cfg_all = cfg_free;
     if (NARROW != 0) begin
-      ibd[`TRV_IBD_CLASS]                       = `TRV_CLASS_P;
-      ibd[`TRV_IBD_IDO]                         = 1'b0;
-      ibd[`TRV_IBD_RID]                         = ibd_free[`TRV_IBD_RID] & 16'hfffc;
-      cfg_all[`TRV_CFG_RELAXED]                 = 1'b0;
-      cfg_all[`TRV_CFG_W+`TRV_CFG_RELAXED]      = 1'b0;
+      ibd[`TRV_IBD_CLASS]                  = `TRV_CLASS_P;
+      ibd[`TRV_IBD_IDO]                    = 1'b0;
+      ibd[`TRV_IBD_RID]                    = ibd_free[`TRV_IBD_RID] & 16'hfffc;
+      cfg_all[`TRV_CFG_RELAXED]            = 1'b0;
+      cfg_all[`TRV_CFG_W+`TRV_CFG_RELAXED] = 1'b0;
     end
   end
 
