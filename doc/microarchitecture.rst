@@ -519,8 +519,17 @@ port without storing it.
 trv_fc returns receive credits on the ``rxfc_*_inc`` outputs. In the first
 cycle after ``link_up`` rises it emits the full advertisement (32 PH, 272 PD,
 32 NPH, 64 NPD) as one increment, and after that every credit freed inside
-the block. ``trig_txstall`` pulses when a class head has waited for credits for
-longer than the port's stall timeout.
+the block.
+
+trv_fc counts, per class, the consecutive cycles in which the class head is
+valid and held, because ``tx_ok`` is low or because the link controller is
+not taking the beat presented on ``m_tx`` (``m_tx_valid`` high and
+``m_tx_ready`` low). A cycle in which the head is not held starts the count
+again, so a link that still takes beats, however slowly, does not trip the
+trigger through its ready. The timer expires (cycle 0 of the trigger) in the
+cycle in which a head has been held for STALL_TIMEOUT + 1 consecutive
+cycles, and ``trig_txstall`` pulses in the next cycle, once per wait. A
+STALL_TIMEOUT of 0 disables it.
 
 6 Containment
 =============

@@ -81,7 +81,9 @@ Offset  Register             Bits   Field        Type, reset   Description
 0x024   MSI_LIMIT_LO         31:0   MSI_LIMIT    RW 0          MSI window limit, address bits 43:12
 0x028   MSI_LIMIT_HI         19:0   MSI_LIMIT    RW 0          MSI window limit, address bits 63:44
 0x02C   COMPLETION_TIMEOUT   31:0   CYCLES       RW 00100000   Completion timeout in ``clk`` cycles
-0x030   STALL_TIMEOUT        31:0   CYCLES       RW 00100000   Transmit stall timeout in ``clk`` cycles
+0x030   STALL_TIMEOUT        31:0   CYCLES       RW 00100000   Longest wait of a transmit class head for
+                                                               credits or ``m_tx_ready``, in ``clk`` cycles
+                                                               (0 disables the transmit stall)
 0x034   PORT_CTRL            2:0    MPS          RW 0          Maximum payload size (0 = 128, 1 = 256,
                                                                2 = 512 bytes)
 \       \                    4      RCB          RW 0          Read completion boundary (0 = 64, 1 = 128 bytes)
@@ -167,7 +169,7 @@ Bit  Name          Set by
 11   CPL_TIMEOUT   Outbound completion timeout
 12   BRESP_ERR     Error response on a memory master B channel
 13   RRESP_ERR     Error response on a memory master R channel
-14   TX_STALL      Transmit stall detected, whether or not its trigger is enabled
+14   TX_STALL      Transmit stall (section 11), whether or not its trigger is enabled
 15   CPL_ERR       Outbound completion with status UR, CA or CRS
 16   CONTAIN       Port entered CONTAINING
 ==== ============= ===================================================================

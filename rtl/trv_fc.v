@@ -42,6 +42,10 @@ module trv_fc (
     input  wire [1:0] tx_consume_class,
     input  wire [5:0] tx_consume_data,
 
+    // Transmit stream handshake
+    input wire m_tx_valid,
+    input wire m_tx_ready,
+
     // Transmit stall
     input  wire [31:0] stall_timeout,
     output wire        trig_txstall
@@ -158,15 +162,20 @@ module trv_fc (
   // Transmit stall
   // ==========================================================================
   reg                stall_reg;
+  wire               ready_held;
   wire [CLASSES-1:0] waiting;
   wire [CLASSES-1:0] expired;
+
+  // A head waits for credits, or for the link controller to take the beats
+  // ahead of it
+  assign ready_held = m_tx_valid && !m_tx_ready;
 
   generate
     for (c = 0; c < CLASSES; c = c + 1) begin : g_stall
       reg [31:0] wait_reg;
       reg        fired_reg;
 
-      assign waiting[c] = link_up && tx_head_valid[c] && !class_ok[c];
+      assign waiting[c] = link_up && tx_head_valid[c] && (!class_ok[c] || ready_held);
       assign expired[c] = waiting[c] && !fired_reg && (stall_timeout != 32'd0) &&
                           (wait_reg >= stall_timeout);
 

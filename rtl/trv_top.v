@@ -412,6 +412,8 @@ module trv_top #(
           .tx_consume_valid(tx_consume_valid[port]),
           .tx_consume_class(tx_consume_class[port*2+:2]),
           .tx_consume_data (tx_consume_data[port*6+:6]),
+          .m_tx_valid      (m_tx_valid[port]),
+          .m_tx_ready      (m_tx_ready[port]),
           .stall_timeout   (port_cfg[`TRV_CFG_STALL_TIMEOUT]),
           .trig_txstall    (trig_txstall[port])
       );

@@ -45,6 +45,10 @@ module trv_fc_chk (
     input wire [1:0] tx_consume_class,
     input wire [5:0] tx_consume_data,
 
+    // Transmit stream handshake
+    input wire m_tx_valid,
+    input wire m_tx_ready,
+
     // Transmit stall
     input wire [31:0] stall_timeout,
     input wire        trig_txstall
@@ -126,6 +130,11 @@ module trv_fc_chk (
   a_consume_class :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tx_consume_valid |-> (tx_consume_class != 2'd3));
+
+  a_stall_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_txstall |-> $past(
+      |tx_head_valid
+  ));
 
   a_stall_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) (stall_timeout == 32'd0) |=> !trig_txstall);
