@@ -125,32 +125,83 @@ module trv_fc (
   assign data_need[`TRV_CLASS_NP]   = tx_need_npd;
   assign data_need[`TRV_CLASS_CPL]  = tx_need_cpld;
 
+  // The room left under each limit is registered from the next consumed
+  // count, so only the head's own need is subtracted in the cycle it is
+  // checked. A raised limit takes effect one cycle later, which only delays
+  // a start. A limit that falls, or a class that stops being infinite, holds
+  // the class for one cycle, because the registered room would then exceed
+  // the room under the present limit. The first link-up cycle is held too.
+  //
   // txfc_inf holds {CPLD, CPLH, NPD, NPH, PD, PH}, header flag in the even bit
   genvar c;
   generate
     for (c = 0; c < CLASSES; c = c + 1) begin : g_class
       reg  [ HDR_W-1:0] hdr_used_reg;
       reg  [DATA_W-1:0] data_used_reg;
-      wire [ HDR_W-1:0] hdr_gap;
+      reg               hdr_ok_reg;
+      reg  [DATA_W-1:0] data_room_reg;
+      reg  [ HDR_W-1:0] hdr_limit_reg;
+      reg  [DATA_W-1:0] data_limit_reg;
+      reg               hdr_inf_reg;
+      reg               data_inf_reg;
+      wire              consume;
+      wire [ HDR_W-1:0] hdr_used_next;
+      wire [DATA_W-1:0] data_used_next;
+      wire [ HDR_W-1:0] hdr_gap_next;
       wire [DATA_W-1:0] data_gap;
+      wire [ HDR_W-1:0] hdr_rise;
+      wire [DATA_W-1:0] data_rise;
+      wire              hdr_fell;
+      wire              data_fell;
       wire              hdr_ok;
       wire              data_ok;
 
-      assign hdr_gap     = hdr_limit[c] - hdr_used_reg - {{(HDR_W - 1) {1'b0}}, 1'b1};
-      assign data_gap    = data_limit[c] - data_used_reg - {{(DATA_W - 6) {1'b0}}, data_need[c]};
-      assign hdr_ok      = txfc_inf[2*c] || (hdr_gap <= HDR_HALF);
-      assign data_ok     = txfc_inf[2*c+1] || (data_gap <= DATA_HALF);
-      assign class_ok[c] = link_up && hdr_ok && data_ok;
+      assign consume = tx_consume_valid && (tx_consume_class == c);
+      assign hdr_used_next = consume ? hdr_used_reg + {{(HDR_W - 1) {1'b0}}, 1'b1} : hdr_used_reg;
+      assign data_used_next = consume ? data_used_reg + {{(DATA_W - 6) {1'b0}}, tx_consume_data} :
+                              data_used_reg;
 
       always @(posedge clk) begin
         if (!rst_n || !link_up) begin
           hdr_used_reg  <= {HDR_W{1'b0}};
           data_used_reg <= {DATA_W{1'b0}};
-        end else if (tx_consume_valid && (tx_consume_class == c)) begin
-          hdr_used_reg  <= hdr_used_reg + {{(HDR_W - 1) {1'b0}}, 1'b1};
-          data_used_reg <= data_used_reg + {{(DATA_W - 6) {1'b0}}, tx_consume_data};
+        end else begin
+          hdr_used_reg  <= hdr_used_next;
+          data_used_reg <= data_used_next;
         end
       end
+
+      // Room after the next consumed count
+      assign hdr_gap_next = hdr_limit[c] - hdr_used_next - {{(HDR_W - 1) {1'b0}}, 1'b1};
+
+      always @(posedge clk) begin
+        if (!rst_n || !link_up) begin
+          hdr_ok_reg     <= 1'b0;
+          data_room_reg  <= {DATA_W{1'b0}};
+          hdr_limit_reg  <= {HDR_W{1'b0}};
+          data_limit_reg <= {DATA_W{1'b0}};
+          hdr_inf_reg    <= 1'b0;
+          data_inf_reg   <= 1'b0;
+        end else begin
+          hdr_ok_reg     <= (hdr_gap_next <= HDR_HALF);
+          data_room_reg  <= data_limit[c] - data_used_next;
+          hdr_limit_reg  <= hdr_limit[c];
+          data_limit_reg <= data_limit[c];
+          hdr_inf_reg    <= txfc_inf[2*c];
+          data_inf_reg   <= txfc_inf[2*c+1];
+        end
+      end
+
+      // Limit moved back since the room was registered
+      assign hdr_rise = hdr_limit[c] - hdr_limit_reg;
+      assign data_rise = data_limit[c] - data_limit_reg;
+      assign hdr_fell = hdr_inf_reg || (hdr_rise > HDR_HALF);
+      assign data_fell = data_inf_reg || (data_rise > DATA_HALF);
+
+      assign data_gap = data_room_reg - {{(DATA_W - 6) {1'b0}}, data_need[c]};
+      assign hdr_ok = txfc_inf[2*c] || (hdr_ok_reg && !hdr_fell);
+      assign data_ok = txfc_inf[2*c+1] || ((data_gap <= DATA_HALF) && !data_fell);
+      assign class_ok[c] = link_up && link_up_reg && hdr_ok && data_ok;
     end
   endgenerate
 

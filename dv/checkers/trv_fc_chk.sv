@@ -115,6 +115,77 @@ module trv_fc_chk (
   // ==========================================================================
   // Transmit credits
   // ==========================================================================
+  // Consumed counts kept here from tx_consume, and the credit rule of the
+  // Torrevieja-RC Interface Specification, section 4.2, under the limits of
+  // the same cycle
+  logic [ `TRV_FC_HDR_W-1:0] ref_hdr_used   [3];
+  logic [`TRV_FC_DATA_W-1:0] ref_data_used  [3];
+  logic [ `TRV_FC_HDR_W-1:0] ref_hdr_limit  [3];
+  logic [`TRV_FC_DATA_W-1:0] ref_data_limit [3];
+  logic [               5:0] ref_need       [3];
+  logic [               2:0] ref_ok;
+  logic [               2:0] gate_ok;
+  logic [               1:0] consumed_class;
+  logic                      limits_held;
+
+  assign ref_hdr_limit  = '{txfc_ph_limit, txfc_nph_limit, txfc_cplh_limit};
+  assign ref_data_limit = '{txfc_pd_limit, txfc_npd_limit, txfc_cpld_limit};
+  assign ref_need       = '{tx_need_pd, tx_need_npd, tx_need_cpld};
+  assign gate_ok        = {tx_ok_cpl, tx_ok_np, tx_ok_p};
+  assign consumed_class = tx_consume_class;
+
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      logic [ `TRV_FC_HDR_W-1:0] hdr_gap;
+      logic [`TRV_FC_DATA_W-1:0] data_gap;
+      hdr_gap = ref_hdr_limit[c] - ref_hdr_used[c] - 1'b1;
+      data_gap = ref_data_limit[c] - ref_data_used[c] - `TRV_FC_DATA_W'(ref_need[c]);
+      ref_ok[c] = link_up && (txfc_inf[2*c] || (hdr_gap <= (1 << (`TRV_FC_HDR_W - 1)))) &&
+          (txfc_inf[2*c+1] || (data_gap <= (1 << (`TRV_FC_DATA_W - 1))));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 3; c++) begin
+      if (!rst_n || !link_up) begin
+        ref_hdr_used[c]  <= '0;
+        ref_data_used[c] <= '0;
+      end else if (tx_consume_valid && (tx_consume_class == 2'(c))) begin
+        ref_hdr_used[c]  <= ref_hdr_used[c] + 1'b1;
+        ref_data_used[c] <= ref_data_used[c] + `TRV_FC_DATA_W'(tx_consume_data);
+      end
+    end
+  end
+
+  // Limits and infinite flags unchanged since the last cycle
+  logic [`TRV_FC_HDR_W*3+`TRV_FC_DATA_W*3+5:0] limits_reg;
+  wire  [`TRV_FC_HDR_W*3+`TRV_FC_DATA_W*3+5:0] limits_now;
+
+  assign limits_now = {
+    txfc_ph_limit,
+    txfc_nph_limit,
+    txfc_cplh_limit,
+    txfc_pd_limit,
+    txfc_npd_limit,
+    txfc_cpld_limit,
+    txfc_inf
+  };
+
+  always_ff @(posedge clk) begin
+    limits_reg <= limits_now;
+  end
+
+  assign limits_held = (limits_now == limits_reg);
+
+  a_consume_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_consume_valid && (tx_consume_class != 2'd3) |-> ref_ok[consumed_class]);
+
+  // With steady limits the registered room gives the same answer as the rule
+  a_gate_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   link_up && link_up_reg && limits_held |-> (gate_ok == ref_ok));
+
   a_consume_p_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tx_consume_valid && (tx_consume_class == `TRV_CLASS_P) |-> tx_ok_p);
@@ -132,9 +203,7 @@ module trv_fc_chk (
                    tx_consume_valid |-> (tx_consume_class != 2'd3));
 
   a_stall_needs_head :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_txstall |-> $past(
-      |tx_head_valid
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) trig_txstall |-> $past(|tx_head_valid));
 
   a_stall_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) (stall_timeout == 32'd0) |=> !trig_txstall);
