@@ -516,6 +516,16 @@ ring lines of a cut TLP are returned at once. ``flush`` or a low ``running``
 also drops each class head as it appears and takes every TLP offered to the
 port without storing it.
 
+trv_fc keeps, per class, a register of the data room left under the link
+partner's limit after the credits consumed up to the present cycle, and a
+register of the header check, so ``tx_ok`` depends on ``tx_need_*`` through
+one subtraction and a compare. A raised limit is therefore used from the
+cycle after it arrives. A class whose limit falls, or that stops being
+infinite, is held for one cycle, and so is every class in the first cycle of
+``link_up``. With steady limits ``tx_ok`` follows the rule of the interface
+specification in every cycle, which the bound assertion ``a_gate_exact``
+checks.
+
 trv_fc returns receive credits on the ``rxfc_*_inc`` outputs. In the first
 cycle after ``link_up`` rises it emits the full advertisement (32 PH, 272 PD,
 32 NPH, 64 NPD) as one increment, and after that every credit freed inside
