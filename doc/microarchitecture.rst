@@ -522,9 +522,9 @@ register of the header check, so ``tx_ok`` depends on ``tx_need_*`` through
 one subtraction and a compare. A raised limit is therefore used from the
 cycle after it arrives. A class whose limit falls, or that stops being
 infinite, is held for one cycle, and so is every class in the first cycle of
-``link_up``. With steady limits ``tx_ok`` follows the rule of the interface
-specification in every cycle, which the bound assertion ``a_gate_exact``
-checks.
+``link_up``. With steady limits ``tx_ok`` follows the credit rule of the
+Torrevieja-RC Interface Specification, section 4.2, in every cycle, which
+the bound assertion ``a_gate_exact`` checks.
 
 trv_fc returns receive credits on the ``rxfc_*_inc`` outputs. In the first
 cycle after ``link_up`` rises it emits the full advertisement (32 PH, 272 PD,
