@@ -161,7 +161,11 @@ enqueue.
 
 trv_tlrx presents a TLP to trv_ord on ``ibd_valid`` only after its eop beat
 has passed every check, in receive order, one TLP at a time. A TLP whose
-descriptor is not yet taken holds the receive stream. Messages, dropped
+descriptor is not yet taken holds the receive stream. The next TLP to end
+waits in the line stage until the descriptor register is taken, whether or
+not it makes a descriptor itself, so ``s_rx_ready`` does not depend on the
+completion tag check. A TLP without a descriptor that ends while the
+register is full therefore waits at least one cycle. Messages, dropped
 posted TLPs and events never produce a descriptor, except INTx messages
 (posted, kind INTX, no payload). Every non-posted TLP produces one. A
 malformed non-posted TLP gets kind DROP (value 2) and only carries its

@@ -361,11 +361,13 @@ module trv_tlrx #(
   assign len_error_now = (beat_index != tlp_exp_last_beat) || (s1_last_dw_reg != tlp_exp_last_dw);
   assign final_cand = s1_valid_reg && ((s1_eop_reg && !tail_needed) || s1_tail_reg);
 
-  // Completion lines of a TLP never share a cycle with the end of another
+  // A TLP ends only while the descriptor register can take a descriptor,
+  // whether or not it makes one, which keeps the completion tag check off
+  // s_rx_ready. Completion lines of a TLP never share a cycle with the end
+  // of another.
   assign out_busy = out_valid_reg && !ibd_ready;
   assign cpl_block = (out_valid_reg && out_is_cpl_reg) || fail_end_reg;
-  assign s1_stall      = (final_cand && produce_desc && out_busy) ||
-                         (emit && tlp_cpl_store && cpl_block);
+  assign s1_stall = (final_cand && out_busy) || (emit && tlp_cpl_store && cpl_block);
   assign s1_fire = s1_valid_reg && !s1_stall;
   assign final_fire = s1_fire && final_cand;
   assign abort_fire = abort_pending_reg && !s1_valid_reg;
