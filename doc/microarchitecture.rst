@@ -217,11 +217,18 @@ trv_dmaw takes descriptors from ``wr0`` and ``wr1``, issues AW with AWID equal t
 the port number and AWUSER equal to RID, and streams W from the port's
 posted buffer. It never reads one port's buffer for both masters at once.
 When a B arrives it reports ``wcM_valid`` with the port, epoch and stream of
-the write (one report per master per cycle). B responses with one AWID
-return in order, so a FIFO per master and port holds the epoch and stream of
-each write in flight. Each master keeps at most ``TRV_WR_OUTSTANDING`` writes
-outstanding (128). Like the epoch ring, it can be set smaller with a
-``+define+`` for the formal proofs.
+the write (one report per master per cycle). Each master keeps at most
+``TRV_WR_OUTSTANDING`` writes outstanding (128). Like the epoch ring, it can
+be set smaller with a ``+define+`` for the formal proofs.
+
+B responses with one AWID return in order, so trv_dmaw_track keeps one list
+per AWID through a shared table of ``TRV_WR_OUTSTANDING`` entries, each
+holding the epoch and stream of a write and the entry of the next write of
+its AWID. An AW takes the lowest free entry (a bit per entry and a tree of
+pairs) and links it behind the tail of its AWID. A B takes the head of its
+AWID, reads the entry's epoch and stream for the report in the next cycle
+and frees the entry. One port can therefore hold all 128 writes of a
+master.
 
 4.5 trv_dmar
 ------------

@@ -78,10 +78,8 @@ module trv_dmaw_master #(
   localparam LANES = `TRV_DW_PER_BEAT;
   localparam EPOCH_W = `TRV_EPOCH_W;
   localparam STREAM_W = `TRV_STREAM_W;
-  localparam PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam TRACK_PTR_W = $clog2(OUTSTANDING);
   localparam TRACK_CNT_W = $clog2(OUTSTANDING + 1);
-  localparam TRACK_W = EPOCH_W + STREAM_W;
+  localparam [`TRV_M_ID_W-1:0] ID_COUNT = NUM_PORTS[`TRV_M_ID_W-1:0];
   localparam HELD_W = 2;
 
   // Slot record: ADDR[63:2], LEN, FBE, LBE, RID, EPOCH, HEAD, TAIL, NLINES, PD
@@ -533,79 +531,13 @@ module trv_dmaw_master #(
   // --------------------------------------------------------------------------
   // Write tracking
   // --------------------------------------------------------------------------
-  // One FIFO per AWID, kept as regions of one RAM, since B responses with
-  // one AWID return in AW order.
-  wire [            NUM_PORTS-1:0] aw_sel;
-  wire [            NUM_PORTS-1:0] b_sel;
-  wire [            NUM_PORTS-1:0] track_busy;
-  wire [            NUM_PORTS-1:0] b_hit;
-  wire [NUM_PORTS*TRACK_PTR_W-1:0] track_wr_ptr;
-  wire [NUM_PORTS*TRACK_PTR_W-1:0] track_rd_ptr;
-  wire                             b_fire;
-  wire                             b_match;
-  reg  [          TRACK_PTR_W-1:0] aw_track_ptr;
-  reg  [          TRACK_PTR_W-1:0] b_track_ptr;
+  wire b_fire;
+  wire b_match;
+  wire b_port_known;
 
   assign m_axi_bready = rst_n;
   assign b_fire       = m_axi_bvalid && rst_n;
-  assign b_hit        = b_sel & track_busy;
-  assign b_match      = b_fire && (b_hit != {NUM_PORTS{1'b0}});
-
-  generate
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_track
-      localparam [`TRV_M_ID_W-1:0] PORT_ID = p;
-
-      reg  [TRACK_PTR_W-1:0] wr_ptr_reg;
-      reg  [TRACK_PTR_W-1:0] rd_ptr_reg;
-      reg  [TRACK_CNT_W-1:0] count_reg;
-      wire                   push;
-      wire                   pop;
-
-      assign aw_sel[p]     = (m_axi_awid == PORT_ID);
-      assign b_sel[p]      = (m_axi_bid == PORT_ID);
-      assign track_busy[p] = (count_reg != {TRACK_CNT_W{1'b0}});
-      assign push          = aw_fire && aw_sel[p];
-      assign pop           = b_match && b_sel[p];
-
-      assign track_wr_ptr[p*TRACK_PTR_W+:TRACK_PTR_W] = wr_ptr_reg;
-      assign track_rd_ptr[p*TRACK_PTR_W+:TRACK_PTR_W] = rd_ptr_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          wr_ptr_reg <= {TRACK_PTR_W{1'b0}};
-          rd_ptr_reg <= {TRACK_PTR_W{1'b0}};
-          count_reg  <= {TRACK_CNT_W{1'b0}};
-        end else begin
-          if (push) begin
-            wr_ptr_reg <= wr_ptr_reg + 1'b1;
-          end
-          if (pop) begin
-            rd_ptr_reg <= rd_ptr_reg + 1'b1;
-          end
-          if (push && !pop) begin
-            count_reg <= count_reg + 1'b1;
-          end else if (pop && !push) begin
-            count_reg <= count_reg - 1'b1;
-          end
-        end
-      end
-    end
-  endgenerate
-
-  always @* begin : pointer_select
-    integer port;
-
-    aw_track_ptr = {TRACK_PTR_W{1'b0}};
-    b_track_ptr  = {TRACK_PTR_W{1'b0}};
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin
-      if (aw_sel[port]) begin
-        aw_track_ptr = track_wr_ptr[port*TRACK_PTR_W+:TRACK_PTR_W];
-      end
-      if (b_sel[port]) begin
-        b_track_ptr = track_rd_ptr[port*TRACK_PTR_W+:TRACK_PTR_W];
-      end
-    end
-  end
+  assign b_port_known = (m_axi_bid < ID_COUNT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -617,18 +549,21 @@ module trv_dmaw_master #(
     end
   end
 
-  trv_ram_1r1w #(
-      .DEPTH (NUM_PORTS * OUTSTANDING),
-      .WIDTH (TRACK_W),
-      .ADDR_W(PORT_IDX_W + TRACK_PTR_W)
+  trv_dmaw_track #(
+      .NUM_PORTS  (NUM_PORTS),
+      .OUTSTANDING(OUTSTANDING)
   ) u_track (
-      .clk    (clk),
-      .wr_en  (aw_fire),
-      .wr_addr({aw_port[PORT_IDX_W-1:0], aw_track_ptr}),
-      .wr_data({aw_epoch, aw_rid[STREAM_W-1:0]}),
-      .rd_en  (b_match),
-      .rd_addr({m_axi_bid[PORT_IDX_W-1:0], b_track_ptr}),
-      .rd_data({wc_epoch, wc_stream})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .aw_fire  (aw_fire),
+      .aw_id    (m_axi_awid),
+      .aw_epoch (aw_epoch),
+      .aw_stream(aw_rid[STREAM_W-1:0]),
+      .b_fire   (b_fire),
+      .b_id     (m_axi_bid),
+      .b_match  (b_match),
+      .b_epoch  (wc_epoch),
+      .b_stream (wc_stream)
   );
 
   // --------------------------------------------------------------------------
@@ -644,8 +579,7 @@ module trv_dmaw_master #(
       berr_valid_reg <= 1'b0;
     end else begin
       wc_valid_reg <= b_match;
-      berr_valid_reg <= b_fire && (b_sel != {NUM_PORTS{1'b0}}) &&
-                        (m_axi_bresp != `TRV_AXI_RESP_OKAY);
+      berr_valid_reg <= b_fire && b_port_known && (m_axi_bresp != `TRV_AXI_RESP_OKAY);
     end
   end
 

@@ -13,6 +13,7 @@ ${TRV_RTL}/trv_ord_tx_queue.v
 ${TRV_RTL}/trv_ord_tx.v
 ${TRV_RTL}/trv_ord_peer.v
 ${TRV_RTL}/trv_ord.v
+${TRV_RTL}/trv_dmaw_track.v
 ${TRV_RTL}/trv_dmaw_master.v
 ${TRV_RTL}/trv_dmaw.v
 ${TRV_RTL}/trv_dmar_freelist.v
