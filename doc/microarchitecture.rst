@@ -130,6 +130,10 @@ The read port of the posted buffer is shared as follows.
   granted (``pb_peer_rd_grant``, combinational) only in cycles in which
   ``pb_rd_en`` is low, and its data appears on ``pb_rd_data`` in the next cycle.
 
+``pb_rd_next`` and ``pb_peer_rd_next`` come from one lookup of the next-line
+table at the line being read, so each is valid only in the cycles in which
+its own read is made (``pb_rd_en`` high, or ``pb_peer_rd_grant`` high).
+
 A chain is disposed of exactly once, with a one-cycle pulse of
 ``dw_free_valid`` (write engine, at the read of the last line) or
 ``pc_free_valid`` (peer copy, at the read of the last line), or by trv_tlrx

@@ -74,10 +74,12 @@ module trv_tlrx_pbuf (
   wire [LINE_W-1:0] tail_next;
   wire [  LINE_W:0] count_next;
 
+  // The peer copy reads only in cycles the write engine leaves free, so both
+  // take the next line from one lookup at the read address
   assign free_head = head_reg;
   assign free_count = count_reg;
-  assign pb_rd_next = next_reg[pb_rd_line];
-  assign pb_peer_rd_next = next_reg[pb_peer_rd_line];
+  assign pb_rd_next = next_reg[rd_line];
+  assign pb_peer_rd_next = pb_rd_next;
 
   // Chains are appended in a fixed order (write engine, peer copy, own drop),
   // each one linked behind the tail left by the chains before it.
