@@ -83,7 +83,7 @@ Transmit posted buffer        trv_ord    4         64 x 512      8          32
 Transmit completion staging   trv_ord    4         32 x 512      8          32
 Inbound descriptor store      trv_ord    4         32 x 192      3          12
 Inbound non-posted queue      trv_ord    4         32 x 192      3          12
-Write tracking table          trv_dmaw   2         512 x 7       none       none
+Write tracking table          trv_dmaw   2         128 x 7       none       none
 ============================  =========  ========  ============  =========  =============
 
 The five memories of the architecture (posted data buffer, completion pool,
