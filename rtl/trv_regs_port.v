@@ -311,11 +311,15 @@ module trv_regs_port #(
   // ==========================================================================
   wire [31:0] ecam_merged;
   wire [31:0] apb_merged_cfg;
+  wire [31:0] shadow_word;
+  wire [31:0] active_word;
 
+  // One register of each set at the APB index, shared by the read and the
+  // merge of a shadow write
+  assign shadow_word = cfg_word(shadow_reg[`TRV_CFG_BME:0], apb_index);
+  assign active_word = cfg_word(active_reg[`TRV_CFG_BME:0], apb_index);
   assign ecam_merged = merge(ecam_rdata, ecam_wdata, ecam_be);
-  assign apb_merged_cfg = merge(
-      cfg_word(shadow_reg[`TRV_CFG_BME:0], apb_index), apb_wdata, apb_strb
-  );
+  assign apb_merged_cfg = merge(shadow_word, apb_wdata, apb_strb);
 
   // ==========================================================================
   // Shadow and active sets
@@ -537,10 +541,7 @@ module trv_regs_port #(
       GROUP_SHADOW, GROUP_ACTIVE: begin
         apb_hit = (apb_index <= IDX_TRIG_EN);
         apb_read_only = (apb_group == GROUP_ACTIVE);
-        apb_rdata = cfg_word(
-          (apb_group == GROUP_ACTIVE) ? active_reg[`TRV_CFG_BME:0] : shadow_reg[`TRV_CFG_BME:0],
-          apb_index
-        );
+        apb_rdata = (apb_group == GROUP_ACTIVE) ? active_word : shadow_word;
       end
 
       GROUP_DIRECT: begin
