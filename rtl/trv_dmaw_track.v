@@ -32,9 +32,6 @@ module trv_dmaw_track #(
   localparam COUNT_W = $clog2(OUTSTANDING + 1);
   localparam TRACK_W = `TRV_EPOCH_W + `TRV_STREAM_W;
 
-  // One list per AWID through a shared table of OUTSTANDING entries, since B
-  // responses with one AWID return in AW order and the master never has more
-  // than OUTSTANDING writes in flight.
   genvar p;
 
   // ==========================================================================
@@ -82,6 +79,8 @@ module trv_dmaw_track #(
   // ==========================================================================
   // Lists
   // ==========================================================================
+  // B responses with one AWID return in AW order, so each AWID keeps a list
+  // of its writes through the shared table
   reg  [          INDEX_W-1:0] next_reg  [0:OUTSTANDING-1];
   wire [        NUM_PORTS-1:0] aw_sel;
   wire [        NUM_PORTS-1:0] b_sel;
