@@ -45,11 +45,9 @@ module trv_fc_chk (
     input wire [1:0] tx_consume_class,
     input wire [5:0] tx_consume_data,
 
-    // Transmit stream handshake
-    input wire m_tx_valid,
-    input wire m_tx_ready,
-
     // Transmit stall
+    input wire        m_tx_valid,
+    input wire        m_tx_ready,
     input wire [31:0] stall_timeout,
     input wire        trig_txstall
 );
