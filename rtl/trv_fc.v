@@ -145,7 +145,10 @@ module trv_fc (
       wire              consume;
       wire [ HDR_W-1:0] hdr_used_next;
       wire [DATA_W-1:0] data_used_next;
-      wire [ HDR_W-1:0] hdr_gap_next;
+      wire [ HDR_W-1:0] hdr_gap_base;
+      wire [DATA_W-1:0] data_room_base;
+      wire              hdr_ok_next;
+      wire [DATA_W-1:0] data_room_next;
       wire [DATA_W-1:0] data_gap;
       wire [ HDR_W-1:0] hdr_rise;
       wire [DATA_W-1:0] data_rise;
@@ -169,8 +172,15 @@ module trv_fc (
         end
       end
 
-      // Room after the next consumed count
-      assign hdr_gap_next = hdr_limit[c] - hdr_used_next - {{(HDR_W - 1) {1'b0}}, 1'b1};
+      // Room after the next consumed count. The start is taken off the room
+      // under the present count, so it passes one subtraction as it did into
+      // the count itself.
+      assign hdr_gap_base = hdr_limit[c] - hdr_used_reg - {{(HDR_W - 1) {1'b0}}, 1'b1};
+      assign data_room_base = data_limit[c] - data_used_reg;
+      assign hdr_ok_next = consume ? (hdr_gap_base - {{(HDR_W - 1) {1'b0}}, 1'b1} <= HDR_HALF) :
+                           (hdr_gap_base <= HDR_HALF);
+      assign data_room_next = consume ? data_room_base - {{(DATA_W - 6) {1'b0}}, tx_consume_data} :
+                              data_room_base;
 
       always @(posedge clk) begin
         if (!rst_n || !link_up) begin
@@ -181,8 +191,8 @@ module trv_fc (
           hdr_inf_reg    <= 1'b0;
           data_inf_reg   <= 1'b0;
         end else begin
-          hdr_ok_reg     <= (hdr_gap_next <= HDR_HALF);
-          data_room_reg  <= data_limit[c] - data_used_next;
+          hdr_ok_reg     <= hdr_ok_next;
+          data_room_reg  <= data_room_next;
           hdr_limit_reg  <= hdr_limit[c];
           data_limit_reg <= data_limit[c];
           hdr_inf_reg    <= txfc_inf[2*c];
