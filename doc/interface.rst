@@ -101,7 +101,10 @@ Once a TLP has started, the block presents its next beat in every cycle
 until eop, so ``m_tx_valid`` stays high from sop to eop while ``m_tx_ready`` is
 low. A TLP is only ended early by containment (section 11). It then ends
 with a beat carrying ``m_tx_eop`` and ``m_tx_nullify``, and the DLL must
-discard the whole TLP. ``m_tx_nullify`` is low on every other beat.
+discard the whole TLP. ``m_tx_nullify`` is low on every other beat. While
+``link_disable`` is high the DLL must take every beat presented to it and
+discard it, because its link is held down. A DLL that had stopped taking
+beats therefore releases the nullified eop beat of a contained port.
 
 4 Flow Control
 ==============
