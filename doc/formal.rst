@@ -459,12 +459,14 @@ The following are outside these proofs.
 * The bound of the containment target (32 answers within 100 cycles).
 * The transmit queues and scheduler of trv_ord, the data paths and credit
   returns.
-* Reset in mid-traffic. The bounded proofs start from one reset.
+* Reset in mid-traffic. Every harness holds reset low only in the first
+  cycle.
 * The offer of a write let go behind a barrier write, at step 11 or later,
   when the write has IDO or another stream than 0, when reads, completions
   or relaxed mode are part of the run, or when port 1 carries traffic.
   ``order_late`` checks only the narrow environment of section 4.3. A run
-  of ``order_write`` at depth 12 did not decide step 11 within 736 s.
+  of ``order_write`` at depth 12 on abc bmc3 with its default solver did
+  not decide step 11 within 736 s.
 * Relaxed mode is free, but no property checks the order of plain writes
   across masters in that mode, which belongs to the interconnect.
 
