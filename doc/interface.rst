@@ -451,30 +451,35 @@ following table.
 ==================================================== ==========================================
 Request that must wait                               Outcome
 ==================================================== ==========================================
-Read, except a root port header read                 Parked in the read side queue
-Configuration write to a port                        Parked with its data in the write side
-                                                     queue
+Read of any kind, root port header reads included    Parked in the read side queue
+Configuration write to a port, or root port header   W beat taken at once, parked with its
+write                                                data in the write side queue
+Write answered locally                               W beats taken at once, parked with its
+                                                     response in the write side queue
 Posted write to a running port                       TLPs sent at once, only its B is held in
                                                      the write side queue
-Root port header access, or a write answered locally Waits at the head of its address channel
 ==================================================== ==========================================
 
 Each side queue holds 4 requests. Consecutive held posted writes of one ID
 share one entry, up to 63 B responses. Requests of other IDs pass the
-parked ones. Only a request that must wait while its side queue is full
-holds its address channel. Two further reads are taken into the decoder
-behind a full read side queue, so the read address channel is held from the
-seventh read that must wait. At most 32 posted writes wait for their B
+parked ones, and a parked write does not hold the W channel. Only a request
+that must wait while its side queue is full holds its address channel. Two
+further reads are taken into the decoder behind a full read side queue, so
+the read address channel is held from the seventh read that must wait. At most 32 posted writes wait for their B
 responses, and a further posted write waits at the head of the write
 address channel.
 
 A parked request leaves once every earlier response of its ID has been
-given, or once those still owed come from its own destination. It is then
-issued as if it had just arrived, so a port that has stopped running by
-then answers it at once. Parked requests of one ID leave in request order.
-A port that holds a request unanswered, such as a drive that has hung with
-its link up, therefore delays only the IDs that have responses owed by
-that port, until the completion timeout or the containment flush answers.
+given, or once those still owed come from its own destination. Its
+destination is its port for a read or configuration write to a running
+port, and the block itself for every request answered locally, root port
+header accesses included. It is then issued as if it had just arrived, so a
+port that has stopped running by then answers it at once. A root port
+header write reaches the header only when it leaves the side queue. Parked
+requests of one ID leave in request order. A port that holds a request
+unanswered, such as a drive that has hung with its link up, therefore
+delays only the IDs that have responses owed by that port, until the
+completion timeout or the containment flush answers.
 
 9.4 Transmit order
 ------------------

@@ -447,8 +447,9 @@ trv_obreq_rdissue  Read admission, tag request, MRd and CfgRd headers, local
                    answers
 trv_obreq_rdpark   Read side queue (4 decoded requests)
 trv_obreq_wr       Write admission, posted B queue (32), CfgWr, local answers
-trv_obreq_wrpark   Write side queue (4 entries, configuration writes with their
-                   data or runs of held posted B responses)
+trv_obreq_wrpark   Write side queue (4 entries: configuration and root port
+                   header writes with their data, writes answered locally with
+                   their response, or runs of held posted B responses)
 trv_obreq_wscan    Strobe scan of posted bursts into TLP segments
 trv_obreq_wemit    Write buffer (16 beats) and MWr emitter
 trv_obreq_idord    Per-ID count and destination of owed responses, one per
@@ -476,10 +477,20 @@ and their destination. A read port, the local answer queue
 and, on the write channel, the posted B queue each answer in request order,
 so responses of one ID stay in order as long as all that are owed come from
 one destination. A decoded request that would break this is pushed
-into its side queue instead of being admitted. The side queue offers its
-oldest entry that is the oldest of its ID and whose destination matches,
-and that entry is admitted ahead of the decoder. A root port header read
-shown to trv_regs keeps the decoder's turn until it is taken.
+into its side queue instead of being admitted, whatever its kind. The side
+queue offers its oldest entry that is the oldest of its ID and whose
+destination matches, and that entry is admitted ahead of the decoder. A
+root port header read shown to trv_regs keeps its turn until it is taken.
+When it came from the side queue, the side queue keeps offering that entry
+(``hold``), because an older entry may become free meanwhile.
+
+A write that is not posted takes its W beats when it is parked, so the W
+channel, which carries no ID, keeps moving for the writes behind it. A
+configuration or root port header write keeps its data DW and strobes in
+the entry, and a write answered locally keeps only its response. A parked
+root port header write that leaves is shown to trv_regs from a stored
+state and answered through the local answer queue, like one that was never
+parked.
 
 A held posted write is admitted into the emitter like any other, but its
 entry in the posted B queue is marked. When the marked entry reaches the

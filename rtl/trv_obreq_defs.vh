@@ -63,6 +63,12 @@
 `define TRV_OB_POSTED_DEPTH     32
 `define TRV_OB_POSTED_ADDR_W    5
 
+// Kind of a parked write that is not a run of posted B responses
+`define TRV_OB_PARK_KIND_W      2
+`define TRV_OB_PARK_KIND_PORT   2'd0
+`define TRV_OB_PARK_KIND_LOCAL  2'd1
+`define TRV_OB_PARK_KIND_REGS   2'd2
+
 // ----------------------------------------------------------------------------
 // Posted write segment (strobe scan to TLP emitter)
 // ----------------------------------------------------------------------------

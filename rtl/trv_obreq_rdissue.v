@@ -80,9 +80,10 @@ module trv_obreq_rdissue #(
   wire                                        use_park;
   wire                                        fire;
   reg                                         regs_shown_reg;
+  reg                                         regs_shown_park_reg;
 
   // A root port header read shown to trv_regs stays until it is taken
-  assign use_park = park_valid && !regs_shown_reg;
+  assign use_park = regs_shown_reg ? regs_shown_park_reg : park_valid;
 
   // ==========================================================================
   // Request fields
@@ -137,9 +138,8 @@ module trv_obreq_rdissue #(
       (bucket_dest[new_bucket*`TRV_OB_DEST_W+:`TRV_OB_DEST_W] == new_dest));
   assign dest = to_tag ? {1'b0, port} : DEST_LOCAL;
 
-  // A read that would overtake an earlier one of its ID is parked, except a
-  // root port header read, which waits here because it is rare
-  assign park_push = cmd_valid && !new_order_ok && (new_kind != `TRV_OB_KIND_REGS);
+  // A read that would overtake an earlier one of its ID is parked
+  assign park_push = cmd_valid && !new_order_ok;
   assign new_valid = cmd_valid && new_order_ok && !use_park;
 
   trv_obreq_idord u_order (
@@ -167,6 +167,7 @@ module trv_obreq_rdissue #(
       .push_cmd    (cmd),
       .check_bucket(new_bucket),
       .check_parked(bucket_parked),
+      .hold        (regs_shown_reg && regs_shown_park_reg),
       .out_valid   (park_valid),
       .out_pop     (use_park && fire),
       .out_cmd     (park_cmd)
@@ -202,11 +203,13 @@ module trv_obreq_rdissue #(
   // Header data arrives one cycle after the request is taken
   always @(posedge clk) begin
     if (!rst_n) begin
-      regs_pending_reg <= 1'b0;
-      regs_shown_reg   <= 1'b0;
+      regs_pending_reg    <= 1'b0;
+      regs_shown_reg      <= 1'b0;
+      regs_shown_park_reg <= 1'b0;
     end else begin
-      regs_pending_reg <= fire && is_regs;
-      regs_shown_reg   <= cfg_valid && !cfg_ready;
+      regs_pending_reg    <= fire && is_regs;
+      regs_shown_reg      <= cfg_valid && !cfg_ready;
+      regs_shown_park_reg <= use_park;
     end
   end
 

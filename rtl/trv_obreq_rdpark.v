@@ -25,7 +25,8 @@ module trv_obreq_rdpark #(
     input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
     output reg                         check_parked,
 
-    // Oldest read free to go
+    // Oldest read free to go, or the one still shown to trv_regs
+    input  wire                     hold,
     output wire                     out_valid,
     input  wire                     out_pop,
     output wire [`TRV_OB_CMD_W-1:0] out_cmd
@@ -50,8 +51,10 @@ module trv_obreq_rdpark #(
   reg     [       DEST_W-1:0] entry_dest     [0:DEPTH-1];
   reg     [        DEPTH-1:0] entry_free;
   reg     [        DEPTH-1:0] older_same;
-  reg     [    INDEX_W-1:0] pick;
+  reg     [    INDEX_W-1:0] free_pick;
   reg                         pick_found;
+  reg     [    INDEX_W-1:0] pick_reg;
+  wire    [    INDEX_W-1:0] pick;
   reg     [`TRV_OB_KIND_W-1:0] kind;
   reg     [              1:0] port;
   integer                     entry;
@@ -83,11 +86,11 @@ module trv_obreq_rdpark #(
     end
 
     pick_found = 1'b0;
-    pick       = {INDEX_W{1'b0}};
+    free_pick  = {INDEX_W{1'b0}};
     for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
       if (entry_free[entry]) begin
         pick_found = 1'b1;
-        pick       = entry[INDEX_W-1:0];
+        free_pick  = entry[INDEX_W-1:0];
       end
     end
 
@@ -99,8 +102,15 @@ module trv_obreq_rdpark #(
     end
   end
 
-  assign out_valid  = pick_found;
+  // A root port header read shown and not taken stays in place, because only
+  // a pop moves entries and an older entry may become free meanwhile
+  assign pick       = hold ? pick_reg : free_pick;
+  assign out_valid  = hold || pick_found;
   assign out_cmd    = cmd_reg[pick];
+
+  always @(posedge clk) begin
+    pick_reg <= pick;
+  end
   assign push_ready = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
 
   // ==========================================================================
@@ -111,7 +121,7 @@ module trv_obreq_rdpark #(
   wire [COUNT_W-1:0] push_slot;
 
   assign push      = push_valid && push_ready;
-  assign pop       = out_pop && pick_found;
+  assign pop       = out_pop && out_valid;
   assign push_slot = count_reg - {{(COUNT_W - 1) {1'b0}}, pop};
 
   // A pop closes the gap by moving every younger entry down one place

@@ -85,6 +85,7 @@ module trv_obreq_wr #(
   localparam [2:0] STATE_DRAIN = 3'd4;
   localparam [2:0] STATE_PARK = 3'd5;
   localparam [2:0] STATE_STORED = 3'd6;
+  localparam [2:0] STATE_STORED_REGS = 3'd7;
   localparam [`TRV_OB_DEST_W-1:0] DEST_LOCAL = NUM_PORTS[`TRV_OB_DEST_W-1:0];
   localparam integer POSTED_INDEX = NUM_PORTS + 1;
   localparam [`TRV_OB_DEST_W-1:0] DEST_POSTED = POSTED_INDEX[`TRV_OB_DEST_W-1:0];
@@ -100,6 +101,8 @@ module trv_obreq_wr #(
   reg  [              95:0] config_hdr_reg;
   reg  [              31:0] stored_data_reg;
   reg  [               3:0] stored_strb_reg;
+  reg                       parked_reg;
+  reg  [`TRV_OB_PARK_KIND_W-1:0] park_kind_reg;
   wire [              31:0] lane_data;
   wire [               3:0] lane_strb;
   wire                      local_in_ready;
@@ -150,6 +153,8 @@ module trv_obreq_wr #(
   // Side queue
   // ==========================================================================
   wire                   side_valid;
+  wire [`TRV_OB_PARK_KIND_W-1:0] side_kind;
+  wire [            1:0] side_resp;
   wire [`TRV_S_ID_W-1:0] side_id;
   wire                   side_type1;
   wire [            1:0] side_port;
@@ -158,13 +163,15 @@ module trv_obreq_wr #(
   wire [            3:0] side_strb;
   wire                   side_running;
   wire                   side_fire;
+  wire                   side_regs;
   wire                   side_local;
   wire                   credit_valid;
   wire [`TRV_S_ID_W-1:0] credit_id;
   wire                   run_push;
   wire                   cfg_push;
 
-  assign side_running = port_running[side_port[PORT_W-1:0]];
+  assign side_running = (side_kind == `TRV_OB_PARK_KIND_PORT) &&
+      port_running[side_port[PORT_W-1:0]];
 
   trv_obreq_wrpark #(
       .NUM_PORTS(NUM_PORTS)
@@ -183,6 +190,8 @@ module trv_obreq_wr #(
       .credit_valid  (credit_valid),
       .credit_id     (credit_id),
       .cfg_push      (cfg_push),
+      .cfg_push_kind (park_kind_reg),
+      .cfg_push_resp (resp_reg),
       .cfg_push_id   (id_reg),
       .cfg_push_type1(config_hdr_reg[24]),
       .cfg_push_port (port_reg),
@@ -190,7 +199,9 @@ module trv_obreq_wr #(
       .cfg_push_data (lane_data),
       .cfg_push_strb (lane_strb),
       .cfg_valid     (side_valid),
-      .cfg_pop       (side_fire || side_local),
+      .cfg_pop       (side_fire || side_local || side_regs),
+      .cfg_kind      (side_kind),
+      .cfg_resp      (side_resp),
       .cfg_id        (side_id),
       .cfg_type1     (side_type1),
       .cfg_port      (side_port),
@@ -205,33 +216,36 @@ module trv_obreq_wr #(
   // ==========================================================================
   // Admission
   // ==========================================================================
-  // A parked configuration write goes first. A posted write is sent at once
-  // and only its B waits when its ID has earlier answers elsewhere.
+  // A parked write goes first. A posted write is sent at once and only its
+  // B waits when its ID has earlier answers elsewhere. Any other write that
+  // has to wait takes its W beats now and parks with its data or answer.
   wire side_turn;
   wire scan_taking;
   wire scan_active;
   wire posted_space;
   wire defer;
   wire park;
+  wire park_single;
   wire fire;
   wire direct_fire;
   reg  [1:0] answer_resp;
 
   assign side_turn = idle && side_valid;
   assign defer = is_mem && !order_ok;
-  assign park = to_port && is_config && !order_ok;
+  assign park = !is_mem && !order_ok;
+  assign park_single = (to_port && is_config) || (is_regs && (cmd[`TRV_OB_CMD_NBEATS] == 9'd1));
 
   assign alloc_valid = side_turn ? side_running :
       (idle && cmd_valid && to_port && is_config && order_ok);
   assign alloc_port = side_turn ? side_port : port;
   assign alloc_id = side_turn ? side_id : id;
   assign side_fire = side_turn && side_running && alloc_ready;
-  assign side_local = side_turn && !side_running && local_in_ready;
+  assign side_regs = side_turn && (side_kind == `TRV_OB_PARK_KIND_REGS);
+  assign side_local = side_turn && !side_running && !side_regs && local_in_ready;
 
   assign fire = idle && !side_valid && cmd_valid &&
       (is_mem ? (posted_space && !scan_active && (order_ok || run_merge || park_space)) :
        park ? park_space :
-       !order_ok ? 1'b0 :
        (to_port && is_config) ? alloc_ready : 1'b1);
   assign cmd_ready = fire;
   assign direct_fire = fire && !defer && !park;
@@ -251,7 +265,7 @@ module trv_obreq_wr #(
       .rst_n        (rst_n),
       .bucket_busy  (bucket_busy),
       .bucket_dest  (bucket_dest),
-      .add_valid    (direct_fire || side_fire || side_local),
+      .add_valid    (direct_fire || side_fire || side_local || side_regs),
       .add_bucket   (side_turn ? side_id[`TRV_OB_BUCKET_W-1:0] : bucket),
       .add_dest     (side_turn ? (side_running ? {1'b0, side_port} : DEST_LOCAL) : dest),
       .remove_valid (b_done),
@@ -351,45 +365,55 @@ module trv_obreq_wr #(
   wire        local_push;
   wire [31:0] inject_word;
   wire [ 3:0] inject_strb;
+  wire        stored;
+
+  assign stored = (state_reg == STATE_STORED) || (state_reg == STATE_STORED_REGS);
 
   assign last_beat = (beats_reg == 9'd1);
   assign lane_data = s_axi_wdata[32*lane_reg+:32];
   assign lane_strb = s_axi_wstrb[4*lane_reg+:4];
-  assign inject_word = (state_reg == STATE_STORED) ? stored_data_reg : lane_data;
-  assign inject_strb = (state_reg == STATE_STORED) ? stored_strb_reg : lane_strb;
+  assign inject_word = stored ? stored_data_reg : lane_data;
+  assign inject_strb = stored ? stored_strb_reg : lane_strb;
 
   // The configuration TLP follows every posted TLP already segmented
   assign inject_valid = ((state_reg == STATE_STORED) ||
                          ((state_reg == STATE_CONFIG) && s_axi_wvalid)) && !scan_active;
-  assign cfg_valid = (state_reg == STATE_REGS) && s_axi_wvalid && local_in_ready;
+  assign cfg_valid = (((state_reg == STATE_REGS) && s_axi_wvalid) ||
+                     (state_reg == STATE_STORED_REGS)) && local_in_ready;
   assign cfg_dev = port_reg;
   assign cfg_reg = reg_index_reg;
-  assign cfg_be = lane_strb;
-  assign cfg_data = lane_data;
+  assign cfg_be = inject_strb;
+  assign cfg_data = inject_word;
 
   assign s_axi_wready = (state_reg == STATE_SCAN) ? scan_w_ready :
       (state_reg == STATE_CONFIG) ? (inject_ready && !scan_active) :
       (state_reg == STATE_REGS) ? (cfg_ready && local_in_ready) :
-      (state_reg == STATE_DRAIN) ? (rst_n && (!last_beat || local_in_ready)) :
+      (state_reg == STATE_DRAIN) ? (rst_n && (!last_beat || parked_reg || local_in_ready)) :
       (state_reg == STATE_PARK) ? rst_n : 1'b0;
   assign w_take = s_axi_wvalid && s_axi_wready;
-  assign local_push   = side_local || (w_take && (((state_reg == STATE_DRAIN) && last_beat) ||
-      (state_reg == STATE_REGS)));
-  assign cfg_push = w_take && (state_reg == STATE_PARK);
+  assign local_push   = side_local || (w_take && (((state_reg == STATE_DRAIN) && last_beat &&
+      !parked_reg) || (state_reg == STATE_REGS))) ||
+      ((state_reg == STATE_STORED_REGS) && cfg_valid && cfg_ready);
+  assign cfg_push = w_take && ((state_reg == STATE_PARK) ||
+      ((state_reg == STATE_DRAIN) && last_beat && parked_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= STATE_IDLE;
-      beats_reg <= 9'd0;
+      state_reg  <= STATE_IDLE;
+      beats_reg  <= 9'd0;
+      parked_reg <= 1'b0;
     end else begin
       case (state_reg)
         STATE_IDLE: begin
           if (fire) begin
-            beats_reg <= cmd[`TRV_OB_CMD_NBEATS];
+            beats_reg  <= cmd[`TRV_OB_CMD_NBEATS];
+            parked_reg <= park;
             if (is_mem) begin
               state_reg <= STATE_SCAN;
-            end else if (park) begin
+            end else if (park && park_single) begin
               state_reg <= STATE_PARK;
+            end else if (park) begin
+              state_reg <= STATE_DRAIN;
             end else if (to_port) begin
               state_reg <= STATE_CONFIG;
             end else if (is_regs && (cmd[`TRV_OB_CMD_NBEATS] == 9'd1)) begin
@@ -399,10 +423,17 @@ module trv_obreq_wr #(
             end
           end else if (side_fire) begin
             state_reg <= STATE_STORED;
+          end else if (side_regs) begin
+            state_reg <= STATE_STORED_REGS;
           end
         end
         STATE_STORED: begin
           if (inject_valid && inject_ready) begin
+            state_reg <= STATE_IDLE;
+          end
+        end
+        STATE_STORED_REGS: begin
+          if (cfg_valid && cfg_ready) begin
             state_reg <= STATE_IDLE;
           end
         end
@@ -436,9 +467,12 @@ module trv_obreq_wr #(
       lane_reg       <= addr[5:2];
       resp_reg       <= answer_resp;
       config_hdr_reg <= {dw2, dw1, dw0};
-    end else if (side_fire) begin
+      park_kind_reg  <= (to_port && is_config) ? `TRV_OB_PARK_KIND_PORT :
+          park_single ? `TRV_OB_PARK_KIND_REGS : `TRV_OB_PARK_KIND_LOCAL;
+    end else if (side_fire || side_regs) begin
       id_reg          <= side_id;
       port_reg        <= side_port;
+      reg_index_reg   <= side_reg[9:0];
       config_hdr_reg  <= {dw2, dw1, dw0};
       stored_data_reg <= side_data;
       stored_strb_reg <= side_strb;
@@ -552,8 +586,9 @@ module trv_obreq_wr #(
       .rst_n    (rst_n),
       .in_valid (local_push),
       .in_ready (local_in_ready),
-      .in_data  (side_local ? {side_id, `TRV_AXI_RESP_OKAY} :
-                 {id_reg, (state_reg == STATE_REGS) ? `TRV_AXI_RESP_OKAY : resp_reg}),
+      .in_data  (side_local ? {side_id, side_resp} :
+                 {id_reg, ((state_reg == STATE_REGS) || (state_reg == STATE_STORED_REGS)) ?
+                          `TRV_AXI_RESP_OKAY : resp_reg}),
       .out_valid(local_valid),
       .out_ready(local_pop),
       .out_data (local_out),

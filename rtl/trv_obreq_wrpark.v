@@ -28,24 +28,28 @@ module trv_obreq_wrpark #(
     input wire                   credit_valid,
     input wire [`TRV_S_ID_W-1:0] credit_id,
 
-    // Configuration write that waits, with its data
-    input wire                   cfg_push,
-    input wire [`TRV_S_ID_W-1:0] cfg_push_id,
-    input wire                   cfg_push_type1,
-    input wire [            1:0] cfg_push_port,
-    input wire [           25:0] cfg_push_reg,
-    input wire [           31:0] cfg_push_data,
-    input wire [            3:0] cfg_push_strb,
+    // Write other than a posted one that waits, with its data and answer
+    input wire                           cfg_push,
+    input wire [`TRV_OB_PARK_KIND_W-1:0] cfg_push_kind,
+    input wire [                    1:0] cfg_push_resp,
+    input wire [        `TRV_S_ID_W-1:0] cfg_push_id,
+    input wire                           cfg_push_type1,
+    input wire [                    1:0] cfg_push_port,
+    input wire [                   25:0] cfg_push_reg,
+    input wire [                   31:0] cfg_push_data,
+    input wire [                    3:0] cfg_push_strb,
 
-    // Oldest configuration write free to go
-    output wire                   cfg_valid,
-    input  wire                   cfg_pop,
-    output wire [`TRV_S_ID_W-1:0] cfg_id,
-    output wire                   cfg_type1,
-    output wire [            1:0] cfg_port,
-    output wire [           25:0] cfg_reg,
-    output wire [           31:0] cfg_data,
-    output wire [            3:0] cfg_strb,
+    // Oldest such write free to go
+    output wire                           cfg_valid,
+    input  wire                           cfg_pop,
+    output wire [`TRV_OB_PARK_KIND_W-1:0] cfg_kind,
+    output wire [                    1:0] cfg_resp,
+    output wire [        `TRV_S_ID_W-1:0] cfg_id,
+    output wire                           cfg_type1,
+    output wire [                    1:0] cfg_port,
+    output wire [                   25:0] cfg_reg,
+    output wire [                   31:0] cfg_data,
+    output wire [                    3:0] cfg_strb,
 
     // B of the oldest run free to answer
     output wire                   b_valid,
@@ -74,6 +78,8 @@ module trv_obreq_wrpark #(
   reg     [    COUNT_W-1:0] count_reg;
 
   // Request fields
+  reg     [`TRV_OB_PARK_KIND_W-1:0] kind_reg     [0:DEPTH-1];
+  reg     [                    1:0] resp_reg     [0:DEPTH-1];
   reg     [`TRV_S_ID_W-1:0] id_reg       [0:DEPTH-1];
   reg                       type1_reg    [0:DEPTH-1];
   reg     [            1:0] port_reg     [0:DEPTH-1];
@@ -102,7 +108,8 @@ module trv_obreq_wrpark #(
     check_bucket = check_id[BUCKET_W-1:0];
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       entry_bucket[entry] = id_reg[entry][BUCKET_W-1:0];
-      entry_dest[entry]   = port_running[port_reg[entry][PORT_W-1:0]] ?
+      entry_dest[entry]   = ((kind_reg[entry] == `TRV_OB_PARK_KIND_PORT) &&
+                             port_running[port_reg[entry][PORT_W-1:0]]) ?
           {1'b0, port_reg[entry]} : DEST_LOCAL;
     end
 
@@ -171,6 +178,8 @@ module trv_obreq_wrpark #(
   assign space     = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
   assign cfg_valid = pick_found && !run_reg[pick];
   assign b_valid   = pick_found && run_reg[pick];
+  assign cfg_kind  = kind_reg[pick];
+  assign cfg_resp  = resp_reg[pick];
   assign cfg_id    = id_reg[pick];
   assign cfg_type1 = type1_reg[pick];
   assign cfg_port  = port_reg[pick];
@@ -267,6 +276,8 @@ module trv_obreq_wrpark #(
   always @(posedge clk) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       if (remove && (entry >= pick) && (entry + 1 < DEPTH)) begin
+        kind_reg[entry]  <= kind_reg[(entry+1)%DEPTH];
+        resp_reg[entry]  <= resp_reg[(entry+1)%DEPTH];
         id_reg[entry]    <= id_reg[(entry+1)%DEPTH];
         type1_reg[entry] <= type1_reg[(entry+1)%DEPTH];
         port_reg[entry]  <= port_reg[(entry+1)%DEPTH];
@@ -275,6 +286,8 @@ module trv_obreq_wrpark #(
         strb_reg[entry]  <= strb_reg[(entry+1)%DEPTH];
       end
       if (append && (entry[COUNT_W-1:0] == slot)) begin
+        kind_reg[entry]  <= cfg_push_kind;
+        resp_reg[entry]  <= cfg_push_resp;
         id_reg[entry]    <= run_push ? run_id : cfg_push_id;
         type1_reg[entry] <= cfg_push_type1;
         port_reg[entry]  <= cfg_push_port;

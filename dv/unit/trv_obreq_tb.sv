@@ -1621,6 +1621,100 @@ module trv_obreq_tb;
       check(idle == '1, "idle after the parked flush case");
     end
 
+    $display("header and local accesses parked behind a hung port");
+    begin
+      read_result_t held[4];
+      logic [511:0] data[$];
+      logic [ 63:0] strb[$];
+      logic [ 47:0] header_addr;
+      logic [ 31:0] header_data;
+      logic [  1:0] held_resp[4];
+      longint start;
+      int writes_before;
+      hung_port = 1;
+      cto_cycle[1] = 0;
+      start = cycle;
+      writes_before = cfg_writes;
+
+      // ID 8 reads: one that is never answered, then a root port header
+      // read, an absent device and a decode miss, all answered here
+      send_ar(8'h08, mem_base(1) + 48'h40, 6, 0);
+      send_ar(8'h08, ecam_addr(8'd0, 5'd3, 3'd0, 10'd5), 2, 0);
+      send_ar(8'h08, ecam_addr(8'd0, 5'd9, 3'd0, 10'd0), 2, 0);
+      send_ar(8'h08, 48'h0000_0800_0000, 6, 0);
+
+      // ID 9 writes: a configuration write that is never answered, then a
+      // root port header write, a decode miss of two beats and an absent device
+      config_write_start(8'h09, 1);
+      header_addr = ecam_addr(8'd0, 5'd2, 3'd0, 10'd7);
+      data = {random_line()};
+      strb = {64'h6 << (4 * header_addr[5:2])};
+      header_data = data[0][32*header_addr[5:2]+:32];
+      fork
+        send_aw(8'h09, header_addr, 2, 0);
+        send_w(data, strb);
+      join
+      data = {random_line(), random_line()};
+      strb = {'1, '1};
+      fork
+        send_aw(8'h09, 48'h0000_0800_0000, 6, 1);
+        send_w(data, strb);
+      join
+      data = {random_line()};
+      strb = {64'hf};
+      fork
+        send_aw(8'h09, ecam_addr(8'd0, 5'd12, 3'd0, 10'd0), 2, 0);
+        send_w(data, strb);
+      join
+
+      // Other IDs pass, including header accesses
+      begin
+        read_result_t h;
+        logic [1:0] other_resp;
+        longint at;
+        send_ar(8'h0c, mem_base(2) + 48'h900, 6, 1);
+        wait_read(8'h0c, h, 200);
+        check_mem_read(h, mem_base(2) + 48'h900, 6, 1, "read past parked header and local reads");
+        doorbell(8'h0d, 3, 5, at);
+        wait_write(8'h0d, other_resp, 200);
+        check(other_resp == `TRV_AXI_RESP_OKAY, "write past parked header and local writes BRESP");
+        check_writes(posted_expect, "write past parked header and local writes");
+        posted_expect = {};
+        send_ar(8'h0b, ecam_addr(8'd0, 5'd0, 3'd0, 10'd1), 2, 0);
+        wait_read(8'h0b, h, 100);
+        check_fill(h, 1, `TRV_AXI_RESP_OKAY, header_word(2'd0, 10'd1),
+                   "header read of another ID past parked ones");
+      end
+      check(cycle - start < TIMEOUT, $sformatf(
+            "accesses behind the hung port took %0d cycles", cycle - start));
+      check(cto_cycle[1] == 0, "timeout before the checks of the parked accesses");
+      check(read_results[8'h08].size() == 0, "R of ID 8 before its hung read was answered");
+      check(write_results[8'h09].size() == 0, "B of ID 9 before its hung write was answered");
+      check(cfg_writes == writes_before, "parked header write reached the header before its turn");
+
+      // After the timeout every answer of an ID in request order
+      for (int k = 0; k < 4; k++) wait_read(8'h08, held[k], 2000);
+      check(cto_cycle[1] != 0, "no timeout on the hung port");
+      check_fill(held[0], 1, `TRV_AXI_RESP_SLVERR, 0, "timed-out read of ID 8");
+      check_fill(held[1], 1, `TRV_AXI_RESP_OKAY, header_word(2'd3, 10'd5), "parked header read");
+      check_fill(held[2], 1, `TRV_AXI_RESP_OKAY, 32'hffff_ffff, "parked absent device read");
+      check_fill(held[3], 1, `TRV_AXI_RESP_DECERR, 0, "parked decode miss read");
+      for (int k = 0; k < 4; k++) wait_write(8'h09, held_resp[k], 2000);
+      check(held_resp[0] == `TRV_AXI_RESP_OKAY, "timed-out configuration write BRESP");
+      check(held_resp[1] == `TRV_AXI_RESP_OKAY, "parked header write BRESP");
+      check(held_resp[2] == `TRV_AXI_RESP_DECERR, "parked decode miss write BRESP");
+      check(held_resp[3] == `TRV_AXI_RESP_OKAY, "parked absent device write BRESP");
+      check(cfg_writes == writes_before + 1 && cfg_last_dev == 2 && cfg_last_reg == 7 &&
+              cfg_last_be == 4'h6 && cfg_last_write == header_data,
+            "parked header write fields");
+      hung_port = -1;
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the parked header and local accesses");
+      for (int id = 8; id < 14; id++)
+      check(read_results[id].size() == 0 && write_results[id].size() == 0, $sformatf(
+            "id %0d answered more than once", id));
+    end
+
     $display("reset under traffic");
     begin
       fork
