@@ -89,6 +89,7 @@ module trv_obreq_tags (
   localparam LINE_W = `TRV_CP_LINE_W;
   localparam AGE_W = 3;
   localparam [AGE_W-1:0] AGE_EXPIRED = 3'd5;
+  localparam [AGE_W-1:0] AGE_LAST_TICK = 3'd4;
   localparam [6:0] POOL_LINES = `TRV_CP_LINES;
   localparam [6:0] BEAT_BUDGET = `TRV_R_BEAT_BUDGET;
   localparam COUNT_W = IDX_W + 1;
@@ -221,8 +222,12 @@ module trv_obreq_tags (
   // ==========================================================================
   // Completion timer
   // ==========================================================================
-  reg  [IDX_W-1:0] expired_index;
-  reg              expired_found;
+  reg  [IDX_W-1:0] search_index;
+  reg              search_found;
+  reg  [IDX_W-1:0] expired_index_reg;
+  reg              expired_found_reg;
+  wire [IDX_W-1:0] expired_index;
+  wire             expired_still;
   wire             arrival;
   wire [IDX_W-1:0] arrival_index;
   wire             arrival_known;
@@ -233,20 +238,40 @@ module trv_obreq_tags (
   assign arrival_known = arrival && alloc_reg[arrival_index] &&
       (gen_reg[arrival_index] == cpl_end_tag[`TRV_TAG_W-1:IDX_W]);
 
+  // The search looks one cycle ahead and is registered, so the timeout
+  // trigger leaves the unit a few gates after the release input. A tag that
+  // expires at this tick is taken in, and the tag tried now is left out.
   always @* begin
-    expired_found = 1'b0;
-    expired_index = {IDX_W{1'b0}};
+    search_found = 1'b0;
+    search_index = {IDX_W{1'b0}};
     for (tag = TAGS - 1; tag >= 0; tag = tag - 1) begin
-      if (alloc_reg[tag] && !answered_reg[tag] && (age_reg[tag] == AGE_EXPIRED) &&
-          (queued_reg[tag] == 4'd0)) begin
-        expired_found = 1'b1;
-        expired_index = tag[IDX_W-1:0];
+      if (alloc_reg[tag] && !answered_reg[tag] && (queued_reg[tag] == 4'd0) &&
+          ((age_reg[tag] == AGE_EXPIRED) || (tick && (age_reg[tag] == AGE_LAST_TICK))) &&
+          !(expired_found_reg && (expired_index_reg == tag[IDX_W-1:0]))) begin
+        search_found = 1'b1;
+        search_index = tag[IDX_W-1:0];
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expired_found_reg <= 1'b0;
+      expired_index_reg <= {IDX_W{1'b0}};
+    end else begin
+      expired_found_reg <= search_found;
+      expired_index_reg <= search_index;
+    end
+  end
+
+  // The registered tag is checked again, because a completion or an answer
+  // may have reached it in the cycle the search was registered
+  assign expired_index = expired_index_reg;
+  assign expired_still = alloc_reg[expired_index] && !answered_reg[expired_index] &&
+      (age_reg[expired_index] == AGE_EXPIRED) && (queued_reg[expired_index] == 4'd0);
+
   // A completion arriving or released for the tag in this cycle wins
-  assign timeout_fire = expired_found && !flush &&
+  assign timeout_fire = expired_found_reg && expired_still && !flush &&
       !(arrival && (arrival_index == expired_index)) &&
       !(rel_fire && (rel_index == expired_index));
   assign trig_cto = rst_n && timeout_fire;
