@@ -211,8 +211,10 @@ module trv_obreq #(
   reg                      aw_stage1_reg;
   wire [              2:0] ar_held;
   wire [              2:0] aw_held;
-  wire [              2:0] ar_limit;
-  wire [              2:0] aw_limit;
+  wire                     ar_held_full;
+  wire                     aw_held_full;
+  wire                     ar_held_over;
+  wire                     aw_held_over;
   wire                     ar_queued_valid;
   wire [`TRV_OB_CMD_W-1:0] ar_queued;
   wire [              1:0] ar_queued_count;
@@ -236,12 +238,18 @@ module trv_obreq #(
     end
   end
 
+  // The counts come from flops, and the take of this cycle enters the ready
+  // through the last gate only, to keep the issue logic short on the path
   assign ar_held = {1'b0, ar_queued_count} + {2'b00, ar_stage1_reg} + {2'b00, ar_decoded_valid};
   assign aw_held = {1'b0, aw_queued_count} + {2'b00, aw_stage1_reg} + {2'b00, aw_decoded_valid};
-  assign ar_limit = 3'd2 + {2'b00, ar_cmd_valid && ar_cmd_ready};
-  assign aw_limit = 3'd2 + {2'b00, aw_cmd_valid && aw_cmd_ready};
-  assign ar_hold = commit_pending || (ar_held >= ar_limit);
-  assign aw_hold = commit_pending || (aw_held >= aw_limit);
+  assign ar_held_full = (ar_held >= 3'd2);
+  assign aw_held_full = (aw_held >= 3'd2);
+  assign ar_held_over = (ar_held >= 3'd3);
+  assign aw_held_over = (aw_held >= 3'd3);
+  assign ar_hold = commit_pending || ar_held_over ||
+      (ar_held_full && !(ar_cmd_valid && ar_cmd_ready));
+  assign aw_hold = commit_pending || aw_held_over ||
+      (aw_held_full && !(aw_cmd_valid && aw_cmd_ready));
 
   // The head of a queue goes first, a decoded request bypasses an empty one
   assign ar_cmd_valid = ar_queued_valid || ar_decoded_valid;
