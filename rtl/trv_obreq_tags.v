@@ -93,6 +93,7 @@ module trv_obreq_tags (
   localparam [6:0] POOL_LINES = `TRV_CP_LINES;
   localparam [6:0] BEAT_BUDGET = `TRV_R_BEAT_BUDGET;
   localparam COUNT_W = IDX_W + 1;
+  localparam BYTES_W = 10;
 
   // ==========================================================================
   // Tag table
@@ -121,7 +122,7 @@ module trv_obreq_tags (
   reg                       ones_reg         [0:TAGS-1];
   reg  [        LINE_W-1:0] head_reg         [0:TAGS-1];
   reg  [        LINE_W-1:0] tail_reg         [0:TAGS-1];
-  reg  [              12:0] remain_reg       [0:TAGS-1];
+  reg  [       BYTES_W-1:0] remain_reg       [0:TAGS-1];
   reg  [               6:0] next_addr_reg    [0:TAGS-1];
 
   // Port resources
@@ -204,7 +205,7 @@ module trv_obreq_tags (
 
   // Each completion must continue its read where the previous one ended
   assign rel_mismatch = !rel_status_error &&
-      ((rel_desc[`TRV_IBD_BYTECNT] != remain_reg[rel_index]) ||
+      ((rel_desc[`TRV_IBD_BYTECNT] != {3'd0, remain_reg[rel_index]}) ||
        (rel_desc[`TRV_IBD_LOWADDR] != next_addr_reg[rel_index]));
   assign rel_nlines = nlines_reg[rel_index] + (rel_data ? chain_nlines : 7'd0);
   assign rel_short = (rel_nlines != {3'd0, nblocks_reg[rel_index]});
@@ -507,7 +508,7 @@ module trv_obreq_tags (
       if (rel_last) begin
         {resp_reg[rel_index], mode_reg[rel_index], ones_reg[rel_index]} <= rel_answer;
       end
-      remain_reg[rel_index]    <= remain_reg[rel_index] - rel_carried;
+      remain_reg[rel_index]    <= remain_reg[rel_index] - rel_carried[BYTES_W-1:0];
       next_addr_reg[rel_index] <= next_addr_reg[rel_index] + rel_carried[6:0];
       if (rel_data) begin
         tail_reg[rel_index] <= chain_tail;
@@ -524,7 +525,7 @@ module trv_obreq_tags (
       nbeats_reg[free_index]  <= alloc_nbeats;
       size_reg[free_index]    <= alloc_size;
       offset_reg[free_index]  <= alloc_offset;
-      remain_reg[free_index]    <= {3'd0, alloc_bytes};
+      remain_reg[free_index]    <= alloc_bytes;
       next_addr_reg[free_index] <= alloc_lowaddr;
     end
   end
