@@ -451,7 +451,8 @@ trv_obreq_wrpark   Write side queue (4 entries: configuration and root port
                    header writes with their data, writes answered locally with
                    their response, or runs of held posted B responses)
 trv_obreq_wscan    Strobe scan of posted bursts into TLP segments
-trv_obreq_wemit    Write buffer (16 beats) and MWr emitter
+trv_obreq_wemit    Write buffer (16 beats), MWr emitter and the output
+                   register of ``txr``, which also takes the read headers
 trv_obreq_idord    Per-ID count and destination of owed responses, one per
                    channel
 trv_obreq_tags     Per-port tag table, timers, read and configuration write

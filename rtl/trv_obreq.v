@@ -406,7 +406,6 @@ module trv_obreq #(
   wire [   `TRV_DATA_W-1:0] wr_out_data;
   wire [`TRV_LAST_DW_W-1:0] wr_out_last_dw;
   wire                      wr_out_burst_end;
-  wire                      tx_idle;
 
   trv_obreq_wr #(
       .NUM_PORTS(NUM_PORTS)
@@ -447,7 +446,11 @@ module trv_obreq #(
       .local_pop    (wr_local_pop),
       .b_done       (s_axi_bvalid && s_axi_bready && b_counted),
       .b_done_bucket(s_axi_bid[`TRV_OB_BUCKET_W-1:0]),
-      .tx_idle      (tx_idle),
+      .rd_hdr_valid  (hdr_valid),
+      .rd_hdr_ready  (hdr_ready),
+      .rd_hdr_port   (hdr_port),
+      .rd_hdr_data   (hdr_data),
+      .rd_hdr_last_dw(hdr_last_dw),
       .out_valid    (wr_out_valid),
       .out_ready    (wr_out_ready),
       .out_port     (wr_out_port),
@@ -490,74 +493,21 @@ module trv_obreq #(
   // ==========================================================================
   // Request stream
   // ==========================================================================
-  reg                       txr_valid_reg;
-  reg  [               1:0] txr_port_reg;
-  reg                       txr_np_reg;
-  reg                       txr_sop_reg;
-  reg                       txr_eop_reg;
-  reg  [   `TRV_DATA_W-1:0] txr_data_reg;
-  reg  [`TRV_LAST_DW_W-1:0] txr_last_dw_reg;
-  reg                       txr_end_reg;
-  reg                       wr_in_tlp_reg;
-  wire                      pick_wr;
-  wire                      txr_load;
-  wire                      txr_done;
+  // The output register of the write emitter also takes the read headers and
+  // drives the stream. Every valid leaving the unit is gated with the reset,
+  // so nothing is offered in the first reset cycle while registers hold
+  // random values.
+  wire txr_done;
 
-  // Read headers go first between TLPs for MMIO latency
-  assign pick_wr      = wr_in_tlp_reg || !hdr_valid;
-  assign txr_load     = (!txr_valid_reg || txr_ready) && (pick_wr ? wr_out_valid : hdr_valid);
-  assign hdr_ready    = txr_load && !pick_wr;
-  assign wr_out_ready = txr_load && pick_wr;
-  assign txr_done     = txr_valid_reg && txr_ready;
-  assign tx_idle      = !txr_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      txr_valid_reg <= 1'b0;
-      wr_in_tlp_reg <= 1'b0;
-    end else begin
-      if (txr_load) begin
-        txr_valid_reg <= 1'b1;
-      end else if (txr_ready) begin
-        txr_valid_reg <= 1'b0;
-      end
-      if (wr_out_ready && wr_out_valid) begin
-        wr_in_tlp_reg <= !wr_out_eop;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (txr_load) begin
-      if (pick_wr) begin
-        txr_port_reg    <= wr_out_port;
-        txr_np_reg      <= wr_out_np;
-        txr_sop_reg     <= wr_out_sop;
-        txr_eop_reg     <= wr_out_eop;
-        txr_data_reg    <= wr_out_data;
-        txr_last_dw_reg <= wr_out_last_dw;
-        txr_end_reg     <= wr_out_burst_end;
-      end else begin
-        txr_port_reg    <= hdr_port;
-        txr_np_reg      <= 1'b1;
-        txr_sop_reg     <= 1'b1;
-        txr_eop_reg     <= 1'b1;
-        txr_data_reg    <= {{(`TRV_DATA_W - 128) {1'b0}}, hdr_data};
-        txr_last_dw_reg <= hdr_last_dw;
-        txr_end_reg     <= 1'b0;
-      end
-    end
-  end
-
-  // Every valid leaving the unit is gated with the reset, so nothing is
-  // offered in the first reset cycle while registers hold random values
-  assign txr_valid   = rst_n && txr_valid_reg;
-  assign txr_port    = txr_port_reg;
-  assign txr_np      = txr_np_reg;
-  assign txr_sop     = txr_sop_reg;
-  assign txr_eop     = txr_eop_reg;
-  assign txr_data    = txr_data_reg;
-  assign txr_last_dw = txr_last_dw_reg;
+  assign wr_out_ready = txr_ready;
+  assign txr_done     = txr_valid && txr_ready;
+  assign txr_valid    = rst_n && wr_out_valid;
+  assign txr_port     = wr_out_port;
+  assign txr_np       = wr_out_np;
+  assign txr_sop      = wr_out_sop;
+  assign txr_eop      = wr_out_eop;
+  assign txr_data     = wr_out_data;
+  assign txr_last_dw  = wr_out_last_dw;
 
   // ==========================================================================
   // Per-port tags and completion pools
@@ -593,7 +543,7 @@ module trv_obreq #(
   assign rel_ready = rel_ready_port[rel_port[PORT_W-1:0]];
 
   // Bursts finish in write order, one at most per cycle
-  assign posted_done = (direct_done != {NUM_PORTS{1'b0}}) || (txr_done && txr_end_reg);
+  assign posted_done = (direct_done != {NUM_PORTS{1'b0}}) || (txr_done && wr_out_burst_end);
 
   genvar port;
   generate

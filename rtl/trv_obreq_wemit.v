@@ -26,8 +26,14 @@ module trv_obreq_wemit (
     input  wire [  1:0] inject_port,
     input  wire [127:0] inject_data,
 
+    // Read request headers, sent between TLPs
+    input  wire         hdr_valid,
+    output wire         hdr_ready,
+    input  wire [  1:0] hdr_port,
+    input  wire [127:0] hdr_data,
+    input  wire [  3:0] hdr_last_dw,
+
     // Posted burst answered without a TLP
-    input  wire       tx_idle,
     output wire       direct_done,
     output wire [1:0] direct_port,
 
@@ -159,7 +165,7 @@ module trv_obreq_wemit (
   // earlier TLP has left so the B is not answered early
   assign start = !active_reg && seg_valid && seg_tlp;
   assign skip         = !active_reg && seg_valid && !seg_tlp &&
-      (!seg[`TRV_OB_SEG_END] || (!out_valid_reg && tx_idle));
+      (!seg[`TRV_OB_SEG_END] || !out_valid_reg);
   assign seg_pop = start || skip;
   assign direct_done = skip && seg[`TRV_OB_SEG_END];
   assign direct_port = seg_port;
@@ -171,14 +177,17 @@ module trv_obreq_wemit (
   wire    [  `TRV_DATA_W-1:0] shifted;
   reg     [  `TRV_DATA_W-1:0] beat_data;
   wire                        streaming;
+  wire                        hdr_take;
   wire                        send;
   wire                        last_send;
   integer                     dw;
 
   assign window    = {rd_data, prev_reg};
   assign shifted   = window[32*shift_reg+:`TRV_DATA_W];
+  // Read headers go first between TLPs for MMIO latency
   assign streaming = active_reg && (phase_reg == PHASE_STREAM);
-  assign send      = streaming && out_free;
+  assign hdr_take  = rst_n && hdr_valid && out_free && !(active_reg && (beat_reg != 4'd0));
+  assign send      = streaming && out_free && !hdr_take;
   assign last_send = send && (beat_reg == last_beat_reg);
 
   always @* begin
@@ -253,12 +262,13 @@ module trv_obreq_wemit (
   // ==========================================================================
   // Output register
   // ==========================================================================
-  assign inject_ready = rst_n && !active_reg && !seg_valid && out_free;
+  assign inject_ready = rst_n && !active_reg && !seg_valid && out_free && !hdr_valid;
+  assign hdr_ready    = hdr_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
-    end else if (send || (inject_valid && inject_ready)) begin
+    end else if (send || hdr_take || (inject_valid && inject_ready)) begin
       out_valid_reg <= 1'b1;
     end else if (out_ready) begin
       out_valid_reg <= 1'b0;
@@ -281,6 +291,14 @@ module trv_obreq_wemit (
       out_eop_reg     <= 1'b1;
       out_data_reg    <= {{(`TRV_DATA_W - 128) {1'b0}}, inject_data};
       out_last_dw_reg <= 4'd3;
+      out_end_reg     <= 1'b0;
+    end else if (hdr_take) begin
+      out_port_reg    <= hdr_port;
+      out_np_reg      <= 1'b1;
+      out_sop_reg     <= 1'b1;
+      out_eop_reg     <= 1'b1;
+      out_data_reg    <= {{(`TRV_DATA_W - 128) {1'b0}}, hdr_data};
+      out_last_dw_reg <= hdr_last_dw;
       out_end_reg     <= 1'b0;
     end
   end

@@ -64,8 +64,14 @@ module trv_obreq_wr #(
     input wire                         b_done,
     input wire [`TRV_OB_BUCKET_W-1:0] b_done_bucket,
 
+    // Read request headers, merged into the TLP stream
+    input  wire         rd_hdr_valid,
+    output wire         rd_hdr_ready,
+    input  wire [  1:0] rd_hdr_port,
+    input  wire [127:0] rd_hdr_data,
+    input  wire [  3:0] rd_hdr_last_dw,
+
     // TLP stream
-    input  wire                      tx_idle,
     output wire                      out_valid,
     input  wire                      out_ready,
     output wire [               1:0] out_port,
@@ -546,7 +552,11 @@ module trv_obreq_wr #(
       .inject_ready (inject_ready),
       .inject_port  (port_reg),
       .inject_data  ({inject_word, config_hdr_reg | {60'd0, inject_strb, 32'd0}}),
-      .tx_idle      (tx_idle),
+      .hdr_valid    (rd_hdr_valid),
+      .hdr_ready    (rd_hdr_ready),
+      .hdr_port     (rd_hdr_port),
+      .hdr_data     (rd_hdr_data),
+      .hdr_last_dw  (rd_hdr_last_dw),
       .direct_done  (emit_direct),
       .direct_port  (emit_direct_port),
       .out_valid    (out_valid),
