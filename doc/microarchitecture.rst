@@ -430,8 +430,11 @@ trv_obreq decodes s_axi requests and sends each outbound TLP to trv_ord on
 the ``txr`` stream (one TLP at a time, ``txr_port`` and ``txr_np`` constant over
 the TLP). It owns each port's completion pool (64 lines, linked free list
 like the posted buffer), the tag tables and the timers. Released completions
-arrive on ``rel``. Configuration accesses to ECAM bus 0 go to trv_regs on
-``cfg_req`` (valid and ready), and ``cfg_rsp_data`` is valid, with
+arrive on ``rel``. The pool keeps the line chain of each completion whose
+data it holds until the release, at most 32 per port, because trv_ord takes
+such a completion (``cpl_end_ok``) only with room in its completion queue of
+32 and releases every one it takes. Configuration accesses to ECAM bus 0 go
+to trv_regs on ``cfg_req`` (valid and ready), and ``cfg_rsp_data`` is valid, with
 ``cfg_rsp_valid``, exactly one cycle after the request is taken. Outbound
 configuration requests use the 3-DW header, and a non-posted TLP on ``txr`` is
 always one beat.

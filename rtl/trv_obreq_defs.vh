@@ -39,6 +39,11 @@
 `define TRV_OB_MAX_READ_BYTES   512
 `define TRV_OB_MAX_READ_BEATS   64
 
+// Completions of a port whose data is in its pool and whose release is due.
+// Each is also held in the completion queue of trv_ord, which takes 32.
+`define TRV_OB_CHAIN_DEPTH      32
+`define TRV_OB_CHAIN_ADDR_W     5
+
 // ----------------------------------------------------------------------------
 // Answer state of a tag
 // ----------------------------------------------------------------------------

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
 
 module trv_obreq_pool (
     input wire clk,
@@ -51,6 +52,7 @@ module trv_obreq_pool (
   localparam LINE_W = `TRV_CP_LINE_W;
   localparam CHAIN_W = 2 * LINE_W + 8;
   localparam SOURCES = 3;
+  localparam CHAIN_COUNT_W = `TRV_OB_CHAIN_ADDR_W + 1;
 
   // ==========================================================================
   // Line lists
@@ -107,7 +109,7 @@ module trv_obreq_pool (
   // Observed by the bound checker
   wire               chain_push_lost;
   // verilator lint_on UNUSEDSIGNAL
-  wire [        6:0] chain_count;
+  wire [CHAIN_COUNT_W-1:0] chain_count;
   wire [CHAIN_W-1:0] chain_out;
 
   assign ending_active = current_active_reg || cpl_wr_valid;
@@ -122,9 +124,9 @@ module trv_obreq_pool (
 
   trv_fifo #(
       .WIDTH  (CHAIN_W),
-      .DEPTH  (LINES),
-      .ADDR_W (LINE_W),
-      .COUNT_W(7)
+      .DEPTH  (`TRV_OB_CHAIN_DEPTH),
+      .ADDR_W (`TRV_OB_CHAIN_ADDR_W),
+      .COUNT_W(CHAIN_COUNT_W)
   ) u_chains (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -261,6 +263,6 @@ module trv_obreq_pool (
   end
 
   assign next_answer = next_reg[next_query];
-  assign idle = (free_count_reg == LINES[6:0]) && !current_active_reg && (chain_count == 7'd0);
+  assign idle = (free_count_reg == LINES[6:0]) && !current_active_reg && (chain_count == {CHAIN_COUNT_W{1'b0}});
 
 endmodule

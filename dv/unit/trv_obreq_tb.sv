@@ -19,6 +19,7 @@ module trv_obreq_tb;
   localparam logic [19:0] ECAM_BASE = 20'h00e00;
   localparam int TIMEOUT = 400;
   localparam int RANDOM_OPS = 300;
+  localparam int CPL_QUEUE = 32;
 
   // ==========================================================================
   // Clock, reset and DUT signals
@@ -420,7 +421,9 @@ module trv_obreq_tb;
         if ($urandom_range(3) == 0) @(negedge clk);
       end
     end
+    // The ordering engine takes a completion only with room in its queue
     @(negedge clk);
+    while (ok && (rel_queue[p].size() >= CPL_QUEUE) && (epoch == reset_epoch)) @(negedge clk);
     if (epoch != reset_epoch) return;
     cpl_end_valid[p] = 1'b1;
     cpl_end_ok[p] = ok;
