@@ -223,8 +223,12 @@ module trv_obreq_tags (
   // ==========================================================================
   // Completion timer
   // ==========================================================================
+  reg  [ TAGS-1:0] tag_open;
+  reg  [ TAGS-1:0] tag_expired;
+  reg  [ TAGS-1:0] tag_candidate;
   reg  [IDX_W-1:0] search_index;
   reg              search_found;
+  reg  [ TAGS-1:0] expired_pick_reg;
   reg  [IDX_W-1:0] expired_index_reg;
   reg              expired_found_reg;
   wire [IDX_W-1:0] expired_index;
@@ -246,30 +250,36 @@ module trv_obreq_tags (
     search_found = 1'b0;
     search_index = {IDX_W{1'b0}};
     for (tag = TAGS - 1; tag >= 0; tag = tag - 1) begin
-      if (alloc_reg[tag] && !answered_reg[tag] && (queued_reg[tag] == 4'd0) &&
-          ((age_reg[tag] == AGE_EXPIRED) || (tick && (age_reg[tag] == AGE_LAST_TICK))) &&
-          !(expired_found_reg && (expired_index_reg == tag[IDX_W-1:0]))) begin
+      tag_open[tag] = alloc_reg[tag] && !answered_reg[tag] && (queued_reg[tag] == 4'd0);
+      tag_expired[tag] = tag_open[tag] && (age_reg[tag] == AGE_EXPIRED);
+      tag_candidate[tag] = tag_open[tag] && !expired_pick_reg[tag] &&
+          ((age_reg[tag] == AGE_EXPIRED) || (tick && (age_reg[tag] == AGE_LAST_TICK)));
+      if (tag_candidate[tag]) begin
         search_found = 1'b1;
         search_index = tag[IDX_W-1:0];
       end
     end
   end
 
+  // The pick is kept one-hot as well, to check it again cheaply
   always @(posedge clk) begin
     if (!rst_n) begin
       expired_found_reg <= 1'b0;
       expired_index_reg <= {IDX_W{1'b0}};
+      expired_pick_reg  <= {TAGS{1'b0}};
     end else begin
       expired_found_reg <= search_found;
       expired_index_reg <= search_index;
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        expired_pick_reg[tag] <= search_found && (search_index == tag[IDX_W-1:0]);
+      end
     end
   end
 
   // The registered tag is checked again, because a completion or an answer
   // may have reached it in the cycle the search was registered
   assign expired_index = expired_index_reg;
-  assign expired_still = alloc_reg[expired_index] && !answered_reg[expired_index] &&
-      (age_reg[expired_index] == AGE_EXPIRED) && (queued_reg[expired_index] == 4'd0);
+  assign expired_still = ((expired_pick_reg & tag_expired) != {TAGS{1'b0}});
 
   // A completion arriving or released for the tag in this cycle wins
   assign timeout_fire = expired_found_reg && expired_still && !flush &&
