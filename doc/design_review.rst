@@ -170,14 +170,17 @@ following table.
      - A write to a hung drive's configuration space holds doorbells for the
        other drives behind its ID.
      - high
-     - Posted writes are sent at once and only their B keeps ID order. Reads
-       and configuration writes that must wait are parked.
+     - Posted writes are sent at once and only their B keeps ID order. Every
+       other request that must wait is parked, root port header accesses and
+       local answers included, and a parked write takes its W beats at once.
      - ``r3_hung_port_ids`` (doorbells of the hung ID and of others leave
        with the latency of the same traffic without the hung port, and only
        the B of the hung ID waits for its timeout), ``r3_side_queue_full``
        (the read address channel is held only once the side queue and the
        two decode stages are full, and with one entry free a read of
-       another ID passes the parked ones), ``trv_obreq_tb``
+       another ID passes the parked ones), ``trv_obreq_tb`` (header, absent
+       device and decode miss accesses of a hung ID parked while other IDs
+       and header accesses pass)
    * - R4
      - An INTx message released after the trigger sets a level that no
        drive will clear.
