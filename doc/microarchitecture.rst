@@ -510,16 +510,17 @@ released. A completion status other than SC ends the read at once.
 
 The completion timer of each tag counts quarter periods of
 COMPLETION_TIMEOUT. The search for an expired tag is registered
-(``expired_found_reg``, ``expired_index_reg``). It takes in a tag that
-expires at the current tick and leaves out the tag being tried, so in the
-usual case the timeout fires in the cycle in which the tag's age reaches
-its limit, as an unregistered search would. The registered tag is checked
-again against its own state in the firing cycle, because a completion, a
-release or the flush may have reached it meanwhile, and a completion
-arriving or released for it in the firing cycle still wins. A tag whose
-last queued completion is released without ending it is found one cycle
-after it could fire. ``trig_cto`` therefore depends on the release and
-arrival inputs through a 5-bit compare only.
+(``expired_found_reg``, ``expired_index_reg``, and the same pick one-hot in
+``expired_pick_reg``). It takes in a tag that expires at the current tick
+and leaves out the tag being tried, so in the usual case the timeout fires
+in the cycle in which the tag's age reaches its limit, as an unregistered
+search would. The registered tag is checked again against its own state in
+the firing cycle, because a completion, a release or the flush may have
+reached it meanwhile, and a completion arriving or released for it in the
+firing cycle still wins. A tag whose last queued completion is released
+without ending it is found one cycle after it could fire. ``trig_cto``
+therefore depends on the release and arrival inputs through a 5-bit
+compare only.
 
 5.2 Transmit queues and trv_fc
 ------------------------------
