@@ -98,7 +98,7 @@ with random initial state. Each test prints its figures as `FIGURE` lines.
 | Containment, throughput change of the other three ports | `ctn_target` | gains of 16 to 38 % | loss below 5 % |
 | Pulled peer target, throughput loss of the other ports | `dr07_pulled_peer` | 0, 0 and 0.07 % | below 5 % |
 | Slow port 3, read rate of the other ports | `dr08_slow_port_reads` | 97.3, 99.9, 97.3 % | at least 90 % |
-| Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 75.4 cycles against 77.3 without | at most 10 % above |
+| Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 76.3 cycles against 75.7 without | at most 10 % above |
 | Commit under traffic | `commit_random` | 8 cycles | a few cycles |
 | Surprise link-down in a split read, read answered | `ctn_linkdown_split_read` | 11 cycles | at most 100 |
 
