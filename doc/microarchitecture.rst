@@ -445,8 +445,11 @@ trv_obreq decodes s_axi requests and sends each outbound TLP to trv_ord on
 the ``txr`` stream (one TLP at a time, ``txr_port`` and ``txr_np`` constant over
 the TLP). It owns each port's completion pool (64 lines, linked free list
 like the posted buffer), the tag tables and the timers. Released completions
-arrive on ``rel``. Configuration accesses to ECAM bus 0 go to trv_regs on
-``cfg_req`` (valid and ready), and ``cfg_rsp_data`` is valid, with
+arrive on ``rel``. The pool keeps the line chain of each completion whose
+data it holds until the release, at most 32 per port, because trv_ord takes
+such a completion (``cpl_end_ok``) only with room in its completion queue of
+32 and releases every one it takes. Configuration accesses to ECAM bus 0 go
+to trv_regs on ``cfg_req`` (valid and ready), and ``cfg_rsp_data`` is valid, with
 ``cfg_rsp_valid``, exactly one cycle after the request is taken. Outbound
 configuration requests use the 3-DW header, and a non-posted TLP on ``txr`` is
 always one beat.
@@ -462,10 +465,12 @@ trv_obreq_rdissue  Read admission, tag request, MRd and CfgRd headers, local
                    answers
 trv_obreq_rdpark   Read side queue (4 decoded requests)
 trv_obreq_wr       Write admission, posted B queue (32), CfgWr, local answers
-trv_obreq_wrpark   Write side queue (4 entries, configuration writes with their
-                   data or runs of held posted B responses)
+trv_obreq_wrpark   Write side queue (4 entries: configuration and root port
+                   header writes with their data, writes answered locally with
+                   their response, or runs of held posted B responses)
 trv_obreq_wscan    Strobe scan of posted bursts into TLP segments
-trv_obreq_wemit    Write buffer (16 beats) and MWr emitter
+trv_obreq_wemit    Write buffer (16 beats), MWr emitter and the output
+                   register of ``txr``, which also takes the read headers
 trv_obreq_idord    Per-ID count and destination of owed responses, one per
                    channel
 trv_obreq_tags     Per-port tag table, timers, read and configuration write
@@ -491,10 +496,20 @@ and their destination. A read port, the local answer queue
 and, on the write channel, the posted B queue each answer in request order,
 so responses of one ID stay in order as long as all that are owed come from
 one destination. A decoded request that would break this is pushed
-into its side queue instead of being admitted. The side queue offers its
-oldest entry that is the oldest of its ID and whose destination matches,
-and that entry is admitted ahead of the decoder. A root port header read
-shown to trv_regs keeps the decoder's turn until it is taken.
+into its side queue instead of being admitted, whatever its kind. The side
+queue offers its oldest entry that is the oldest of its ID and whose
+destination matches, and that entry is admitted ahead of the decoder. A
+root port header read shown to trv_regs keeps its turn until it is taken.
+When it came from the side queue, the side queue keeps offering that entry
+(``hold``), because an older entry may become free meanwhile.
+
+A write that is not posted takes its W beats when it is parked, so the W
+channel, which carries no ID, keeps moving for the writes behind it. A
+configuration or root port header write keeps its data DW and strobes in
+the entry, and a write answered locally keeps only its response. A parked
+root port header write that leaves is shown to trv_regs from a stored
+state and answered through the local answer queue, like one that was never
+parked.
 
 A held posted write is admitted into the emitter like any other, but its
 entry in the posted B queue is marked. When the marked entry reaches the
@@ -507,6 +522,20 @@ cycle), which lets one counter serve the whole posted B queue.
 The tag table marks a read whose completion is poisoned or has lost pool
 data and answers it with the error response when its last completion is
 released. A completion status other than SC ends the read at once.
+
+The completion timer of each tag counts quarter periods of
+COMPLETION_TIMEOUT. The search for an expired tag is registered
+(``expired_found_reg``, ``expired_index_reg``, and the same pick one-hot in
+``expired_pick_reg``). It takes in a tag that expires at the current tick
+and leaves out the tag being tried, so in the usual case the timeout fires
+in the cycle in which the tag's age reaches its limit, as an unregistered
+search would. The registered tag is checked again against its own state in
+the firing cycle, because a completion, a release or the flush may have
+reached it meanwhile, and a completion arriving or released for it in the
+firing cycle still wins. A tag whose last queued completion is released
+without ending it is found one cycle after it could fire. ``trig_cto``
+therefore depends on the release and arrival inputs through a 5-bit
+compare only.
 
 5.2 Transmit queues and trv_fc
 ------------------------------

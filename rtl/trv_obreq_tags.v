@@ -89,9 +89,11 @@ module trv_obreq_tags (
   localparam LINE_W = `TRV_CP_LINE_W;
   localparam AGE_W = 3;
   localparam [AGE_W-1:0] AGE_EXPIRED = 3'd5;
+  localparam [AGE_W-1:0] AGE_LAST_TICK = 3'd4;
   localparam [6:0] POOL_LINES = `TRV_CP_LINES;
   localparam [6:0] BEAT_BUDGET = `TRV_R_BEAT_BUDGET;
   localparam COUNT_W = IDX_W + 1;
+  localparam BYTES_W = 10;
 
   // ==========================================================================
   // Tag table
@@ -120,7 +122,7 @@ module trv_obreq_tags (
   reg                       ones_reg         [0:TAGS-1];
   reg  [        LINE_W-1:0] head_reg         [0:TAGS-1];
   reg  [        LINE_W-1:0] tail_reg         [0:TAGS-1];
-  reg  [              12:0] remain_reg       [0:TAGS-1];
+  reg  [       BYTES_W-1:0] remain_reg       [0:TAGS-1];
   reg  [               6:0] next_addr_reg    [0:TAGS-1];
 
   // Port resources
@@ -203,7 +205,7 @@ module trv_obreq_tags (
 
   // Each completion must continue its read where the previous one ended
   assign rel_mismatch = !rel_status_error &&
-      ((rel_desc[`TRV_IBD_BYTECNT] != remain_reg[rel_index]) ||
+      ((rel_desc[`TRV_IBD_BYTECNT] != {3'd0, remain_reg[rel_index]}) ||
        (rel_desc[`TRV_IBD_LOWADDR] != next_addr_reg[rel_index]));
   assign rel_nlines = nlines_reg[rel_index] + (rel_data ? chain_nlines : 7'd0);
   assign rel_short = (rel_nlines != {3'd0, nblocks_reg[rel_index]});
@@ -221,8 +223,16 @@ module trv_obreq_tags (
   // ==========================================================================
   // Completion timer
   // ==========================================================================
-  reg  [IDX_W-1:0] expired_index;
-  reg              expired_found;
+  reg  [ TAGS-1:0] tag_open;
+  reg  [ TAGS-1:0] tag_expired;
+  reg  [ TAGS-1:0] tag_candidate;
+  reg  [IDX_W-1:0] search_index;
+  reg              search_found;
+  reg  [ TAGS-1:0] expired_pick_reg;
+  reg  [IDX_W-1:0] expired_index_reg;
+  reg              expired_found_reg;
+  wire [IDX_W-1:0] expired_index;
+  wire             expired_still;
   wire             arrival;
   wire [IDX_W-1:0] arrival_index;
   wire             arrival_known;
@@ -233,20 +243,46 @@ module trv_obreq_tags (
   assign arrival_known = arrival && alloc_reg[arrival_index] &&
       (gen_reg[arrival_index] == cpl_end_tag[`TRV_TAG_W-1:IDX_W]);
 
+  // The search looks one cycle ahead and is registered, so the timeout
+  // trigger leaves the unit a few gates after the release input. A tag that
+  // expires at this tick is taken in, and the tag tried now is left out.
   always @* begin
-    expired_found = 1'b0;
-    expired_index = {IDX_W{1'b0}};
+    search_found = 1'b0;
+    search_index = {IDX_W{1'b0}};
     for (tag = TAGS - 1; tag >= 0; tag = tag - 1) begin
-      if (alloc_reg[tag] && !answered_reg[tag] && (age_reg[tag] == AGE_EXPIRED) &&
-          (queued_reg[tag] == 4'd0)) begin
-        expired_found = 1'b1;
-        expired_index = tag[IDX_W-1:0];
+      tag_open[tag] = alloc_reg[tag] && !answered_reg[tag] && (queued_reg[tag] == 4'd0);
+      tag_expired[tag] = tag_open[tag] && (age_reg[tag] == AGE_EXPIRED);
+      tag_candidate[tag] = tag_open[tag] && !expired_pick_reg[tag] &&
+          ((age_reg[tag] == AGE_EXPIRED) || (tick && (age_reg[tag] == AGE_LAST_TICK)));
+      if (tag_candidate[tag]) begin
+        search_found = 1'b1;
+        search_index = tag[IDX_W-1:0];
       end
     end
   end
 
+  // The pick is kept one-hot as well, to check it again cheaply
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expired_found_reg <= 1'b0;
+      expired_index_reg <= {IDX_W{1'b0}};
+      expired_pick_reg  <= {TAGS{1'b0}};
+    end else begin
+      expired_found_reg <= search_found;
+      expired_index_reg <= search_index;
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        expired_pick_reg[tag] <= search_found && (search_index == tag[IDX_W-1:0]);
+      end
+    end
+  end
+
+  // The registered tag is checked again, because a completion or an answer
+  // may have reached it in the cycle the search was registered
+  assign expired_index = expired_index_reg;
+  assign expired_still = ((expired_pick_reg & tag_expired) != {TAGS{1'b0}});
+
   // A completion arriving or released for the tag in this cycle wins
-  assign timeout_fire = expired_found && !flush &&
+  assign timeout_fire = expired_found_reg && expired_still && !flush &&
       !(arrival && (arrival_index == expired_index)) &&
       !(rel_fire && (rel_index == expired_index));
   assign trig_cto = rst_n && timeout_fire;
@@ -482,7 +518,7 @@ module trv_obreq_tags (
       if (rel_last) begin
         {resp_reg[rel_index], mode_reg[rel_index], ones_reg[rel_index]} <= rel_answer;
       end
-      remain_reg[rel_index]    <= remain_reg[rel_index] - rel_carried;
+      remain_reg[rel_index]    <= remain_reg[rel_index] - rel_carried[BYTES_W-1:0];
       next_addr_reg[rel_index] <= next_addr_reg[rel_index] + rel_carried[6:0];
       if (rel_data) begin
         tail_reg[rel_index] <= chain_tail;
@@ -499,7 +535,7 @@ module trv_obreq_tags (
       nbeats_reg[free_index]  <= alloc_nbeats;
       size_reg[free_index]    <= alloc_size;
       offset_reg[free_index]  <= alloc_offset;
-      remain_reg[free_index]    <= {3'd0, alloc_bytes};
+      remain_reg[free_index]    <= alloc_bytes;
       next_addr_reg[free_index] <= alloc_lowaddr;
     end
   end

@@ -72,7 +72,7 @@ top level by `make test`.
 | Inbound writes | MWr from all four ports to both masters, payload stored in address lanes, AWID = port, AWUSER = Requester ID, exact WSTRB, 128 writes outstanding per master, B into the epoch counters |
 | Inbound reads | MRd of 4 to 512 bytes, aligned and unaligned, 64 AR slots and a 512-line reorder buffer per master with per-port limits of 32 slots and 256 lines, CplD split on MPS and RCB with exact byte count and lower address, RRESP errors as CA or UR, zero-length read as a flush |
 | Inbound ordering | Posted, non-posted and completion queues per port, one posted queue per destination, 32-epoch rings with four Requester ID streams, the barrier table with the per-destination rule, MSI window and INTx barriers, RO, IDO and relaxed mode, full-ring hold, peer copy |
-| Outbound | s_axi decode of ECAM and windows with Memory Space Enable, MWr, MRd, CfgRd and CfgWr TLPs, 32 tags per port with generation, completion pool and R beat reservation, RCB 64 and 128 reassembly with byte count and lower address checked, poisoned split reads answered at the last completion, completion timeout with the completion winning a tie, late completions dropped after tag reuse, unclaimed configuration space answered locally, ECAM bus 0 root port headers, ID order per AXI ID with reads and configuration writes parked in side queues so a hung drive holds only its own IDs |
+| Outbound | s_axi decode of ECAM and windows with Memory Space Enable, MWr, MRd, CfgRd and CfgWr TLPs, 32 tags per port with generation, completion pool and R beat reservation, RCB 64 and 128 reassembly with byte count and lower address checked, poisoned split reads answered at the last completion, completion timeout with the completion winning a tie, late completions dropped after tag reuse, unclaimed configuration space answered locally, ECAM bus 0 root port headers, ID order per AXI ID with every kind of request parked in side queues, root port header accesses and local answers included, so a hung drive holds only its own IDs |
 | Flow control | Receive credits advertised at link-up and returned at disposal, malformed non-posted TLPs included, transmit credits per class with infinite flags |
 | Containment | Every trigger with its enable, transmit stopped within 3 cycles with a TLP in progress nullified, receive discarded from cycle 3, flush answers with priority on R and B, INTx levels cleared, release by link enable, `link_up` and commit |
 | Registers | APB register block, shadow and active sets committed in a few cycles while traffic runs, error status and logs, counters, INTx levels |
@@ -98,7 +98,7 @@ with random initial state. Each test prints its figures as `FIGURE` lines.
 | Containment, throughput change of the other three ports | `ctn_target` | gains of 16 to 38 % | loss below 5 % |
 | Pulled peer target, throughput loss of the other ports | `dr07_pulled_peer` | 0, 0 and 0.07 % | below 5 % |
 | Slow port 3, read rate of the other ports | `dr08_slow_port_reads` | 97.3, 99.9, 97.3 % | at least 90 % |
-| Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 75.4 cycles against 77.3 without | at most 10 % above |
+| Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 76.3 cycles against 75.7 without | at most 10 % above |
 | Commit under traffic | `commit_random` | 8 cycles | a few cycles |
 | Surprise link-down in a split read, read answered | `ctn_linkdown_split_read` | 11 cycles | at most 100 |
 
@@ -148,7 +148,6 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Read sweep `ib_read_rate_*` below 90 % on some ports (71.7 to 88 %) | Each master's reorder buffer has one read port, shared round-robin by the four ports' completion walkers. When ports converge on one master the walkers starve, and a read holds its slot and lines past the hold time the pools allow. A second reorder buffer read per master is the proposed change and needs the design review first. |
 | Containment loss figure of `ctn_target` is weak | Before the trigger the other ports run below link rate, because they share the masters with the port that is contained. They gain once it stops, and a gain can hide a short stall. |
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
-| Root port header accesses and locally answered writes whose ID has responses owed elsewhere wait at the head of their address channel | The side queues do not hold these kinds. |
 | The long run that checks the credit totals with dropped posted TLPs is not written | Design review finding 3 is covered by `main_mix` and `np_malformed_credits` only. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
 | `make formal` came within 94 s of its 600 s limit per proof | Under a load average of about 20 from other work, model preparation of the seven ordering tasks took 4 to 5 minutes each instead of about one. |
