@@ -88,6 +88,54 @@ module trv_ord_tx #(
   assign drop_queued = flush || !port_running;
 
   // ==========================================================================
+  // Request skid
+  // ==========================================================================
+  // txr_ready is a flop so that the shared request stream never waits on the
+  // posted writer arbitration. A beat the queue refuses is held here and
+  // offered again before the next one is taken.
+  reg                       skid_valid_reg;
+  reg                       skid_np_reg;
+  reg                       skid_sop_reg;
+  reg                       skid_eop_reg;
+  reg  [   `TRV_DATA_W-1:0] skid_data_reg;
+  reg  [`TRV_LAST_DW_W-1:0] skid_last_dw_reg;
+  wire                      req_valid;
+  wire                      req_ready;
+  wire                      req_np;
+  wire                      req_sop;
+  wire                      req_eop;
+  wire [   `TRV_DATA_W-1:0] req_data;
+  wire [`TRV_LAST_DW_W-1:0] req_last_dw;
+
+  assign txr_ready   = rst_n && !skid_valid_reg;
+  assign req_valid   = skid_valid_reg || txr_valid;
+  assign req_np      = skid_valid_reg ? skid_np_reg : txr_np;
+  assign req_sop     = skid_valid_reg ? skid_sop_reg : txr_sop;
+  assign req_eop     = skid_valid_reg ? skid_eop_reg : txr_eop;
+  assign req_data    = skid_valid_reg ? skid_data_reg : txr_data;
+  assign req_last_dw = skid_valid_reg ? skid_last_dw_reg : txr_last_dw;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid_reg <= 1'b0;
+    end else begin
+      skid_valid_reg <= req_valid && !req_ready;
+    end
+  end
+
+  // Loaded in every cycle the skid is empty, to keep the arbitration off
+  // the enable of 512 flops
+  always @(posedge clk) begin
+    if (!skid_valid_reg) begin
+      skid_np_reg      <= txr_np;
+      skid_sop_reg     <= txr_sop;
+      skid_eop_reg     <= txr_eop;
+      skid_data_reg    <= txr_data;
+      skid_last_dw_reg <= txr_last_dw;
+    end
+  end
+
+  // ==========================================================================
   // Class queues
   // ==========================================================================
   wire                      p_head_valid;
@@ -129,13 +177,13 @@ module trv_ord_tx #(
       .clk            (clk),
       .rst_n          (rst_n),
       .drop_queued    (drop_queued),
-      .txr_valid      (txr_valid),
-      .txr_ready      (txr_ready),
-      .txr_np         (txr_np),
-      .txr_sop        (txr_sop),
-      .txr_eop        (txr_eop),
-      .txr_data       (txr_data),
-      .txr_last_dw    (txr_last_dw),
+      .txr_valid      (req_valid),
+      .txr_ready      (req_ready),
+      .txr_np         (req_np),
+      .txr_sop        (req_sop),
+      .txr_eop        (req_eop),
+      .txr_data       (req_data),
+      .txr_last_dw    (req_last_dw),
       .peer_valid     (peer_valid),
       .peer_ready     (peer_ready),
       .peer_sop       (peer_sop),
@@ -399,6 +447,6 @@ module trv_ord_tx #(
   // ==========================================================================
   // Idle
   // ==========================================================================
-  assign idle = queue_idle && !eng_active_reg && !stage_valid_reg && !out_valid && !in_tlp_reg;
+  assign idle = queue_idle && !skid_valid_reg && !eng_active_reg && !stage_valid_reg && !out_valid && !in_tlp_reg;
 
 endmodule
