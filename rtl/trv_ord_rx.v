@@ -87,6 +87,8 @@ module trv_ord_rx (
   localparam [SEQ_W-1:0] RING = `TRV_EPOCHS;
   localparam NZ_W = `TRV_EPOCHS * `TRV_STREAMS;
   localparam META_W = 1 + SEQ_W + `TRV_STREAMS;
+  localparam GAP_W = `TRV_EPOCH_W + 1;
+  localparam GAPS_W = `TRV_STREAMS * GAP_W;
   localparam DESTS = 3;
   localparam DEST_PEER = 2;
   localparam [5:0] PD_STEP = 6'd63;
@@ -95,25 +97,24 @@ module trv_ord_rx (
   // Release condition
   // ==========================================================================
   // A barrier waits for the epochs from old up to its boundary. A distance
-  // of a whole ring or more means old has already passed it.
+  // of a whole ring or more means old has already passed it. The boundary
+  // is compared with the nearest busy epoch of each stream it waits on.
   function release_ok;
     input [META_W-1:0] meta;
     input [SEQ_W-1:0] old;
-    input [NZ_W-1:0] nz;
+    input [GAPS_W-1:0] gaps;
     reg                        bar;
     reg     [       SEQ_W-1:0] bseq;
     reg     [`TRV_STREAMS-1:0] smask;
     reg     [       SEQ_W-1:0] distance;
-    reg     [`TRV_EPOCH_W-1:0] offset;
-    integer                    e;
+    integer                    t;
     begin
       {bar, bseq, smask} = meta;
       distance = bseq - old;
       release_ok = 1'b1;
       if (bar && (distance != {SEQ_W{1'b0}}) && (distance < RING)) begin
-        for (e = 0; e < `TRV_EPOCHS; e = e + 1) begin
-          offset = e[`TRV_EPOCH_W-1:0] - old[`TRV_EPOCH_W-1:0];
-          if ((offset < distance[`TRV_EPOCH_W-1:0]) && ((nz[e*`TRV_STREAMS+:`TRV_STREAMS] & smask) != 0)) begin
+        for (t = 0; t < `TRV_STREAMS; t = t + 1) begin
+          if (smask[t] && (gaps[t*GAP_W+:GAP_W] < distance[GAP_W-1:0])) begin
             release_ok = 1'b0;
           end
         end
@@ -211,6 +212,43 @@ module trv_ord_rx (
   );
 
   // ==========================================================================
+  // Nearest busy epoch per stream
+  // ==========================================================================
+  // Distance from old to the first epoch with writes in flight, or a whole
+  // ring when the stream has none. Every release check shares it.
+  wire [GAPS_W-1:0] gaps;
+
+  genvar st;
+  genvar ep;
+  generate
+    for (st = 0; st < `TRV_STREAMS; st = st + 1) begin : g_gap
+      wire    [  `TRV_EPOCHS-1:0] busy;
+      wire    [2*`TRV_EPOCHS-1:0] busy_twice;
+      wire    [  `TRV_EPOCHS-1:0] ahead;
+      reg     [        GAP_W-1:0] gap;
+      integer                     e;
+
+      for (ep = 0; ep < `TRV_EPOCHS; ep = ep + 1) begin : g_epoch
+        assign busy[ep] = nonzero[ep*`TRV_STREAMS+st];
+      end
+
+      assign busy_twice = {busy, busy};
+      assign ahead = busy_twice[{1'b0, old_seq[`TRV_EPOCH_W-1:0]}+:`TRV_EPOCHS];
+
+      always @(*) begin
+        gap = RING[GAP_W-1:0];
+        for (e = `TRV_EPOCHS - 1; e >= 0; e = e - 1) begin
+          if (ahead[e]) begin
+            gap = e[GAP_W-1:0];
+          end
+        end
+      end
+
+      assign gaps[st*GAP_W+:GAP_W] = gap;
+    end
+  endgenerate
+
+  // ==========================================================================
   // Posted descriptor store
   // ==========================================================================
   reg     [     SLOTS-1:0] slot_free_reg;
@@ -300,7 +338,7 @@ module trv_ord_rx (
       assign dq_push[d] = store_write && (in_dest_index == d);
       assign check_valid = (dq_rel_reg[d] != dq_wr_reg[d]);
       assign check_slot = dq_slot_reg[d][dq_rel_reg[d][SLOT_W-1:0]];
-      assign check_pass = check_valid && release_ok(slot_meta_reg[check_slot], old_seq, nonzero);
+      assign check_pass = check_valid && release_ok(slot_meta_reg[check_slot], old_seq, gaps);
       assign enter_released = dq_push[d] && !check_valid && enq_release_now;
       assign advance = check_pass || enter_released;
       assign read_request[d] = (dq_rd_reg[d] != dq_rel_reg[d]) && (!out_valid_reg[d] || out_take[d])
@@ -399,7 +437,7 @@ module trv_ord_rx (
   assign np_leave = np_take || (np_out_valid_reg && np_out_drop && drop_last);
   assign np_check_valid = (np_rel_reg != np_wr_reg);
   assign np_advance = (np_check_valid && release_ok(
-      np_meta_reg[np_rel_reg[NP_PTR_W-1:0]], old_seq, nonzero
+      np_meta_reg[np_rel_reg[NP_PTR_W-1:0]], old_seq, gaps
   )) || (np_push && !np_check_valid && enq_release_now);
   assign np_read = rst_n && (np_rd_reg != np_rel_reg) && (!np_out_valid_reg || np_leave);
 
@@ -483,7 +521,7 @@ module trv_ord_rx (
   assign cpl_room = ((cpl_wr_reg - cpl_rd_reg) != CPL_DEPTH[CPL_PTR_W:0]);
   assign cpl_check_valid = (cpl_rel_reg != cpl_wr_reg);
   assign cpl_advance = (cpl_check_valid && release_ok(
-      cpl_meta_reg[cpl_rel_reg[CPL_PTR_W-1:0]], old_seq, nonzero
+      cpl_meta_reg[cpl_rel_reg[CPL_PTR_W-1:0]], old_seq, gaps
   )) || (cpl_push && !cpl_check_valid && enq_release_now);
 
   always @(posedge clk) begin
@@ -561,7 +599,7 @@ module trv_ord_rx (
   assign intx_room = ((intx_wr_reg - intx_rd_reg) != INTX_DEPTH[INTX_PTR_W:0]);
   assign intx_check_valid = (intx_rel_reg != intx_wr_reg);
   assign intx_advance = (intx_check_valid && release_ok(
-      intx_meta_reg[intx_rel_reg[INTX_PTR_W-1:0]], old_seq, nonzero
+      intx_meta_reg[intx_rel_reg[INTX_PTR_W-1:0]], old_seq, gaps
   )) || (intx_push && !intx_check_valid && enq_release_now);
   assign intx_out = rst_n && (intx_rd_reg != intx_rel_reg);
 
