@@ -70,7 +70,7 @@ module trv_ord_tx #(
   // ==========================================================================
   localparam P_LINE_W = 6;
   localparam C_LINE_W = 5;
-  localparam NP_DATA_W = 256;
+  localparam NP_DATA_W = 128;
   localparam BEATS_W = 4;
   localparam OUT_W = `TRV_DATA_W + 2 + `TRV_LAST_DW_W;
   localparam OUT_DEPTH = 4;

@@ -9,7 +9,7 @@ module trv_ord_tx_queue #(
     parameter P_LINE_W  = 6,
     parameter C_LINE_W  = 5,
     parameter BEATS_W   = 4,
-    parameter NP_DATA_W = 256
+    parameter NP_DATA_W = 128
 ) (
     input wire clk,
     input wire rst_n,
@@ -349,7 +349,7 @@ module trv_ord_tx_queue #(
   // Non-posted store
   // ==========================================================================
   // Every non-posted TLP that trv_obreq builds (MRd, CfgRd, CfgWr) fits in
-  // eight DW of one beat, so only those DW are kept in flops.
+  // the first four DW of one beat, so only those DW are kept in flops.
   wire                 np_accept;
   wire                 np_push;
   wire                 np_in_ready;

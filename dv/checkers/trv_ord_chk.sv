@@ -141,7 +141,7 @@ module trv_ord_chk #(
 
   a_txr_np_one_beat :
   assert property (disable iff (!rst_n)
-    txr_valid && txr_np |-> txr_sop && txr_eop && (txr_last_dw < 4'd8));
+    txr_valid && txr_np |-> txr_sop && txr_eop && (txr_last_dw < 4'd4));
 
   a_rel_hold :
   assert property (disable iff (!rst_n) rel_valid && !rel_ready |=> rel_valid && $stable(
