@@ -73,7 +73,7 @@ module trv_ord_tx #(
   localparam NP_DATA_W = 128;
   localparam BEATS_W = 4;
   localparam OUT_W = `TRV_DATA_W + 2 + `TRV_LAST_DW_W;
-  localparam OUT_DEPTH = 4;
+  localparam OUT_DEPTH = 3;
 
   localparam SRC_P = 2'd0;
   localparam SRC_NP = 2'd1;
@@ -236,7 +236,7 @@ module trv_ord_tx #(
   wire [2:0] class_grant;
   wire       out_room;
   wire       start;
-  wire [2:0] out_count;
+  wire [1:0] out_count;
 
   assign tx_head_valid = {c_head_valid, np_head_valid, p_head_valid};
   assign tx_need_pd    = p_head_pd;
@@ -257,7 +257,9 @@ module trv_ord_tx #(
       .grant  (class_grant)
   );
 
-  assign out_room = ({1'b0, out_count} + {3'd0, stage_valid_reg} < OUT_DEPTH);
+  // The room check leaves out the beat that m_tx takes in this cycle, to keep
+  // m_tx_ready off the read path. Three entries still stream a beat per cycle.
+  assign out_room = ({1'b0, out_count} + {2'd0, stage_valid_reg} < OUT_DEPTH);
   assign start = rst_n && !eng_active_reg && !halt && out_room && (eligible != 3'b000);
 
   assign tx_consume_valid = start;
@@ -404,7 +406,7 @@ module trv_ord_tx #(
       .WIDTH  (OUT_W),
       .DEPTH  (OUT_DEPTH),
       .ADDR_W (2),
-      .COUNT_W(3)
+      .COUNT_W(2)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
