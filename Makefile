@@ -27,7 +27,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 elab model formal synth pnr clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 elab model formal synth area pnr clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
@@ -144,6 +144,16 @@ synth:
 	  echo "synth: $$unit exit $$? after $$(( $$(date +%s) - start )) s"; \
 	done
 	bash syn/report.sh $(SYN_BUILD) $(SYN_UNITS)
+
+# Generic gate and flip-flop counts of one unit per module, in a few minutes
+AREA_UNIT ?= trv_ord
+
+area:
+	mkdir -p $(BUILD)/area
+	TRV_UNIT=$(AREA_UNIT) AREA_OUT=$(BUILD)/area/$(AREA_UNIT).stat FLOW_HOME=$(FLOW_HOME) \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/area/$(AREA_UNIT).log -c syn/area.tcl
+	@awk '/=== design hierarchy ===/ { total = 1 } total && $$NF == "cells" { print "area: $(AREA_UNIT) " $$1 " cells"; exit }' \
+	  $(BUILD)/area/$(AREA_UNIT).stat
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate test bugs applied to copies of the RTL)

@@ -58,8 +58,9 @@ On a fresh clone with an empty HOME, `.ci/run` took 15 minutes on 8 cores.
 
 Outside CI, `make test-seed2` runs every top-level test once more on a second
 seed of random initial state, `make model` runs the Murphi models,
-`make mutants` runs the whole table, and `make synth` runs synthesis and
-timing unit by unit.
+`make mutants` runs the whole table, `make synth` runs synthesis and
+timing unit by unit, and `make area` counts the generic cells of one unit
+per submodule (`AREA_UNIT`, trv_ord by default).
 
 ## Features
 
