@@ -194,6 +194,11 @@ leaves its queue. A peer write is copied line by line into the target port's
 transmit posted buffer and is complete for its epoch when the copy is
 accepted.
 
+Each release check of trv_ord_rx compares the entry's boundary with the
+nearest busy epoch of every stream it waits on. Those distances are found
+once per port from ``old`` and the nonzero epoch counts and are shared by
+the six queues.
+
 A DROP entry is not a barrier and is never shown on ``np``. It leaves the
 queue by itself once it reaches the output register. Its data credits are
 counted from LEN and DATA, because a malformed TLP can claim more than the
@@ -434,7 +439,7 @@ arrive on ``rel``. Configuration accesses to ECAM bus 0 go to trv_regs on
 ``cfg_req`` (valid and ready), and ``cfg_rsp_data`` is valid, with
 ``cfg_rsp_valid``, exactly one cycle after the request is taken. Outbound
 configuration requests use the 3-DW header, and a non-posted TLP on ``txr`` is
-always one beat.
+always one beat of at most four DW.
 
 The submodules are listed in the following table.
 
@@ -499,7 +504,7 @@ released. A completion status other than SC ends the read at once.
 Each port's transmit side is one trv_ord_tx, which contains the class queues
 (trv_ord_tx_queue) and the scheduler, beat reader and output FIFO. The
 posted and completion queues keep their beats in rings (64 and 32 lines)
-with a descriptor FIFO beside each, and the non-posted queue keeps the eight
+with a descriptor FIFO beside each, and the non-posted queue keeps the four
 DW of each request in flops. Posted writers (trv_obreq and the peer
 ports) take the posted ring one TLP at a time. A class is eligible when its
 head TLP is fully buffered and trv_fc raises ``tx_ok`` for it. trv_ord shows
@@ -508,8 +513,19 @@ bit 2 completion) and its data credits on ``tx_need_*``, and consumes
 credits with ``tx_consume_valid`` in the cycle a TLP is started (one header
 credit and ``tx_consume_data`` data credits of ``tx_consume_class``).
 
-A started TLP is read one beat per cycle into a four-entry output FIFO that
-feeds ``m_tx``. ``tx_stop`` acts on the output stage in the cycle it rises.
+The shared ``txr`` stream enters each port through a one-entry skid buffer.
+``txr_ready`` is the empty flag of the addressed port's buffer, a flip-flop,
+so it does not wait on the posted writer arbitration. A beat that the class
+queues refuse is held in the buffer and offered again before the port takes
+another one, and a beat for a port whose buffer is empty goes straight to
+its queues. A refused beat waits in the buffer instead of on the stream,
+so beats for the other ports can pass it.
+
+A started TLP is read one beat per cycle into a three-entry output FIFO that
+feeds ``m_tx``. The room check counts the beat in the read stage but not the
+one leaving on ``m_tx`` in the same cycle, which keeps ``m_tx_ready`` off the
+read path, and three entries are the fewest that still stream one beat per
+cycle under it. ``tx_stop`` acts on the output stage in the cycle it rises.
 From then on only a nullified eop beat is presented, and only while a TLP is
 in progress, and every other beat left in the output FIFO is dropped. The
 ring lines of a cut TLP are returned at once. ``flush`` or a low ``running``
@@ -521,6 +537,44 @@ cycle after ``link_up`` rises it emits the full advertisement (32 PH, 272 PD,
 32 NPH, 64 NPD) as one increment, and after that every credit freed inside
 the block. ``trig_txstall`` pulses when a class head has waited for credits for
 longer than the port's stall timeout.
+
+5.3 Size of trv_ord
+-------------------
+
+Most of trv_ord is the per-port epoch counters (128 counters of 9 bits, each
+with four update terms), the flip-flop queues of trv_ord_rx and the 512-bit
+datapath of the transmit side. The cells of trv_ord are given in the
+following table, summed over the four copies of each submodule, for the RTL
+of main commit 30a57e4 and for this RTL. They were counted by ``make area``,
+which runs the Yosys generic synthesis with the hierarchy kept and no
+technology mapping, so a cell is a generic gate or flip-flop and each
+register file macro counts as one cell. The counts rank the submodules but
+are not ASAP7 cells, which ``make synth`` reports (Torrevieja-RC Synthesis,
+section 4). The RTL changes behind the figures are the shared release
+search of trv_ord_rx (section 4.3), the four-DW non-posted store, the
+three-entry output FIFO and the request skid buffers (section 5.2).
+
+================================  ========  ========  ========  ==========  ==========
+Submodule                         Copies    Cells     Cells     Flip-flops  Flip-flops
+                                            30a57e4   now       30a57e4     now
+================================  ========  ========  ========  ==========  ==========
+trv_ord_rx, own logic             4         81766     76034     19484       19484
+trv_ord_epoch                     4         42688     42656     4792        4792
+trv_ord_peer with its FIFO        4         25711     25799     6940        6940
+trv_ord_tx, own logic             4         10156     12792     1148        2716
+Transmit output FIFO              4         14652     10472     8324        6248
+trv_ord_tx_queue, own logic       4         10960     10964     324         324
+Non-posted FIFO                   4         16696     9016      8820        4724
+Posted descriptor FIFO            4         11336     11312     3684        3684
+Completion descriptor FIFO        4         9480      9480      3028        3028
+Arbiters, RAM wrappers, top       1 to 4    1967      1967      53          53
+Total                                       225412    210492    56597       51993
+================================  ========  ========  ========  ==========  ==========
+
+The small changes in the epoch counters and the peer copy come from the
+mapping alone, because their RTL did not change. The skid buffers add 2,080
+flip-flops to trv_ord_tx, and the narrower non-posted store (with its
+staging register) and the shorter output FIFO remove 6,684.
 
 6 Containment
 =============
