@@ -495,9 +495,11 @@ module trv_ord_rx (
 
   assign np_valid = rst_n && np_out_valid_reg && !np_out_drop;
   assign np_desc = np_word;
-  assign ret_nph = np_leave;
+  // Credit returns are gated with the reset, because np_out_valid_reg holds
+  // a random value until the first clock edge of the reset
+  assign ret_nph = rst_n && np_leave;
   assign ret_npd      = np_take ? np_word[`TRV_IBD_PD] :
-                        (np_out_valid_reg && np_out_drop) ? (drop_last ? drop_left[5:0] : PD_STEP) : 6'd0;
+                        (rst_n && np_out_valid_reg && np_out_drop) ? (drop_last ? drop_left[5:0] : PD_STEP) : 6'd0;
 
   // ==========================================================================
   // Completion queue
