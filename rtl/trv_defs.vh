@@ -54,9 +54,15 @@
 `define TRV_CP_LINES        64
 `define TRV_CP_LINE_W       6
 `define TRV_ROB_LINES       512
-`define TRV_ROB_LINE_W      9
+`define TRV_ROB_BANK_LINES  256
+`define TRV_ROB_BANK_LINE_W 8
+`define TRV_ROB_TABLE_W     10
+`define TRV_ROB_PORT_LINES  144
 `define TRV_AR_SLOTS        64
 `define TRV_AR_SLOT_W       6
+`define TRV_AR_PORT_SLOTS   18
+`define TRV_CPL_ENTRIES     64
+`define TRV_CPL_ENTRY_W     6
 `ifndef TRV_WR_OUTSTANDING
 `define TRV_WR_OUTSTANDING  128
 `endif

@@ -72,59 +72,65 @@ module trv_dmar #(
   // ==========================================================================
   localparam SLOT_W = `TRV_AR_SLOT_W;
   localparam SLOTS = `TRV_AR_SLOTS;
+  localparam ENTRY_W = `TRV_CPL_ENTRY_W;
+  localparam TABLE_W = `TRV_ROB_TABLE_W;
 
-  // Request entries
-  wire [         NUM_PORTS-1:0] req_ready;
-  wire [         NUM_PORTS-1:0] req_push;
-  wire [                   1:0] req_kind;
-  wire                          req_master;
-  wire [                   9:0] req_start;
-  wire [                  10:0] req_end;
-  wire [                  10:0] req_chunk_end;
-  wire [                   1:0] req_lead;
-  wire [                   1:0] req_trail;
-  wire [                   1:0] req_mps;
-  wire                          req_rcb;
-  wire [                  15:0] req_rid;
-  wire [        `TRV_TAG_W-1:0] req_tag;
-  wire [                   2:0] req_tc;
-  wire [                   2:0] req_attr;
-  wire [         NUM_PORTS-1:0] slot_push;
-  wire [            SLOT_W-1:0] slot_value;
-  wire [         NUM_PORTS-1:0] issue_idle;
-  wire [         NUM_PORTS-1:0] cpl_idle;
-  wire [         NUM_PORTS-1:0] backed_up;
+  // Entries toward the completion formers
+  wire [NUM_PORTS*ENTRY_W-1:0] ent_tail;
+  wire [        NUM_PORTS-1:0] ent_release;
+  wire [        NUM_PORTS-1:0] ent_push;
+  wire [                  1:0] ent_kind;
+  wire                         ent_master;
+  wire [           SLOT_W-1:0] ent_slot;
+  wire [                 10:0] ent_start;
+  wire [                 10:0] ent_chunk_end;
+  wire [                 10:0] ent_end;
+  wire                         ent_first;
+  wire [                  1:0] ent_lead;
+  wire [                  1:0] ent_trail;
+  wire [                  1:0] ent_mps;
+  wire                         ent_rcb;
+  wire [                 15:0] ent_rid;
+  wire [       `TRV_TAG_W-1:0] ent_tag;
+  wire [                  2:0] ent_tc;
+  wire [                  2:0] ent_attr;
+  wire [        NUM_PORTS-1:0] issue_idle;
+  wire [        NUM_PORTS-1:0] cpl_idle;
+  wire [        NUM_PORTS-1:0] backed_up;
 
   // AR channels
-  wire [                   1:0] ar_valid;
-  wire [                   1:0] ar_ready;
-  wire [     2*`TRV_M_ID_W-1:0] ar_id;
-  wire [   2*`TRV_M_ADDR_W-1:0] ar_addr;
-  wire [                  15:0] ar_len;
-  wire [   2*`TRV_M_USER_W-1:0] ar_user;
+  wire [                  1:0] ar_valid;
+  wire [                  1:0] ar_ready;
+  wire [    2*`TRV_M_ID_W-1:0] ar_id;
+  wire [  2*`TRV_M_ADDR_W-1:0] ar_addr;
+  wire [                 15:0] ar_len;
+  wire [  2*`TRV_M_USER_W-1:0] ar_user;
 
-  // Per master
-  wire [                   1:0] alloc_valid;
-  wire [         NUM_PORTS-1:0] alloc_port;
-  wire [       2*NUM_PORTS-1:0] arrive_line;
-  wire [          2*SLOT_W-1:0] alloc_slot;
-  wire [       2*NUM_PORTS-1:0] free_line;
-  wire [       2*NUM_PORTS-1:0] free_slot;
-  wire [         2*SLOTS*4-1:0] slot_rcv;
-  wire [           2*SLOTS-1:0] slot_err;
-  wire [         2*SLOTS*4-1:0] slot_err_beat;
-  wire [           2*SLOTS-1:0] slot_decerr;
-  wire [       2*NUM_PORTS-1:0] rd_grant;
-  wire [                   1:0] out_valid;
-  wire [       2*NUM_PORTS-1:0] out_port;
-  wire [     2*`TRV_DATA_W-1:0] out_data;
+  // Per master, releases and line data per bank
+  wire [                  1:0] alloc_valid;
+  wire [        NUM_PORTS-1:0] alloc_port;
+  wire [          ENTRY_W-1:0] alloc_entry;
+  wire [         2*SLOT_W-1:0] alloc_slot;
+  wire [      2*NUM_PORTS-1:0] arrive_line;
+  wire [      4*NUM_PORTS-1:0] free_line;
+  wire [      4*NUM_PORTS-1:0] free_slot;
+  wire [        2*SLOTS*9-1:0] slot_bank;
+  wire [          2*SLOTS-1:0] slot_err;
+  wire [        2*SLOTS*4-1:0] slot_err_beat;
+  wire [          2*SLOTS-1:0] slot_decerr;
+  wire [      2*NUM_PORTS-1:0] done_port;
+  wire [        2*ENTRY_W-1:0] done_entry;
+  wire [      4*NUM_PORTS-1:0] rd_grant;
+  wire [                  3:0] out_valid;
+  wire [      4*NUM_PORTS-1:0] out_port;
+  wire [    4*`TRV_DATA_W-1:0] out_data;
 
-  // Line reads, per master
-  wire [       2*NUM_PORTS-1:0] rd_req;
-  wire [    2*NUM_PORTS*10-1:0] rd_addr;
-  wire [       2*NUM_PORTS-1:0] rd_discard;
-  wire [       2*NUM_PORTS-1:0] rd_free_slot;
-  wire [2*NUM_PORTS*SLOT_W-1:0] rd_slot;
+  // Line reads, per port
+  wire [NUM_PORTS*TABLE_W-1:0] rd_addr;
+  wire [        NUM_PORTS-1:0] rd_discard;
+  wire [        NUM_PORTS-1:0] rd_free_slot;
+  wire [ NUM_PORTS*SLOT_W-1:0] rd_slot;
+  wire [      4*NUM_PORTS-1:0] bank_req;
 
   // ==========================================================================
   // Issue
@@ -138,25 +144,27 @@ module trv_dmar #(
       .np_valid     (np_valid),
       .np_ready     (np_ready),
       .np_desc      (np_desc),
-      .req_ready    (req_ready),
-      .req_push     (req_push),
-      .req_kind     (req_kind),
-      .req_master   (req_master),
-      .req_start    (req_start),
-      .req_end      (req_end),
-      .req_chunk_end(req_chunk_end),
-      .req_lead     (req_lead),
-      .req_trail    (req_trail),
-      .req_mps      (req_mps),
-      .req_rcb      (req_rcb),
-      .req_rid      (req_rid),
-      .req_tag      (req_tag),
-      .req_tc       (req_tc),
-      .req_attr     (req_attr),
-      .slot_push    (slot_push),
-      .slot_value   (slot_value),
+      .ent_tail     (ent_tail),
+      .ent_release  (ent_release),
+      .ent_push     (ent_push),
+      .ent_kind     (ent_kind),
+      .ent_master   (ent_master),
+      .ent_slot     (ent_slot),
+      .ent_start    (ent_start),
+      .ent_chunk_end(ent_chunk_end),
+      .ent_end      (ent_end),
+      .ent_first    (ent_first),
+      .ent_lead     (ent_lead),
+      .ent_trail    (ent_trail),
+      .ent_mps      (ent_mps),
+      .ent_rcb      (ent_rcb),
+      .ent_rid      (ent_rid),
+      .ent_tag      (ent_tag),
+      .ent_tc       (ent_tc),
+      .ent_attr     (ent_attr),
       .alloc_valid  (alloc_valid),
       .alloc_port   (alloc_port),
+      .alloc_entry  (alloc_entry),
       .alloc_slot   (alloc_slot),
       .arrive_line  (arrive_line),
       .free_line    (free_line),
@@ -205,27 +213,31 @@ module trv_dmar #(
       .rid          (m_axi0_rid),
       .rdata        (m_axi0_rdata),
       .rresp        (m_axi0_rresp),
+      .rlast        (m_axi0_rlast),
       .rvalid       (m_axi0_rvalid),
       .rready       (m_axi0_rready),
       .alloc_valid  (alloc_valid[0]),
       .alloc_port   (alloc_port),
+      .alloc_entry  (alloc_entry),
       .alloc_slot   (alloc_slot[0+:SLOT_W]),
-      .slot_rcv     (slot_rcv[0+:SLOTS*4]),
+      .slot_bank    (slot_bank[0+:SLOTS*9]),
       .slot_err     (slot_err[0+:SLOTS]),
       .slot_err_beat(slot_err_beat[0+:SLOTS*4]),
       .slot_decerr  (slot_decerr[0+:SLOTS]),
-      .rd_req       (rd_req[0+:NUM_PORTS]),
-      .rd_addr      (rd_addr[0+:NUM_PORTS*10]),
-      .rd_discard   (rd_discard[0+:NUM_PORTS]),
-      .rd_free_slot (rd_free_slot[0+:NUM_PORTS]),
-      .rd_slot      (rd_slot[0+:NUM_PORTS*SLOT_W]),
-      .rd_grant     (rd_grant[0+:NUM_PORTS]),
-      .out_valid    (out_valid[0]),
-      .out_port     (out_port[0+:NUM_PORTS]),
-      .out_data     (out_data[0+:`TRV_DATA_W]),
+      .done_port    (done_port[0+:NUM_PORTS]),
+      .done_entry   (done_entry[0+:ENTRY_W]),
+      .rd_req       (bank_req[0+:2*NUM_PORTS]),
+      .rd_addr      (rd_addr),
+      .rd_discard   (rd_discard),
+      .rd_free_slot (rd_free_slot),
+      .rd_slot      (rd_slot),
+      .rd_grant     (rd_grant[0+:2*NUM_PORTS]),
+      .out_valid    (out_valid[1:0]),
+      .out_port     (out_port[0+:2*NUM_PORTS]),
+      .out_data     (out_data[0+:2*`TRV_DATA_W]),
       .arrive_line  (arrive_line[0+:NUM_PORTS]),
-      .free_line    (free_line[0+:NUM_PORTS]),
-      .free_slot    (free_slot[0+:NUM_PORTS])
+      .free_line    (free_line[0+:2*NUM_PORTS]),
+      .free_slot    (free_slot[0+:2*NUM_PORTS])
   );
 
   trv_dmar_rob #(
@@ -236,43 +248,51 @@ module trv_dmar #(
       .rid          (m_axi1_rid),
       .rdata        (m_axi1_rdata),
       .rresp        (m_axi1_rresp),
+      .rlast        (m_axi1_rlast),
       .rvalid       (m_axi1_rvalid),
       .rready       (m_axi1_rready),
       .alloc_valid  (alloc_valid[1]),
       .alloc_port   (alloc_port),
+      .alloc_entry  (alloc_entry),
       .alloc_slot   (alloc_slot[SLOT_W+:SLOT_W]),
-      .slot_rcv     (slot_rcv[SLOTS*4+:SLOTS*4]),
+      .slot_bank    (slot_bank[SLOTS*9+:SLOTS*9]),
       .slot_err     (slot_err[SLOTS+:SLOTS]),
       .slot_err_beat(slot_err_beat[SLOTS*4+:SLOTS*4]),
       .slot_decerr  (slot_decerr[SLOTS+:SLOTS]),
-      .rd_req       (rd_req[NUM_PORTS+:NUM_PORTS]),
-      .rd_addr      (rd_addr[NUM_PORTS*10+:NUM_PORTS*10]),
-      .rd_discard   (rd_discard[NUM_PORTS+:NUM_PORTS]),
-      .rd_free_slot (rd_free_slot[NUM_PORTS+:NUM_PORTS]),
-      .rd_slot      (rd_slot[NUM_PORTS*SLOT_W+:NUM_PORTS*SLOT_W]),
-      .rd_grant     (rd_grant[NUM_PORTS+:NUM_PORTS]),
-      .out_valid    (out_valid[1]),
-      .out_port     (out_port[NUM_PORTS+:NUM_PORTS]),
-      .out_data     (out_data[`TRV_DATA_W+:`TRV_DATA_W]),
+      .done_port    (done_port[NUM_PORTS+:NUM_PORTS]),
+      .done_entry   (done_entry[ENTRY_W+:ENTRY_W]),
+      .rd_req       (bank_req[2*NUM_PORTS+:2*NUM_PORTS]),
+      .rd_addr      (rd_addr),
+      .rd_discard   (rd_discard),
+      .rd_free_slot (rd_free_slot),
+      .rd_slot      (rd_slot),
+      .rd_grant     (rd_grant[2*NUM_PORTS+:2*NUM_PORTS]),
+      .out_valid    (out_valid[3:2]),
+      .out_port     (out_port[2*NUM_PORTS+:2*NUM_PORTS]),
+      .out_data     (out_data[2*`TRV_DATA_W+:2*`TRV_DATA_W]),
       .arrive_line  (arrive_line[NUM_PORTS+:NUM_PORTS]),
-      .free_line    (free_line[NUM_PORTS+:NUM_PORTS]),
-      .free_slot    (free_slot[NUM_PORTS+:NUM_PORTS])
+      .free_line    (free_line[2*NUM_PORTS+:2*NUM_PORTS]),
+      .free_slot    (free_slot[2*NUM_PORTS+:2*NUM_PORTS])
   );
-
-  // Every slot counts its own beats, so RLAST carries nothing new
-  wire [1:0] rlast_unused;
-
-  assign rlast_unused = {m_axi1_rlast, m_axi0_rlast};
 
   // ==========================================================================
   // Completion formers
   // ==========================================================================
+  // Read requests, grants and line returns are indexed by master and bank
+  // (source = master * 2 + bank), and each source carries one bit per port.
   genvar port;
+  genvar source;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_cpl
-      wire [1:0] from;
+      wire [3:0] port_req;
+      wire [3:0] port_grant;
+      wire [3:0] port_line;
 
-      assign from = {out_valid[1] && out_port[NUM_PORTS+port], out_valid[0] && out_port[port]};
+      for (source = 0; source < 4; source = source + 1) begin : g_source
+        assign bank_req[source*NUM_PORTS+port] = port_req[source];
+        assign port_grant[source] = rd_grant[source*NUM_PORTS+port];
+        assign port_line[source] = out_valid[source] && out_port[source*NUM_PORTS+port];
+      end
 
       trv_dmar_cpl #(
           .PORT(port)
@@ -280,34 +300,37 @@ module trv_dmar #(
           .clk          (clk),
           .rst_n        (rst_n),
           .port_running (port_running[port]),
-          .req_push     (req_push[port]),
-          .req_ready    (req_ready[port]),
-          .req_kind     (req_kind),
-          .req_master   (req_master),
-          .req_start    (req_start),
-          .req_end      (req_end),
-          .req_chunk_end(req_chunk_end),
-          .req_lead     (req_lead),
-          .req_trail    (req_trail),
-          .req_mps      (req_mps),
-          .req_rcb      (req_rcb),
-          .req_rid      (req_rid),
-          .req_tag      (req_tag),
-          .req_tc       (req_tc),
-          .req_attr     (req_attr),
-          .slot_push    (slot_push[port]),
-          .slot_value   (slot_value),
-          .slot_rcv     (slot_rcv),
+          .ent_push     (ent_push[port]),
+          .ent_tail     (ent_tail[port*ENTRY_W+:ENTRY_W]),
+          .ent_release  (ent_release[port]),
+          .ent_kind     (ent_kind),
+          .ent_master   (ent_master),
+          .ent_slot     (ent_slot),
+          .ent_start    (ent_start),
+          .ent_chunk_end(ent_chunk_end),
+          .ent_end      (ent_end),
+          .ent_first    (ent_first),
+          .ent_lead     (ent_lead),
+          .ent_trail    (ent_trail),
+          .ent_mps      (ent_mps),
+          .ent_rcb      (ent_rcb),
+          .ent_rid      (ent_rid),
+          .ent_tag      (ent_tag),
+          .ent_tc       (ent_tc),
+          .ent_attr     (ent_attr),
+          .done_valid   ({done_port[NUM_PORTS+port], done_port[port]}),
+          .done_entry   (done_entry),
+          .slot_bank    (slot_bank),
           .slot_err     (slot_err),
           .slot_err_beat(slot_err_beat),
           .slot_decerr  (slot_decerr),
-          .rd_req       ({rd_req[NUM_PORTS+port], rd_req[port]}),
-          .rd_addr      ({rd_addr[(NUM_PORTS+port)*10+:10], rd_addr[port*10+:10]}),
-          .rd_discard   ({rd_discard[NUM_PORTS+port], rd_discard[port]}),
-          .rd_free_slot ({rd_free_slot[NUM_PORTS+port], rd_free_slot[port]}),
-          .rd_slot      ({rd_slot[(NUM_PORTS+port)*SLOT_W+:SLOT_W], rd_slot[port*SLOT_W+:SLOT_W]}),
-          .rd_grant     ({rd_grant[NUM_PORTS+port], rd_grant[port]}),
-          .line_valid   (from),
+          .rd_req       (port_req),
+          .rd_addr      (rd_addr[port*TABLE_W+:TABLE_W]),
+          .rd_discard   (rd_discard[port]),
+          .rd_free_slot (rd_free_slot[port]),
+          .rd_slot      (rd_slot[port*SLOT_W+:SLOT_W]),
+          .rd_grant     (port_grant),
+          .line_valid   (port_line),
           .line_data    (out_data),
           .txc_valid    (txc_valid[port]),
           .txc_ready    (txc_ready[port]),

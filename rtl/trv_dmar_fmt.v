@@ -15,11 +15,11 @@ module trv_dmar_fmt #(
     output wire             hdr_ready,
     input  wire [HDR_W-1:0] hdr_entry,
 
-    // Line buffers of both walkers
-    input  wire [2*`TRV_DATA_W-1:0] peek0,
-    input  wire [2*`TRV_DATA_W-1:0] peek1,
-    input  wire [              5:0] line_count,
-    output wire [              3:0] line_pop,
+    // Line buffer of the walker
+    input  wire [`TRV_DATA_W-1:0] peek0,
+    input  wire [`TRV_DATA_W-1:0] peek1,
+    input  wire [            2:0] line_count,
+    output wire [            1:0] line_pop,
 
     // Completion stream
     output wire                      txc_valid,
@@ -50,12 +50,7 @@ module trv_dmar_fmt #(
   wire [               3:0] hdr_last_dw;
   wire                      hdr_has_lines;
   wire                      hdr_ro;
-  wire                      hdr_master;
 
-  wire [   `TRV_DATA_W-1:0] head_peek0;
-  wire [   `TRV_DATA_W-1:0] head_peek1;
-  wire [               2:0] head_count;
-  wire [               1:0] head_pop;
   wire                      lead_in;
   wire                      low_real;
   wire                      high_exists;
@@ -66,6 +61,10 @@ module trv_dmar_fmt #(
   wire                      emit;
   wire [               3:0] shift;
   wire [ 2*`TRV_DATA_W-1:0] window;
+  // Only the low line of the shifted window forms the beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 2*`TRV_DATA_W-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [   `TRV_DATA_W-1:0] rotated;
   wire [   `TRV_DATA_W-1:0] beat_data;
 
@@ -98,17 +97,11 @@ module trv_dmar_fmt #(
   );
 
   assign {hdr_dw0, hdr_dw1, hdr_dw2, hdr_offset, hdr_lines, hdr_beats, hdr_last_dw,
-          hdr_has_lines, hdr_ro, hdr_master} = hdr_head;
+          hdr_has_lines, hdr_ro} = hdr_head;
 
   // ==========================================================================
   // Beat assembly
   // ==========================================================================
-  // Lines of one completion all come from the master of its AR
-  assign head_peek0 = hdr_master ? peek0[`TRV_DATA_W+:`TRV_DATA_W] : peek0[0+:`TRV_DATA_W];
-  assign head_peek1 = hdr_master ? peek1[`TRV_DATA_W+:`TRV_DATA_W] : peek1[0+:`TRV_DATA_W];
-  assign head_count = hdr_master ? line_count[5:3] : line_count[2:0];
-  assign line_pop = hdr_master ? {head_pop, 2'b00} : {2'b00, head_pop};
-
   // A payload that starts in DW 0 to 2 of its first line fits the first beat
   // beside the header, so that beat reads only one line.
   assign lead_in = (hdr_offset < 4'd3);
@@ -116,23 +109,18 @@ module trv_dmar_fmt #(
   assign high_exists = ({1'b0, beat_reg} + 5'd1) < ({1'b0, hdr_lines} + {4'd0, lead_in});
   assign need = {1'b0, low_real} + {1'b0, high_exists};
   assign last_beat = (beat_reg == (hdr_beats - 4'd1));
-  assign lines_ready = !hdr_has_lines || (head_count >= {1'b0, need});
+  assign lines_ready = !hdr_has_lines || (line_count >= {1'b0, need});
   assign out_free = !out_valid_reg || txc_ready;
   assign emit = hdr_valid && lines_ready && out_free;
   assign hdr_pop = emit && last_beat;
-  assign head_pop = (emit && hdr_has_lines) ? (last_beat ? need : {1'b0, low_real}) : 2'd0;
+  assign line_pop = (emit && hdr_has_lines) ? (last_beat ? need : {1'b0, low_real}) : 2'd0;
 
   assign shift = hdr_offset + 4'd13;
-  assign window = low_real ? {head_peek1, head_peek0} : {head_peek0, head_peek0};
+  assign window = low_real ? {peek1, peek0} : {peek0, peek0};
 
-  genvar dword;
-  generate
-    for (dword = 0; dword < 16; dword = dword + 1) begin : g_rotate
-      wire [4:0] source;
-      assign source = {1'b0, shift} + dword;
-      assign rotated[dword*32+:32] = window[source*32+:32];
-    end
-  endgenerate
+  // Whole-DW shift of the two-line window
+  assign shifted = window >> {shift, 5'b00000};
+  assign rotated = shifted[`TRV_DATA_W-1:0];
 
   assign beat_data = !hdr_has_lines ? {416'd0, hdr_dw2, hdr_dw1, hdr_dw0} :
       (beat_reg == 4'd0) ? {rotated[511:96], hdr_dw2, hdr_dw1, hdr_dw0} : rotated;

@@ -16,34 +16,35 @@ module trv_dmar_issue #(
     output wire [           NUM_PORTS-1:0] np_ready,
     input  wire [NUM_PORTS*`TRV_IBD_W-1:0] np_desc,
 
-    // Request entries toward the completion formers
-    input  wire [ NUM_PORTS-1:0] req_ready,
-    output wire [ NUM_PORTS-1:0] req_push,
-    output wire [           1:0] req_kind,
-    output wire                  req_master,
-    output wire [           9:0] req_start,
-    output wire [          10:0] req_end,
-    output wire [          10:0] req_chunk_end,
-    output wire [           1:0] req_lead,
-    output wire [           1:0] req_trail,
-    output wire [           1:0] req_mps,
-    output wire                  req_rcb,
-    output wire [          15:0] req_rid,
-    output wire [`TRV_TAG_W-1:0] req_tag,
-    output wire [           2:0] req_tc,
-    output wire [           2:0] req_attr,
+    // Entries toward the completion formers, one per AR or per request
+    // without data
+    input  wire [NUM_PORTS*`TRV_CPL_ENTRY_W-1:0] ent_tail,
+    input  wire [                 NUM_PORTS-1:0] ent_release,
+    output wire [                 NUM_PORTS-1:0] ent_push,
+    output wire [                           1:0] ent_kind,
+    output wire                                  ent_master,
+    output wire [            `TRV_AR_SLOT_W-1:0] ent_slot,
+    output wire [                          10:0] ent_start,
+    output wire [                          10:0] ent_chunk_end,
+    output wire [                          10:0] ent_end,
+    output wire                                  ent_first,
+    output wire [                           1:0] ent_lead,
+    output wire [                           1:0] ent_trail,
+    output wire [                           1:0] ent_mps,
+    output wire                                  ent_rcb,
+    output wire [                          15:0] ent_rid,
+    output wire [                `TRV_TAG_W-1:0] ent_tag,
+    output wire [                           2:0] ent_tc,
+    output wire [                           2:0] ent_attr,
 
-    // Slot numbers toward the completion formers, one per AR
-    output wire [     NUM_PORTS-1:0] slot_push,
-    output wire [`TRV_AR_SLOT_W-1:0] slot_value,
-
-    // Slot allocation and releases, per master
+    // Slot allocation and releases, per master (releases per master and bank)
     output wire [                 1:0] alloc_valid,
     output wire [       NUM_PORTS-1:0] alloc_port,
+    output wire [`TRV_CPL_ENTRY_W-1:0] alloc_entry,
     input  wire [2*`TRV_AR_SLOT_W-1:0] alloc_slot,
     input  wire [     2*NUM_PORTS-1:0] arrive_line,
-    input  wire [     2*NUM_PORTS-1:0] free_line,
-    input  wire [     2*NUM_PORTS-1:0] free_slot,
+    input  wire [     4*NUM_PORTS-1:0] free_line,
+    input  wire [     4*NUM_PORTS-1:0] free_slot,
 
     // AR channels
     output wire [                1:0] ar_valid,
@@ -64,10 +65,11 @@ module trv_dmar_issue #(
   // Declarations
   // ==========================================================================
   localparam SLOT_W = `TRV_AR_SLOT_W;
+  localparam ENTRY_W = `TRV_CPL_ENTRY_W;
   localparam PAGE_W = `TRV_M_ADDR_W - 12;
   localparam AR_W = SLOT_W + `TRV_M_ADDR_W + 8 + `TRV_M_USER_W;
-  localparam PORT_SLOTS = `TRV_AR_SLOTS / 2;
-  localparam PORT_LINES = `TRV_ROB_LINES / 2;
+  localparam PORT_SLOTS = `TRV_AR_PORT_SLOTS;
+  localparam PORT_LINES = `TRV_ROB_PORT_LINES;
   localparam PARK_LIMIT = 128;
 
   localparam KIND_MRD = 2'd0;
@@ -78,49 +80,61 @@ module trv_dmar_issue #(
   reg  [NUM_PORTS-1:0] hold_valid_reg;
   reg  [NUM_PORTS-1:0] hold_sized_reg;
   reg  [NUM_PORTS-1:0] hold_ready_reg;
-  reg  [          1:0] hold_kind_reg      [  0:NUM_PORTS-1];
-  reg  [   PAGE_W-1:0] hold_page_reg      [  0:NUM_PORTS-1];
-  reg  [          9:0] hold_start_reg     [  0:NUM_PORTS-1];
-  reg  [         10:0] hold_end_reg       [  0:NUM_PORTS-1];
-  reg  [         10:0] hold_chunk_end_reg [  0:NUM_PORTS-1];
-  reg  [          1:0] hold_lead_reg      [  0:NUM_PORTS-1];
-  reg  [          1:0] hold_trail_reg     [  0:NUM_PORTS-1];
-  reg  [          1:0] hold_mps_reg       [  0:NUM_PORTS-1];
-  reg                  hold_rcb_reg       [  0:NUM_PORTS-1];
-  reg  [         15:0] hold_rid_reg       [  0:NUM_PORTS-1];
-  reg  [          7:0] hold_tag_reg       [  0:NUM_PORTS-1];
-  reg  [          2:0] hold_tc_reg        [  0:NUM_PORTS-1];
-  reg  [          2:0] hold_attr_reg      [  0:NUM_PORTS-1];
-  reg  [          3:0] hold_chunks_reg    [  0:NUM_PORTS-1];
-  reg  [          6:0] hold_lines_reg     [  0:NUM_PORTS-1];
+  reg  [          1:0] hold_kind_reg     [  0:NUM_PORTS-1];
+  reg  [   PAGE_W-1:0] hold_page_reg     [  0:NUM_PORTS-1];
+  reg  [          9:0] hold_start_reg    [  0:NUM_PORTS-1];
+  reg  [         10:0] hold_end_reg      [  0:NUM_PORTS-1];
+  reg  [         10:0] hold_chunk_end_reg[  0:NUM_PORTS-1];
+  reg  [          1:0] hold_lead_reg     [  0:NUM_PORTS-1];
+  reg  [          1:0] hold_trail_reg    [  0:NUM_PORTS-1];
+  reg  [          1:0] hold_mps_reg      [  0:NUM_PORTS-1];
+  reg                  hold_rcb_reg      [  0:NUM_PORTS-1];
+  reg  [         15:0] hold_rid_reg      [  0:NUM_PORTS-1];
+  reg  [          7:0] hold_tag_reg      [  0:NUM_PORTS-1];
+  reg  [          2:0] hold_tc_reg       [  0:NUM_PORTS-1];
+  reg  [          2:0] hold_attr_reg     [  0:NUM_PORTS-1];
+  reg  [          3:0] hold_chunks_reg   [  0:NUM_PORTS-1];
+  reg  [          6:0] hold_lines_reg    [  0:NUM_PORTS-1];
 
   // Reservations
-  reg  [          6:0] free_slots_reg     [            0:1];
-  reg  [          9:0] free_lines_reg     [            0:1];
-  reg  [          5:0] port_slots_reg     [0:2*NUM_PORTS-1];
-  reg  [          8:0] port_lines_reg     [0:2*NUM_PORTS-1];
-  reg  [          9:0] parked_reg         [  0:NUM_PORTS-1];
+  reg  [          6:0] free_slots_reg    [            0:1];
+  reg  [          9:0] free_lines_reg    [            0:1];
+  reg  [          4:0] port_slots_reg    [0:2*NUM_PORTS-1];
+  reg  [          7:0] port_lines_reg    [0:2*NUM_PORTS-1];
+  reg  [    ENTRY_W:0] port_entries_reg  [  0:NUM_PORTS-1];
+  reg  [          8:0] parked_reg        [  0:NUM_PORTS-1];
 
   // AR engine
   reg                  engine_valid_reg;
   reg  [NUM_PORTS-1:0] engine_port_reg;
+  reg  [          1:0] engine_kind_reg;
   reg                  engine_master_reg;
   reg  [   PAGE_W-1:0] engine_page_reg;
-  reg  [          6:0] engine_cs_line_reg;
+  reg  [         10:0] engine_cs_reg;
   reg  [         10:0] engine_ce_reg;
   reg  [         10:0] engine_end_reg;
+  reg                  engine_first_reg;
+  reg  [          1:0] engine_lead_reg;
+  reg  [          1:0] engine_trail_reg;
+  reg  [          1:0] engine_mps_reg;
   reg                  engine_rcb_reg;
   reg  [         15:0] engine_rid_reg;
+  reg  [          7:0] engine_tag_reg;
+  reg  [          2:0] engine_tc_reg;
+  reg  [          2:0] engine_attr_reg;
 
   reg                  run_reg;
   reg  [NUM_PORTS-1:0] eligible_reg;
   reg                  cooldown_reg;
+  reg  [NUM_PORTS-1:0] held_reg;
 
   wire [NUM_PORTS-1:0] eligible;
+  wire [NUM_PORTS-1:0] eager;
   wire [NUM_PORTS-1:0] request;
   wire [NUM_PORTS-1:0] grant;
   wire                 take;
   wire                 take_mrd;
+  wire                 engine_mrd;
   wire                 engine_emit;
   wire                 engine_last;
   wire                 engine_free;
@@ -133,7 +147,9 @@ module trv_dmar_issue #(
   wire [     AR_W-1:0] ar_out1;
   wire [   SLOT_W-1:0] engine_slot;
   wire [         10:0] engine_next_ce;
+  wire [          6:0] engine_cs_line;
   wire [          6:0] engine_last_line;
+  wire [    ENTRY_W:0] take_entries;
 
   // Selected port
   reg  [          1:0] sel_kind;
@@ -224,6 +240,8 @@ module trv_dmar_issue #(
       wire [           2:0] mps;
       wire [          10:0] first_limit;
       wire [          10:0] rest;
+      wire                  master;
+      wire [           3:0] entries;
 
       assign desc = np_desc[port*`TRV_IBD_W+:`TRV_IBD_W];
       assign cfg = cfg_all[port*`TRV_CFG_W+:`TRV_CFG_W];
@@ -294,23 +312,24 @@ module trv_dmar_issue #(
         end
       end
 
-      // Room for the whole request on its master
-      wire master;
+      // Room for the whole request on its master and in the port's entries
       assign master = hold_page_reg[port][0];
+      assign entries = (hold_kind_reg[port] == KIND_MRD) ? hold_chunks_reg[port] : 4'd1;
 
       // A port whose link holds its completions and whose data waits in the
       // buffer beyond the park limit issues no new read, so a slow port
       // cannot take the slots and lines that the others need. A port that
       // waits on memory keeps issuing, because holding it would only open a
       // gap in its completions one memory latency later.
-      assign eligible[port] = hold_ready_reg[port] && req_ready[port] &&
+      assign eligible[port] = hold_ready_reg[port] && engine_free &&
+          (({1'b0, port_entries_reg[port]} + {4'b0000, entries}) <= `TRV_CPL_ENTRIES) &&
           ((hold_kind_reg[port] != KIND_MRD) ||
-           (engine_free && (!backed_up[port] || (parked_reg[port] < PARK_LIMIT)) &&
+           ((!backed_up[port] || (parked_reg[port] < PARK_LIMIT)) &&
             ({3'b000, hold_chunks_reg[port]} <= free_slots_reg[master]) &&
             ({3'b000, hold_lines_reg[port]} <= free_lines_reg[master]) &&
             (({1'b0, port_slots_reg[port*2+master]} + {2'b00, hold_chunks_reg[port]}) <=
              PORT_SLOTS) &&
-            (({1'b0, port_lines_reg[port*2+master]} + {3'b000, hold_lines_reg[port]}) <=
+            (({1'b0, port_lines_reg[port*2+master]} + {2'b00, hold_lines_reg[port]}) <=
              PORT_LINES)));
     end
   endgenerate
@@ -330,7 +349,19 @@ module trv_dmar_issue #(
     end
   end
 
-  assign request = cooldown_reg ? {NUM_PORTS{1'b0}} : eligible_reg;
+  // Ports whose link holds their completions already have data waiting, so
+  // under contention the others go first. Round robin within each group.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= {NUM_PORTS{1'b0}};
+    end else begin
+      held_reg <= backed_up;
+    end
+  end
+
+  assign eager = eligible_reg & ~held_reg;
+  assign request = cooldown_reg ? {NUM_PORTS{1'b0}} :
+      (eager != {NUM_PORTS{1'b0}}) ? eager : eligible_reg;
 
   trv_rr_arb #(
       .N(NUM_PORTS)
@@ -384,25 +415,14 @@ module trv_dmar_issue #(
     end
   end
 
-  assign take_mrd      = take && (sel_kind == KIND_MRD);
-  assign req_push      = take ? grant : {NUM_PORTS{1'b0}};
-  assign req_kind      = sel_kind;
-  assign req_master    = sel_master;
-  assign req_start     = sel_start;
-  assign req_end       = sel_end;
-  assign req_chunk_end = sel_chunk_end;
-  assign req_lead      = sel_lead;
-  assign req_trail     = sel_trail;
-  assign req_mps       = sel_mps;
-  assign req_rcb       = sel_rcb;
-  assign req_rid       = sel_rid;
-  assign req_tag       = sel_tag;
-  assign req_tc        = sel_tc;
-  assign req_attr      = sel_attr;
+  assign take_mrd = take && (sel_kind == KIND_MRD);
+  assign take_entries = (sel_kind == KIND_MRD) ? {3'b000, sel_chunks} : 7'd1;
 
   // ==========================================================================
   // Reservations
   // ==========================================================================
+  // Each master returns up to one line and one slot per bank in a cycle, and
+  // at most one of each per port, because a port has one walker.
   integer m;
   integer p;
   always @(posedge clk) begin
@@ -412,32 +432,39 @@ module trv_dmar_issue #(
         free_lines_reg[m] <= `TRV_ROB_LINES;
       end
       for (p = 0; p < 2 * NUM_PORTS; p = p + 1) begin
-        port_slots_reg[p] <= 6'd0;
-        port_lines_reg[p] <= 9'd0;
+        port_slots_reg[p] <= 5'd0;
+        port_lines_reg[p] <= 8'd0;
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        parked_reg[p] <= 10'd0;
+        port_entries_reg[p] <= {(ENTRY_W + 1) {1'b0}};
+        parked_reg[p]       <= 9'd0;
       end
     end else begin
       for (m = 0; m < 2; m = m + 1) begin
         free_slots_reg[m] <= free_slots_reg[m] -
             ((take_mrd && (sel_master == m[0])) ? {3'b000, sel_chunks} : 7'd0) +
-            ((free_slot[m*NUM_PORTS+:NUM_PORTS] != {NUM_PORTS{1'b0}}) ? 7'd1 : 7'd0);
+            ((free_slot[(2*m)*NUM_PORTS+:NUM_PORTS] != {NUM_PORTS{1'b0}}) ? 7'd1 : 7'd0) +
+            ((free_slot[(2*m+1)*NUM_PORTS+:NUM_PORTS] != {NUM_PORTS{1'b0}}) ? 7'd1 : 7'd0);
         free_lines_reg[m] <= free_lines_reg[m] -
             ((take_mrd && (sel_master == m[0])) ? {3'b000, sel_lines} : 10'd0) +
-            ((free_line[m*NUM_PORTS+:NUM_PORTS] != {NUM_PORTS{1'b0}}) ? 10'd1 : 10'd0);
+            ((free_line[(2*m)*NUM_PORTS+:NUM_PORTS] != {NUM_PORTS{1'b0}}) ? 10'd1 : 10'd0) +
+            ((free_line[(2*m+1)*NUM_PORTS+:NUM_PORTS] != {NUM_PORTS{1'b0}}) ? 10'd1 : 10'd0);
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        parked_reg[p] <= parked_reg[p] + {9'd0, arrive_line[p]} +
-            {9'd0, arrive_line[NUM_PORTS+p]} - {9'd0, free_line[p]} -
-            {9'd0, free_line[NUM_PORTS+p]};
+        port_entries_reg[p] <= port_entries_reg[p] +
+            ((take && grant[p]) ? take_entries : {(ENTRY_W + 1) {1'b0}}) -
+            {{ENTRY_W{1'b0}}, ent_release[p]};
+        parked_reg[p] <= parked_reg[p] + {8'd0, arrive_line[p]} +
+            {8'd0, arrive_line[NUM_PORTS+p]} - {8'd0, free_line[p]} -
+            {8'd0, free_line[NUM_PORTS+p]} - {8'd0, free_line[2*NUM_PORTS+p]} -
+            {8'd0, free_line[3*NUM_PORTS+p]};
         for (m = 0; m < 2; m = m + 1) begin
           port_slots_reg[p*2+m] <= port_slots_reg[p*2+m] +
-              ((take_mrd && grant[p] && (sel_master == m[0])) ? {2'b00, sel_chunks} : 6'd0) -
-              (free_slot[m*NUM_PORTS+p] ? 6'd1 : 6'd0);
+              ((take_mrd && grant[p] && (sel_master == m[0])) ? {1'b0, sel_chunks} : 5'd0) -
+              ((free_slot[(2*m)*NUM_PORTS+p] || free_slot[(2*m+1)*NUM_PORTS+p]) ? 5'd1 : 5'd0);
           port_lines_reg[p*2+m] <= port_lines_reg[p*2+m] +
-              ((take_mrd && grant[p] && (sel_master == m[0])) ? {2'b00, sel_lines} : 9'd0) -
-              (free_line[m*NUM_PORTS+p] ? 9'd1 : 9'd0);
+              ((take_mrd && grant[p] && (sel_master == m[0])) ? {1'b0, sel_lines} : 8'd0) -
+              ((free_line[(2*m)*NUM_PORTS+p] || free_line[(2*m+1)*NUM_PORTS+p]) ? 8'd1 : 8'd0);
         end
       end
     end
@@ -446,17 +473,22 @@ module trv_dmar_issue #(
   // ==========================================================================
   // AR engine
   // ==========================================================================
-  assign engine_emit = engine_valid_reg && ar_push_ready[engine_master_reg];
-  assign engine_last = (engine_ce_reg == engine_end_reg);
+  // Every taken request passes the engine, which writes one entry per AR, or
+  // one entry without an AR for a request answered without data. The entries
+  // of a request are therefore adjacent in the port's ring.
+  assign engine_mrd = (engine_kind_reg == KIND_MRD);
+  assign engine_emit = engine_valid_reg && (!engine_mrd || ar_push_ready[engine_master_reg]);
+  assign engine_last = !engine_mrd || (engine_ce_reg == engine_end_reg);
   assign engine_free = !engine_valid_reg || (engine_emit && engine_last);
   assign engine_slot = alloc_slot[engine_master_reg*SLOT_W+:SLOT_W];
   assign engine_next_ce = chunk_end(engine_ce_reg, engine_end_reg, engine_rcb_reg);
+  assign engine_cs_line = engine_cs_reg[10:4];
   assign engine_last_line = engine_ce_reg[10:4] - ((engine_ce_reg[3:0] == 4'd0) ? 7'd1 : 7'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       engine_valid_reg <= 1'b0;
-    end else if (take_mrd) begin
+    end else if (take) begin
       engine_valid_reg <= 1'b1;
     end else if (engine_emit && engine_last) begin
       engine_valid_reg <= 1'b0;
@@ -464,35 +496,74 @@ module trv_dmar_issue #(
   end
 
   always @(posedge clk) begin
-    if (take_mrd) begin
-      engine_port_reg    <= grant;
-      engine_master_reg  <= sel_master;
-      engine_page_reg    <= sel_page;
-      engine_cs_line_reg <= {1'b0, sel_start[9:4]};
-      engine_ce_reg      <= sel_chunk_end;
-      engine_end_reg     <= sel_end;
-      engine_rcb_reg     <= sel_rcb;
-      engine_rid_reg     <= sel_rid;
+    if (take) begin
+      engine_port_reg   <= grant;
+      engine_kind_reg   <= sel_kind;
+      engine_master_reg <= sel_master;
+      engine_page_reg   <= sel_page;
+      engine_cs_reg     <= {1'b0, sel_start};
+      engine_ce_reg     <= sel_chunk_end;
+      engine_end_reg    <= sel_end;
+      engine_first_reg  <= 1'b1;
+      engine_lead_reg   <= sel_lead;
+      engine_trail_reg  <= sel_trail;
+      engine_mps_reg    <= sel_mps;
+      engine_rcb_reg    <= sel_rcb;
+      engine_rid_reg    <= sel_rid;
+      engine_tag_reg    <= sel_tag;
+      engine_tc_reg     <= sel_tc;
+      engine_attr_reg   <= sel_attr;
     end else if (engine_emit) begin
-      engine_cs_line_reg <= engine_ce_reg[10:4];
-      engine_ce_reg      <= engine_next_ce;
+      engine_cs_reg    <= engine_ce_reg;
+      engine_ce_reg    <= engine_next_ce;
+      engine_first_reg <= 1'b0;
     end
   end
 
-  assign alloc_valid = engine_emit ? {engine_master_reg, !engine_master_reg} : 2'b00;
+  assign alloc_valid = (engine_emit && engine_mrd) ? {engine_master_reg, !engine_master_reg} :
+      2'b00;
   assign alloc_port = engine_port_reg;
-  assign slot_push = engine_emit ? engine_port_reg : {NUM_PORTS{1'b0}};
-  assign slot_value = engine_slot;
   assign ar_push = alloc_valid;
   assign ar_entry = {
     engine_slot,
     engine_page_reg,
-    engine_cs_line_reg[5:0],
+    engine_cs_line[5:0],
     6'b000000,
     1'b0,
-    engine_last_line - engine_cs_line_reg,
+    engine_last_line - engine_cs_line,
     engine_rid_reg
   };
+
+  // Entry of the engine's port
+  reg [ENTRY_W-1:0] engine_tail;
+
+  integer tail_port;
+  always @(*) begin
+    engine_tail = {ENTRY_W{1'b0}};
+    for (tail_port = 0; tail_port < NUM_PORTS; tail_port = tail_port + 1) begin
+      if (engine_port_reg[tail_port]) begin
+        engine_tail = engine_tail | ent_tail[tail_port*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  assign alloc_entry   = engine_tail;
+  assign ent_push      = engine_emit ? engine_port_reg : {NUM_PORTS{1'b0}};
+  assign ent_kind      = engine_kind_reg;
+  assign ent_master    = engine_master_reg;
+  assign ent_slot      = engine_slot;
+  assign ent_start     = engine_cs_reg;
+  assign ent_chunk_end = engine_ce_reg;
+  assign ent_end       = engine_end_reg;
+  assign ent_first     = engine_first_reg;
+  assign ent_lead      = engine_lead_reg;
+  assign ent_trail     = engine_trail_reg;
+  assign ent_mps       = engine_mps_reg;
+  assign ent_rcb       = engine_rcb_reg;
+  assign ent_rid       = engine_rid_reg;
+  assign ent_tag       = engine_tag_reg;
+  assign ent_tc        = engine_tc_reg;
+  assign ent_attr      = engine_attr_reg;
 
   // ==========================================================================
   // AR queues
@@ -544,8 +615,8 @@ module trv_dmar_issue #(
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_idle
       assign idle[port] = !hold_valid_reg[port] &&
           !(engine_valid_reg && engine_port_reg[port]) &&
-          (port_slots_reg[port*2] == 6'd0) && (port_slots_reg[port*2+1] == 6'd0) &&
-          (port_lines_reg[port*2] == 9'd0) && (port_lines_reg[port*2+1] == 9'd0);
+          (port_slots_reg[port*2] == 5'd0) && (port_slots_reg[port*2+1] == 5'd0) &&
+          (port_lines_reg[port*2] == 8'd0) && (port_lines_reg[port*2+1] == 8'd0);
     end
   endgenerate
 

@@ -14,37 +14,43 @@ module trv_dmar_rob #(
     input  wire [`TRV_M_ID_W-1:0] rid,
     input  wire [`TRV_DATA_W-1:0] rdata,
     input  wire [            1:0] rresp,
+    input  wire                   rlast,
     input  wire                   rvalid,
     output wire                   rready,
 
     // Slot allocation at AR issue
-    input  wire                      alloc_valid,
-    input  wire [     NUM_PORTS-1:0] alloc_port,
-    output wire [`TRV_AR_SLOT_W-1:0] alloc_slot,
+    input  wire                        alloc_valid,
+    input  wire [       NUM_PORTS-1:0] alloc_port,
+    input  wire [`TRV_CPL_ENTRY_W-1:0] alloc_entry,
+    output wire [  `TRV_AR_SLOT_W-1:0] alloc_slot,
 
     // Slot status toward the completion formers
-    output wire [`TRV_AR_SLOTS*4-1:0] slot_rcv,
+    output wire [`TRV_AR_SLOTS*9-1:0] slot_bank,
     output wire [  `TRV_AR_SLOTS-1:0] slot_err,
     output wire [`TRV_AR_SLOTS*4-1:0] slot_err_beat,
     output wire [  `TRV_AR_SLOTS-1:0] slot_decerr,
 
-    // Line reads from the completion formers
-    input  wire [               NUM_PORTS-1:0] rd_req,
-    input  wire [            NUM_PORTS*10-1:0] rd_addr,
-    input  wire [               NUM_PORTS-1:0] rd_discard,
-    input  wire [               NUM_PORTS-1:0] rd_free_slot,
-    input  wire [NUM_PORTS*`TRV_AR_SLOT_W-1:0] rd_slot,
-    output wire [               NUM_PORTS-1:0] rd_grant,
+    // Last beat of a slot stored
+    output wire [       NUM_PORTS-1:0] done_port,
+    output wire [`TRV_CPL_ENTRY_W-1:0] done_entry,
 
-    // Line data toward the completion formers
-    output wire                   out_valid,
-    output wire [  NUM_PORTS-1:0] out_port,
-    output wire [`TRV_DATA_W-1:0] out_data,
+    // Line reads from the walkers, one bank request each
+    input  wire [               2*NUM_PORTS-1:0] rd_req,
+    input  wire [NUM_PORTS*`TRV_ROB_TABLE_W-1:0] rd_addr,
+    input  wire [                 NUM_PORTS-1:0] rd_discard,
+    input  wire [                 NUM_PORTS-1:0] rd_free_slot,
+    input  wire [  NUM_PORTS*`TRV_AR_SLOT_W-1:0] rd_slot,
+    output wire [               2*NUM_PORTS-1:0] rd_grant,
 
-    // Arrivals and releases toward the issue counters
-    output wire [NUM_PORTS-1:0] arrive_line,
-    output wire [NUM_PORTS-1:0] free_line,
-    output wire [NUM_PORTS-1:0] free_slot
+    // Line data toward the walkers, per bank
+    output wire [              1:0] out_valid,
+    output wire [  2*NUM_PORTS-1:0] out_port,
+    output wire [2*`TRV_DATA_W-1:0] out_data,
+
+    // Arrivals and releases toward the issue counters, per bank
+    output wire [  NUM_PORTS-1:0] arrive_line,
+    output wire [2*NUM_PORTS-1:0] free_line,
+    output wire [2*NUM_PORTS-1:0] free_slot
 );
 
   // ==========================================================================
@@ -52,10 +58,9 @@ module trv_dmar_rob #(
   // ==========================================================================
   localparam SLOTS = `TRV_AR_SLOTS;
   localparam SLOT_W = `TRV_AR_SLOT_W;
-  localparam LINE_W = `TRV_ROB_LINE_W;
+  localparam ENTRY_W = `TRV_CPL_ENTRY_W;
+  localparam TABLE_W = `TRV_ROB_TABLE_W;
   localparam BEATS = 9;
-  localparam TABLE_DEPTH = SLOTS * BEATS;
-  localparam TABLE_W = 10;
 
   // Slot state
   reg  [      SLOTS-1:0] slot_busy_reg;
@@ -63,7 +68,9 @@ module trv_dmar_rob #(
   reg  [      SLOTS-1:0] err_reg;
   reg  [            3:0] err_beat_reg    [0:SLOTS-1];
   reg  [      SLOTS-1:0] decerr_reg;
+  reg  [      BEATS-1:0] bank_reg        [0:SLOTS-1];
   reg  [  NUM_PORTS-1:0] owner_reg       [0:SLOTS-1];
+  reg  [    ENTRY_W-1:0] entry_reg       [0:SLOTS-1];
 
   // R intake
   reg                    run_reg;
@@ -71,29 +78,20 @@ module trv_dmar_rob #(
   reg  [     SLOT_W-1:0] beat_slot_reg;
   reg  [`TRV_DATA_W-1:0] beat_data_reg;
   reg  [            1:0] beat_resp_reg;
+  reg                    beat_last_reg;
+  reg                    last_bank_reg;
 
-  wire                   line_avail;
-  wire [     LINE_W-1:0] line_head;
+  wire [            1:0] line_avail;
+  wire                   done_valid;
   wire                   beat_store;
   wire [            3:0] beat_index;
+  wire [      BEATS-1:0] beat_banks;
+  wire                   prefer;
+  wire                   bank;
   wire [    TABLE_W-1:0] beat_table_addr;
 
-  // Read pipeline
-  reg                    a_valid_reg;
-  reg                    a_discard_reg;
-  reg                    a_free_reg;
-  reg  [     SLOT_W-1:0] a_slot_reg;
-  reg  [  NUM_PORTS-1:0] a_port_reg;
-  reg                    b_valid_reg;
-  reg  [  NUM_PORTS-1:0] b_port_reg;
-
-  wire [  NUM_PORTS-1:0] grant;
-  wire                   read_any;
-  wire [    TABLE_W-1:0] read_addr;
-  wire                   read_discard;
-  wire                   read_free;
-  wire [     SLOT_W-1:0] read_slot;
-  wire [     LINE_W-1:0] table_line;
+  wire [            1:0] free_slot_valid;
+  wire [   2*SLOT_W-1:0] free_slot_index;
 
   // ==========================================================================
   // Slot allocation
@@ -117,8 +115,11 @@ module trv_dmar_rob #(
     if (!rst_n) begin
       slot_busy_reg <= {SLOTS{1'b0}};
     end else begin
-      if (a_valid_reg && a_free_reg) begin
-        slot_busy_reg[a_slot_reg] <= 1'b0;
+      if (free_slot_valid[0]) begin
+        slot_busy_reg[free_slot_index[0+:SLOT_W]] <= 1'b0;
+      end
+      if (free_slot_valid[1]) begin
+        slot_busy_reg[free_slot_index[SLOT_W+:SLOT_W]] <= 1'b0;
       end
       if (alloc_valid) begin
         slot_busy_reg[alloc_slot] <= 1'b1;
@@ -129,22 +130,32 @@ module trv_dmar_rob #(
   // ==========================================================================
   // R intake
   // ==========================================================================
-  // The beat stage holds when the free list has no line ready. Lines are
+  // The beat stage holds when neither free list has a line ready. Lines are
   // reserved at issue, so this only covers the free list prefetch refill.
-  assign rready = rst_n && run_reg && (!beat_valid_reg || line_avail);
-  assign beat_store = beat_valid_reg && line_avail;
+  assign rready = rst_n && run_reg && (!beat_valid_reg || (line_avail != 2'b00));
+  assign beat_store = beat_valid_reg && (line_avail != 2'b00);
   assign beat_index = rcv_reg[beat_slot_reg];
+  assign beat_banks = bank_reg[beat_slot_reg];
   assign beat_table_addr = {1'b0, beat_slot_reg, 3'b000} + {4'b0000, beat_slot_reg} +
       {6'b000000, beat_index};
+
+  // Beats of a read alternate banks, and a read starts opposite the last
+  // beat stored, which keeps the two free lists level.
+  assign prefer = (beat_index == 4'd0) ? !last_bank_reg : !beat_banks[beat_index-4'd1];
+  assign bank = line_avail[prefer] ? prefer : !prefer;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       run_reg        <= 1'b0;
       beat_valid_reg <= 1'b0;
+      last_bank_reg  <= 1'b0;
     end else begin
       run_reg <= 1'b1;
       if (rready) begin
         beat_valid_reg <= rvalid;
+      end
+      if (beat_store) begin
+        last_bank_reg <= bank;
       end
     end
   end
@@ -154,10 +165,11 @@ module trv_dmar_rob #(
       beat_slot_reg <= rid;
       beat_data_reg <= rdata;
       beat_resp_reg <= rresp;
+      beat_last_reg <= rlast;
     end
   end
 
-  // Arrival counts and the first error of each slot
+  // Arrival counts, banks and the first error of each slot
   integer slot;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -185,18 +197,25 @@ module trv_dmar_rob #(
   end
 
   always @(posedge clk) begin
+    if (beat_store) begin
+      bank_reg[beat_slot_reg][beat_index] <= bank;
+    end
     if (alloc_valid) begin
       owner_reg[alloc_slot] <= alloc_port;
+      entry_reg[alloc_slot] <= alloc_entry;
     end
   end
 
   assign arrive_line = beat_store ? owner_reg[beat_slot_reg] : {NUM_PORTS{1'b0}};
+  assign done_valid  = beat_store && beat_last_reg;
+  assign done_port   = done_valid ? owner_reg[beat_slot_reg] : {NUM_PORTS{1'b0}};
+  assign done_entry  = entry_reg[beat_slot_reg];
 
   genvar status;
   generate
     for (status = 0; status < SLOTS; status = status + 1) begin : g_status
-      assign slot_rcv[status*4+:4]      = rcv_reg[status];
-      assign slot_err_beat[status*4+:4] = err_beat_reg[status];
+      assign slot_bank[status*BEATS+:BEATS] = bank_reg[status];
+      assign slot_err_beat[status*4+:4]     = err_beat_reg[status];
     end
   endgenerate
 
@@ -204,110 +223,35 @@ module trv_dmar_rob #(
   assign slot_decerr = decerr_reg;
 
   // ==========================================================================
-  // Line storage
+  // Banks
   // ==========================================================================
-  trv_dmar_freelist #(
-      .DEPTH (`TRV_ROB_LINES),
-      .ADDR_W(LINE_W)
-  ) u_freelist (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(a_valid_reg),
-      .push_line (table_line),
-      .pop       (beat_store),
-      .head_valid(line_avail),
-      .head_line (line_head)
-  );
-
-  // Line of every beat, indexed by slot * 9 + beat
-  trv_ram_1r1w #(
-      .DEPTH (TABLE_DEPTH),
-      .WIDTH (LINE_W),
-      .ADDR_W(TABLE_W)
-  ) u_table (
-      .clk    (clk),
-      .wr_en  (beat_store),
-      .wr_addr(beat_table_addr),
-      .wr_data(line_head),
-      .rd_en  (read_any),
-      .rd_addr(read_addr),
-      .rd_data(table_line)
-  );
-
-  trv_ram_1r1w #(
-      .DEPTH (`TRV_ROB_LINES),
-      .WIDTH (`TRV_DATA_W),
-      .ADDR_W(LINE_W)
-  ) u_buffer (
-      .clk    (clk),
-      .wr_en  (beat_store),
-      .wr_addr(line_head),
-      .wr_data(beat_data_reg),
-      .rd_en  (a_valid_reg && !a_discard_reg),
-      .rd_addr(table_line),
-      .rd_data(out_data)
-  );
-
-  // ==========================================================================
-  // Read pipeline
-  // ==========================================================================
-  trv_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(rd_req),
-      .advance(1'b1),
-      .grant  (grant)
-  );
-
-  assign rd_grant = grant;
-  assign read_any = (rd_req != {NUM_PORTS{1'b0}});
-
-  // One-hot select of the granted request
-  function [TABLE_W+SLOT_W+1:0] select_read;
-    input [NUM_PORTS-1:0] onehot;
-    input [NUM_PORTS*TABLE_W-1:0] addr;
-    input [NUM_PORTS-1:0] discard;
-    input [NUM_PORTS-1:0] free;
-    input [NUM_PORTS*SLOT_W-1:0] slot_in;
-    integer i;
-    begin
-      select_read = {(TABLE_W + SLOT_W + 2) {1'b0}};
-      for (i = 0; i < NUM_PORTS; i = i + 1) begin
-        if (onehot[i]) begin
-          select_read = select_read | {addr[i*TABLE_W+:TABLE_W], discard[i], free[i],
-                                       slot_in[i*SLOT_W+:SLOT_W]};
-        end
-      end
+  genvar index;
+  generate
+    for (index = 0; index < 2; index = index + 1) begin : g_bank
+      trv_dmar_bank #(
+          .NUM_PORTS(NUM_PORTS)
+      ) u_bank (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .wr_en          (beat_store && (bank == index)),
+          .wr_table_addr  (beat_table_addr),
+          .wr_data        (beat_data_reg),
+          .line_avail     (line_avail[index]),
+          .rd_req         (rd_req[index*NUM_PORTS+:NUM_PORTS]),
+          .rd_addr        (rd_addr),
+          .rd_discard     (rd_discard),
+          .rd_free_slot   (rd_free_slot),
+          .rd_slot        (rd_slot),
+          .rd_grant       (rd_grant[index*NUM_PORTS+:NUM_PORTS]),
+          .out_valid      (out_valid[index]),
+          .out_port       (out_port[index*NUM_PORTS+:NUM_PORTS]),
+          .out_data       (out_data[index*`TRV_DATA_W+:`TRV_DATA_W]),
+          .free_line      (free_line[index*NUM_PORTS+:NUM_PORTS]),
+          .free_slot      (free_slot[index*NUM_PORTS+:NUM_PORTS]),
+          .free_slot_valid(free_slot_valid[index]),
+          .free_slot_index(free_slot_index[index*SLOT_W+:SLOT_W])
+      );
     end
-  endfunction
-
-  assign {read_addr, read_discard, read_free, read_slot} = select_read(
-      grant, rd_addr, rd_discard, rd_free_slot, rd_slot
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a_valid_reg <= 1'b0;
-      b_valid_reg <= 1'b0;
-    end else begin
-      a_valid_reg <= read_any;
-      b_valid_reg <= a_valid_reg && !a_discard_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    a_discard_reg <= read_discard;
-    a_free_reg    <= read_free;
-    a_slot_reg    <= read_slot;
-    a_port_reg    <= grant;
-    b_port_reg    <= a_port_reg;
-  end
-
-  assign out_valid = b_valid_reg;
-  assign out_port  = b_port_reg;
-  assign free_line = a_valid_reg ? a_port_reg : {NUM_PORTS{1'b0}};
-  assign free_slot = (a_valid_reg && a_free_reg) ? a_port_reg : {NUM_PORTS{1'b0}};
+  endgenerate
 
 endmodule

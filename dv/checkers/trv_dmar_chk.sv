@@ -205,34 +205,48 @@ module trv_dmar_chk #(
       a_idle_quiet :
       assert property (@(posedge clk) disable iff (!rst_n) idle[port] |-> !txc_valid[port]);
 
-      // Reservation limits
+      // Share of each master held by the port
       a_port_slots :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (u_issue.port_slots_reg[port*2] <= 6'(SLOTS / 2)) &&
-          (u_issue.port_slots_reg[port*2+1] <= 6'(SLOTS / 2)));
+          (u_issue.port_slots_reg[port*2] <= 5'(`TRV_AR_PORT_SLOTS)) &&
+          (u_issue.port_slots_reg[port*2+1] <= 5'(`TRV_AR_PORT_SLOTS)));
 
       a_port_lines :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (u_issue.port_lines_reg[port*2] <= 9'(`TRV_ROB_LINES / 2)) &&
-          (u_issue.port_lines_reg[port*2+1] <= 9'(`TRV_ROB_LINES / 2)));
+          (u_issue.port_lines_reg[port*2] <= 8'(`TRV_ROB_PORT_LINES)) &&
+          (u_issue.port_lines_reg[port*2+1] <= 8'(`TRV_ROB_PORT_LINES)));
+
+      // Entry ring: reserved at take, written by the engine, released at the head
+      logic [`TRV_CPL_ENTRY_W:0] ring_used;
+      assign ring_used = g_cpl[port].u_cpl.tail_reg - g_cpl[port].u_cpl.head_reg;
+
+      a_ring_reserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (u_issue.port_entries_reg[port] >= ring_used) &&
+          (u_issue.port_entries_reg[port] <= (`TRV_CPL_ENTRY_W + 1)'(`TRV_CPL_ENTRIES)));
+
+      a_ring_push_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_cpl[port].u_cpl.ent_push |->
+          !g_cpl[port].u_cpl.valid_reg[g_cpl[port].u_cpl.tail_index]);
+
+      a_ring_done_known :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (!g_cpl[port].u_cpl.done_valid[0] ||
+           (g_cpl[port].u_cpl.valid_reg[g_cpl[port].u_cpl.done_entry[0+:`TRV_CPL_ENTRY_W]] &&
+            !g_cpl[port].u_cpl.done_reg[g_cpl[port].u_cpl.done_entry[0+:`TRV_CPL_ENTRY_W]])) &&
+          (!g_cpl[port].u_cpl.done_valid[1] ||
+           (g_cpl[port].u_cpl.valid_reg[g_cpl[port].u_cpl.done_entry[`TRV_CPL_ENTRY_W+:`TRV_CPL_ENTRY_W]] &&
+            !g_cpl[port].u_cpl.done_reg[g_cpl[port].u_cpl.done_entry[`TRV_CPL_ENTRY_W+:`TRV_CPL_ENTRY_W]])));
+
+      a_ring_pick_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (g_cpl[port].u_cpl.state_reg == g_cpl[port].u_cpl.ST_IDLE) &&
+          g_cpl[port].u_cpl.pick_valid |->
+          g_cpl[port].u_cpl.valid_reg[g_cpl[port].u_cpl.pick] &&
+          g_cpl[port].u_cpl.done_reg[g_cpl[port].u_cpl.pick]);
 
       // Queues of the completion former
-      a_req_no_overflow :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          g_cpl[port].u_cpl.req_push |-> g_cpl[port].u_cpl.req_ready);
-
-      a_req_no_underflow :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          g_cpl[port].u_cpl.req_pop |-> g_cpl[port].u_cpl.req_valid);
-
-      a_slot_no_overflow :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          g_cpl[port].u_cpl.slot_push |-> g_cpl[port].u_cpl.slot_ready_unused);
-
-      a_slot_no_underflow :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          g_cpl[port].u_cpl.slot_pop |-> g_cpl[port].u_cpl.slot_valid);
-
       a_hdr_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n)
           g_cpl[port].u_cpl.hdr_push |-> g_cpl[port].u_cpl.hdr_in_ready);
@@ -243,24 +257,34 @@ module trv_dmar_chk #(
 
       a_run_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (g_cpl[port].u_cpl.run_push & ~g_cpl[port].u_cpl.run_in_ready) == 2'b00);
+          g_cpl[port].u_cpl.run_push |-> g_cpl[port].u_cpl.run_in_ready);
 
       a_line_buffer_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (g_cpl[port].u_cpl.g_walk[0].u_walk.line_count_reg <= 3'd4) &&
-          (g_cpl[port].u_cpl.g_walk[1].u_walk.line_count_reg <= 3'd4));
+          g_cpl[port].u_cpl.u_walk.line_count_reg <= 3'd4);
 
       a_line_pop_available :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ({1'b0, g_cpl[port].u_cpl.g_walk[0].u_walk.line_pop} <=
-           g_cpl[port].u_cpl.g_walk[0].u_walk.line_count_reg) &&
-          ({1'b0, g_cpl[port].u_cpl.g_walk[1].u_walk.line_pop} <=
-           g_cpl[port].u_cpl.g_walk[1].u_walk.line_count_reg));
+          {1'b0, g_cpl[port].u_cpl.u_walk.line_pop} <= g_cpl[port].u_cpl.u_walk.line_count_reg);
 
       a_line_claim_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (g_cpl[port].u_cpl.g_walk[0].u_walk.claim_reg <= 3'd4) &&
-          (g_cpl[port].u_cpl.g_walk[1].u_walk.claim_reg <= 3'd4));
+          g_cpl[port].u_cpl.u_walk.claim_reg <= 3'd4);
+
+      // One walker per port: one bank request and at most one grant and one
+      // line return a cycle, each grant answering its own request
+      a_walker_one_request :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $onehot0(g_cpl[port].u_cpl.rd_req));
+
+      a_walker_one_grant :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $onehot0(g_cpl[port].u_cpl.rd_grant) &&
+          ((g_cpl[port].u_cpl.rd_grant & ~g_cpl[port].u_cpl.rd_req) == 4'd0));
+
+      a_walker_one_line :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $onehot0(g_cpl[port].u_cpl.line_valid));
     end
   endgenerate
 
@@ -351,6 +375,10 @@ module trv_dmar_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           u_issue.free_slots_reg[master] <= 7'(SLOTS));
 
+      a_lines_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.free_lines_reg[master] <= 10'(`TRV_ROB_LINES));
+
       a_ar_queue_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n)
           u_issue.ar_push[master] |-> u_issue.ar_push_ready[master]);
@@ -360,37 +388,177 @@ module trv_dmar_chk #(
   // ==========================================================================
   // Reorder buffers
   // ==========================================================================
-  a_rob0_line_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob0.beat_store |-> u_rob0.u_freelist.head_valid);
+  // Banks gathered by index, master * 2 + bank
+  localparam BANK_W = `TRV_ROB_BANK_LINE_W;
 
-  a_rob1_line_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob1.beat_store |-> u_rob1.u_freelist.head_valid);
+  logic [3:0]                         bank_wr;
+  logic [3:0][           BANK_W-1:0] bank_wr_line;
+  logic [3:0][         2*BANK_W-1:0] bank_wr_copy;
+  logic [3:0]                         bank_avail;
+  logic [3:0]                         bank_free;
+  logic [3:0][           BANK_W-1:0] bank_free_line;
+  logic [3:0][        NUM_PORTS-1:0] bank_req;
+  logic [3:0][        NUM_PORTS-1:0] bank_grant;
+  logic [3:0]                         bank_slot_free;
+  logic [3:0][`TRV_AR_SLOT_W-1:0] bank_slot_index;
+  logic [3:0][                  8:0] bank_listed;
+  logic [1:0]                         beat_store;
+  logic [1:0][                  3:0] beat_index;
+  logic [1:0]                         alloc_valid;
+  logic [1:0][`TRV_AR_SLOT_W-1:0] alloc_slot;
+  logic [1:0][SLOTS-1:0]             slot_busy;
 
-  a_rob0_free_list_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob0.u_freelist.stored_reg <= 10'(`TRV_ROB_LINES));
+  assign bank_wr[0]         = u_rob0.g_bank[0].u_bank.wr_en;
+  assign bank_wr_line[0]    = u_rob0.g_bank[0].u_bank.head_line;
+  assign bank_wr_copy[0]    = u_rob0.g_bank[0].u_bank.head_copy;
+  assign bank_avail[0]      = u_rob0.g_bank[0].u_bank.line_avail;
+  assign bank_free[0]       = u_rob0.g_bank[0].u_bank.a_valid_reg;
+  assign bank_free_line[0]  = u_rob0.g_bank[0].u_bank.table_line;
+  assign bank_req[0]        = u_rob0.g_bank[0].u_bank.rd_req;
+  assign bank_grant[0]      = u_rob0.g_bank[0].u_bank.rd_grant;
+  assign bank_slot_free[0]  = u_rob0.g_bank[0].u_bank.free_slot_valid;
+  assign bank_slot_index[0] = u_rob0.g_bank[0].u_bank.free_slot_index;
+  assign bank_listed[0]     = 9'(`TRV_ROB_BANK_LINES) - u_rob0.g_bank[0].u_bank.u_freelist.fresh_reg +
+      u_rob0.g_bank[0].u_bank.u_freelist.stored_reg + 9'(u_rob0.g_bank[0].u_bank.u_freelist.inflight_reg) +
+      9'(u_rob0.g_bank[0].u_bank.u_freelist.prefetch_count_reg);
 
-  a_rob1_free_list_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob1.u_freelist.stored_reg <= 10'(`TRV_ROB_LINES));
+  assign bank_wr[1]         = u_rob0.g_bank[1].u_bank.wr_en;
+  assign bank_wr_line[1]    = u_rob0.g_bank[1].u_bank.head_line;
+  assign bank_wr_copy[1]    = u_rob0.g_bank[1].u_bank.head_copy;
+  assign bank_avail[1]      = u_rob0.g_bank[1].u_bank.line_avail;
+  assign bank_free[1]       = u_rob0.g_bank[1].u_bank.a_valid_reg;
+  assign bank_free_line[1]  = u_rob0.g_bank[1].u_bank.table_line;
+  assign bank_req[1]        = u_rob0.g_bank[1].u_bank.rd_req;
+  assign bank_grant[1]      = u_rob0.g_bank[1].u_bank.rd_grant;
+  assign bank_slot_free[1]  = u_rob0.g_bank[1].u_bank.free_slot_valid;
+  assign bank_slot_index[1] = u_rob0.g_bank[1].u_bank.free_slot_index;
+  assign bank_listed[1]     = 9'(`TRV_ROB_BANK_LINES) - u_rob0.g_bank[1].u_bank.u_freelist.fresh_reg +
+      u_rob0.g_bank[1].u_bank.u_freelist.stored_reg + 9'(u_rob0.g_bank[1].u_bank.u_freelist.inflight_reg) +
+      9'(u_rob0.g_bank[1].u_bank.u_freelist.prefetch_count_reg);
 
-  a_rob0_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob0.alloc_valid |-> !u_rob0.slot_busy_reg[u_rob0.alloc_slot]);
+  assign bank_wr[2]         = u_rob1.g_bank[0].u_bank.wr_en;
+  assign bank_wr_line[2]    = u_rob1.g_bank[0].u_bank.head_line;
+  assign bank_wr_copy[2]    = u_rob1.g_bank[0].u_bank.head_copy;
+  assign bank_avail[2]      = u_rob1.g_bank[0].u_bank.line_avail;
+  assign bank_free[2]       = u_rob1.g_bank[0].u_bank.a_valid_reg;
+  assign bank_free_line[2]  = u_rob1.g_bank[0].u_bank.table_line;
+  assign bank_req[2]        = u_rob1.g_bank[0].u_bank.rd_req;
+  assign bank_grant[2]      = u_rob1.g_bank[0].u_bank.rd_grant;
+  assign bank_slot_free[2]  = u_rob1.g_bank[0].u_bank.free_slot_valid;
+  assign bank_slot_index[2] = u_rob1.g_bank[0].u_bank.free_slot_index;
+  assign bank_listed[2]     = 9'(`TRV_ROB_BANK_LINES) - u_rob1.g_bank[0].u_bank.u_freelist.fresh_reg +
+      u_rob1.g_bank[0].u_bank.u_freelist.stored_reg + 9'(u_rob1.g_bank[0].u_bank.u_freelist.inflight_reg) +
+      9'(u_rob1.g_bank[0].u_bank.u_freelist.prefetch_count_reg);
 
-  a_rob1_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob1.alloc_valid |-> !u_rob1.slot_busy_reg[u_rob1.alloc_slot]);
+  assign bank_wr[3]         = u_rob1.g_bank[1].u_bank.wr_en;
+  assign bank_wr_line[3]    = u_rob1.g_bank[1].u_bank.head_line;
+  assign bank_wr_copy[3]    = u_rob1.g_bank[1].u_bank.head_copy;
+  assign bank_avail[3]      = u_rob1.g_bank[1].u_bank.line_avail;
+  assign bank_free[3]       = u_rob1.g_bank[1].u_bank.a_valid_reg;
+  assign bank_free_line[3]  = u_rob1.g_bank[1].u_bank.table_line;
+  assign bank_req[3]        = u_rob1.g_bank[1].u_bank.rd_req;
+  assign bank_grant[3]      = u_rob1.g_bank[1].u_bank.rd_grant;
+  assign bank_slot_free[3]  = u_rob1.g_bank[1].u_bank.free_slot_valid;
+  assign bank_slot_index[3] = u_rob1.g_bank[1].u_bank.free_slot_index;
+  assign bank_listed[3]     = 9'(`TRV_ROB_BANK_LINES) - u_rob1.g_bank[1].u_bank.u_freelist.fresh_reg +
+      u_rob1.g_bank[1].u_bank.u_freelist.stored_reg + 9'(u_rob1.g_bank[1].u_bank.u_freelist.inflight_reg) +
+      9'(u_rob1.g_bank[1].u_bank.u_freelist.prefetch_count_reg);
 
-  a_rob0_beat_in_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob0.beat_store |-> (u_rob0.beat_index < 4'd9));
+  assign beat_store  = {u_rob1.beat_store, u_rob0.beat_store};
+  assign beat_index  = {u_rob1.beat_index, u_rob0.beat_index};
+  assign alloc_valid = {u_rob1.alloc_valid, u_rob0.alloc_valid};
+  assign alloc_slot  = {u_rob1.alloc_slot, u_rob0.alloc_slot};
+  assign slot_busy   = {u_rob1.slot_busy_reg, u_rob0.slot_busy_reg};
 
-  a_rob1_beat_in_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob1.beat_store |-> (u_rob1.beat_index < 4'd9));
+  genvar bank;
+  generate
+    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
+      // A bank read port serves at most one walker a cycle, one that asked
+      a_bank_one_grant :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $onehot0(bank_grant[bank]) && ((bank_grant[bank] & ~bank_req[bank]) == '0) &&
+          ((bank_req[bank] == '0) || (bank_grant[bank] != '0)));
+
+      a_bank_write_ready :
+      assert property (@(posedge clk) disable iff (!rst_n) bank_wr[bank] |-> bank_avail[bank]);
+
+      // Both address copies of the buffer rows follow the head line
+      a_bank_copies :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (bank_wr_copy[bank][0+:BANK_W] == bank_wr_line[bank]) &&
+          (bank_wr_copy[bank][BANK_W+:BANK_W] == bank_wr_line[bank]));
+
+      a_bank_list_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_listed[bank] <= 9'(`TRV_ROB_BANK_LINES));
+    end
+  endgenerate
+
+  genvar rob;
+  generate
+    for (rob = 0; rob < 2; rob = rob + 1) begin : g_rob
+      logic [1:0][`TRV_ROB_BANK_LINES-1:0] held_reg;
+      logic [9:0] held_count;
+
+      // Lines holding data, set when a beat is written and cleared when the
+      // line returns to its bank's free list
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          held_reg <= '0;
+        end else begin
+          for (int b = 0; b < 2; b++) begin
+            if (bank_free[rob*2+b]) held_reg[b][bank_free_line[rob*2+b]] <= 1'b0;
+            if (bank_wr[rob*2+b]) held_reg[b][bank_wr_line[rob*2+b]] <= 1'b1;
+          end
+        end
+      end
+
+      assign held_count = 10'($countones(held_reg));
+
+      // No line is handed out twice or returned when it holds nothing
+      a_line_not_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (!bank_wr[rob*2] || !held_reg[0][bank_wr_line[rob*2]]) &&
+          (!bank_wr[rob*2+1] || !held_reg[1][bank_wr_line[rob*2+1]]));
+
+      a_line_free_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (!bank_free[rob*2] || held_reg[0][bank_free_line[rob*2]]) &&
+          (!bank_free[rob*2+1] || held_reg[1][bank_free_line[rob*2+1]]));
+
+      // No line is lost: every line is either listed free or holds data, and
+      // lines holding data are among those reserved at issue
+      a_lines_accounted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (10'(bank_listed[rob*2]) + 10'(bank_listed[rob*2+1]) + held_count) ==
+          10'(`TRV_ROB_LINES));
+
+      a_lines_reserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          held_count <= 10'(`TRV_ROB_LINES) - u_issue.free_lines_reg[rob]);
+
+      a_one_bank_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(bank_wr[rob*2] && bank_wr[rob*2+1]) &&
+          ((bank_wr[rob*2] || bank_wr[rob*2+1]) == beat_store[rob]));
+
+      a_alloc_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_valid[rob] |-> !slot_busy[rob][alloc_slot[rob]]);
+
+      // A slot is returned once, by one bank, and only while busy
+      a_slot_free_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (!bank_slot_free[rob*2] || slot_busy[rob][bank_slot_index[rob*2]]) &&
+          (!bank_slot_free[rob*2+1] || slot_busy[rob][bank_slot_index[rob*2+1]]) &&
+          !(bank_slot_free[rob*2] && bank_slot_free[rob*2+1] &&
+            (bank_slot_index[rob*2] == bank_slot_index[rob*2+1])));
+
+      a_beat_in_burst :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          beat_store[rob] |-> (beat_index[rob] < 4'd9));
+    end
+  endgenerate
 
   // ==========================================================================
   // Read rate counters
@@ -467,22 +635,22 @@ module trv_dmar_chk #(
               longint'(u_issue.port_lines_reg[stat_port*2+1]);
           parked_sum <= parked_sum + longint'(u_issue.parked_reg[stat_port]);
           if (u_issue.hold_ready_reg[stat_port]) begin
-            if (int'(u_issue.port_slots_reg[stat_port*2+master]) + chunks > SLOTS / 2)
+            if (int'(u_issue.port_slots_reg[stat_port*2+master]) + chunks > `TRV_AR_PORT_SLOTS)
               at_slot_cap <= at_slot_cap + 1;
-            if (int'(u_issue.port_lines_reg[stat_port*2+master]) + lines > `TRV_ROB_LINES / 2)
+            if (int'(u_issue.port_lines_reg[stat_port*2+master]) + lines > `TRV_ROB_PORT_LINES)
               at_line_cap <= at_line_cap + 1;
             if (u_issue.backed_up[stat_port] &&
-                (u_issue.parked_reg[stat_port] >= 10'(u_issue.PARK_LIMIT)))
+                (u_issue.parked_reg[stat_port] >= 9'(u_issue.PARK_LIMIT)))
               at_park_cap <= at_park_cap + 1;
             if (!u_issue.engine_free) engine_wait <= engine_wait + 1;
             if (int'(u_issue.free_slots_reg[master]) < chunks) pool_slot <= pool_slot + 1;
             if (int'(u_issue.free_lines_reg[master]) < lines) pool_line <= pool_line + 1;
-            if (!u_issue.req_ready[stat_port]) queue_full <= queue_full + 1;
+            if (int'(u_issue.port_entries_reg[stat_port]) + chunks > `TRV_CPL_ENTRIES)
+              queue_full <= queue_full + 1;
           end
           if (u_issue.eligible_reg[stat_port] && !(u_issue.take && u_issue.grant[stat_port]))
             issue_wait <= issue_wait + 1;
-          if ((u_rob0.rd_req[stat_port] && !u_rob0.rd_grant[stat_port]) ||
-              (u_rob1.rd_req[stat_port] && !u_rob1.rd_grant[stat_port]))
+          if ((g_cpl[stat_port].u_cpl.rd_req & ~g_cpl[stat_port].u_cpl.rd_grant) != 4'd0)
             rob_wait <= rob_wait + 1;
           if (g_cpl[stat_port].u_cpl.state_reg == g_cpl[stat_port].u_cpl.ST_LAUNCH && !g_cpl[stat_port].u_cpl.launch_data &&
               !g_cpl[stat_port].u_cpl.launch_error && !g_cpl[stat_port].u_cpl.launch_discard)
@@ -548,10 +716,12 @@ module trv_dmar_chk #(
       logic [NUM_PORTS-1:0] rob_request;
 
       // Slot hold from AR to first R beat, last R beat and slot return
-      assign free_valid = (stat_master == 0) ? (u_rob0.a_valid_reg && u_rob0.a_free_reg) :
-          (u_rob1.a_valid_reg && u_rob1.a_free_reg);
-      assign free_slot = (stat_master == 0) ? u_rob0.a_slot_reg : u_rob1.a_slot_reg;
-      assign rob_request = (stat_master == 0) ? u_rob0.rd_req : u_rob1.rd_req;
+      // Slot returns are counted from bank 0, and from bank 1 when bank 0
+      // returns none in the same cycle
+      assign free_valid = bank_slot_free[stat_master*2] || bank_slot_free[stat_master*2+1];
+      assign free_slot = bank_slot_free[stat_master*2] ? bank_slot_index[stat_master*2] :
+          bank_slot_index[stat_master*2+1];
+      assign rob_request = bank_req[stat_master*2] | bank_req[stat_master*2+1];
 
       always_ff @(posedge clk) begin
         if (ar_valid[stat_master] && ar_ready[stat_master]) begin
