@@ -71,6 +71,7 @@ module trv_dmar_cpl #(
   localparam SLOT_W = `TRV_AR_SLOT_W;
   localparam ENTRIES = `TRV_CPL_ENTRIES;
   localparam ENTRY_W = `TRV_CPL_ENTRY_W;
+  localparam [ENTRY_W:0] RING_SIZE = `TRV_CPL_ENTRIES;
   localparam TABLE_W = `TRV_ROB_TABLE_W;
   localparam BEATS = 9;
 
@@ -109,6 +110,13 @@ module trv_dmar_cpl #(
   reg  [    ENTRIES-1:0] valid_reg;
   reg  [    ENTRIES-1:0] done_reg;
   reg  [    ENTRIES-1:0] killed_reg;
+  reg  [    ENTRIES-1:0] follow_reg;
+  reg                    pick_valid_reg;
+  reg  [    ENTRY_W-1:0] pick_reg;
+  wire [    ENTRIES-1:0] ready;
+  wire [    ENTRIES-1:0] candidate;
+  wire [    ENTRIES-1:0] rotated;
+  wire [    ENTRY_W-1:0] offset;
   wire [      ENT_W-1:0] ent_data;
   wire [      ENT_W-1:0] ent_read;
   wire [    ENTRY_W-1:0] head_index;
@@ -232,9 +240,50 @@ module trv_dmar_cpl #(
   assign head_move = (head_reg != tail_reg) && !valid_reg[head_index];
   assign ent_release = head_move;
 
-  // Completions leave in request order, so only the head entry is taken
-  assign pick = head_index;
-  assign pick_valid = valid_reg[head_index] && done_reg[head_index];
+  // An entry is ready when its data is complete and, for a later AR of a
+  // request, the AR before it has been planned. That AR is the entry just
+  // below, because the entries of a request are written back to back. At
+  // the head the entry below may already hold a new request.
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_ready
+      assign ready[entry] = valid_reg[entry] && done_reg[entry] &&
+          (!follow_reg[entry] || !valid_reg[(entry+ENTRIES-1)%ENTRIES] || (head_index == entry));
+    end
+  endgenerate
+
+  // Oldest ready entry, counted from the head. The entry being planned is
+  // left out, because it is still valid in the cycle its last completion
+  // launches.
+  function [ENTRY_W-1:0] lowest_set;
+    input [ENTRIES-1:0] vector;
+    integer i;
+    begin
+      lowest_set = {ENTRY_W{1'b0}};
+      for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+        if (vector[i]) begin
+          lowest_set = i[ENTRY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  assign candidate = ready & ~((state_reg != ST_IDLE) ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << cur_reg) :
+      {ENTRIES{1'b0}});
+  assign rotated = (candidate >> head_index) | (candidate << (RING_SIZE - {1'b0, head_index}));
+  assign offset = lowest_set(rotated);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+    end else begin
+      pick_valid_reg <= (candidate != {ENTRIES{1'b0}}) && !((state_reg == ST_IDLE) && pick_valid_reg);
+    end
+    pick_reg <= head_index + offset;
+  end
+
+  assign pick = pick_reg;
+  assign pick_valid = pick_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -243,6 +292,7 @@ module trv_dmar_cpl #(
       valid_reg  <= {ENTRIES{1'b0}};
       done_reg   <= {ENTRIES{1'b0}};
       killed_reg <= {ENTRIES{1'b0}};
+      follow_reg <= {ENTRIES{1'b0}};
     end else begin
       if (head_move) begin
         head_reg <= head_reg + 1'b1;
@@ -264,6 +314,7 @@ module trv_dmar_cpl #(
         valid_reg[tail_index]  <= 1'b1;
         done_reg[tail_index]   <= (ent_kind != KIND_MRD);
         killed_reg[tail_index] <= 1'b0;
+        follow_reg[tail_index] <= !ent_first;
       end
     end
   end

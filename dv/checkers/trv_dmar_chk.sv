@@ -239,12 +239,43 @@ module trv_dmar_chk #(
            (g_cpl[port].u_cpl.valid_reg[g_cpl[port].u_cpl.done_entry[`TRV_CPL_ENTRY_W+:`TRV_CPL_ENTRY_W]] &&
             !g_cpl[port].u_cpl.done_reg[g_cpl[port].u_cpl.done_entry[`TRV_CPL_ENTRY_W+:`TRV_CPL_ENTRY_W]])));
 
-      a_ring_pick_ready :
+      // Data order: the entry taken was ready one cycle earlier, when the
+      // pick was formed, and no ready entry was older
+      logic [`TRV_CPL_ENTRIES-1:0] candidate_prev_reg;
+      logic [`TRV_CPL_ENTRY_W-1:0] head_prev_reg;
+      logic                        older_ready;
+      logic                        taking;
+
+      always_ff @(posedge clk) begin
+        candidate_prev_reg <= g_cpl[port].u_cpl.candidate;
+        head_prev_reg      <= g_cpl[port].u_cpl.head_index;
+      end
+
+      always_comb begin
+        older_ready = 1'b0;
+        for (int i = 0; i < `TRV_CPL_ENTRIES; i++) begin
+          if (`TRV_CPL_ENTRY_W'(int'(head_prev_reg) + i) == g_cpl[port].u_cpl.pick) break;
+          if (candidate_prev_reg[`TRV_CPL_ENTRY_W'(int'(head_prev_reg) + i)]) older_ready = 1'b1;
+        end
+      end
+
+      assign taking = (g_cpl[port].u_cpl.state_reg == g_cpl[port].u_cpl.ST_IDLE) &&
+          g_cpl[port].u_cpl.pick_valid;
+
+      a_pick_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (g_cpl[port].u_cpl.state_reg == g_cpl[port].u_cpl.ST_IDLE) &&
-          g_cpl[port].u_cpl.pick_valid |->
-          g_cpl[port].u_cpl.valid_reg[g_cpl[port].u_cpl.pick] &&
-          g_cpl[port].u_cpl.done_reg[g_cpl[port].u_cpl.pick]);
+          taking |-> candidate_prev_reg[g_cpl[port].u_cpl.pick] &&
+          g_cpl[port].u_cpl.ready[g_cpl[port].u_cpl.pick]);
+
+      a_pick_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n) taking |-> !older_ready);
+
+      // The later ARs of a request are planned in address order
+      a_pick_follows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          taking && g_cpl[port].u_cpl.follow_reg[g_cpl[port].u_cpl.pick] &&
+          (g_cpl[port].u_cpl.pick != g_cpl[port].u_cpl.head_index) |->
+          !g_cpl[port].u_cpl.valid_reg[g_cpl[port].u_cpl.pick-1'b1]);
 
       // Queues of the completion former
       a_hdr_no_overflow :
