@@ -224,9 +224,9 @@ outstanding (128). Like the epoch ring, it can be set smaller with a
 
 trv_dmar takes released reads from ``np``, issues AR per master (ARID is the
 slot number), stores R data in the master's reorder buffer and forms
-completions for each port in request order on ``txc`` (header and payload as
-one TLP stream per port, ``txc_ro`` on the sop beat). The Completer ID is the
-port's own ID. Completions toward a port that is not running are dropped.
+completions for each port on ``txc`` (header and payload as one TLP stream per
+port, ``txc_ro`` on the sop beat). The Completer ID is the port's own ID.
+Completions toward a port that is not running are dropped.
 
 The unit is built from the modules in the following table.
 
@@ -235,89 +235,139 @@ Module            Instances            Job
 ================= ==================== ==============================================
 trv_dmar_issue    one                  Descriptor hold per port, reservations, issue
                                        arbiter, AR engine and AR queues
-trv_dmar_rob      per master           Slots, R intake, line table, reorder buffer and
-                                       its read arbiter
-trv_dmar_freelist per master           Free list of the 512 reorder lines
-trv_dmar_cpl      per port             Request and slot queues, completion planner
-trv_dmar_walk     per port and master  Line reads of planned completions, four-line
+trv_dmar_rob      per master           Slots, R intake, bank choice, slot status
+trv_dmar_bank     per master and bank  Line table, 256-line buffer, free list and
+                                       read arbiter of one bank
+trv_dmar_freelist per bank             Free list of the 256 lines of a bank
+trv_dmar_cpl      per port             Entry ring, completion planner
+trv_dmar_walk     per port             Line reads of planned completions, four-line
                                        buffer
 trv_dmar_fmt      per port             Header queue and beat formatter
 ================= ==================== ==============================================
 
-A read is taken by the round-robin issue arbiter only when its master has
-free slots for every AR of the read and free lines for every 64-byte block it
-touches, and when the port stays within 32 slots and 256 lines of that
-master. The AR engine then emits one AR per cycle, each of at most 512 bytes,
-and every AR takes the lowest free slot. Lines are popped from the free list
-as R beats arrive and are recorded in a line table indexed by slot and beat.
-A line returns to the free list when its data is read for a completion, and
-a slot returns at the read of its last line, so both return as the data
-leaves for the transmit queue. The read port of the reorder buffer is shared
-by the walkers of its master, one per port, and granted round-robin, one line
-per cycle.
+4.5.1 Issue and reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The planner of a port takes its requests and their slots in issue order, so
-the completions of a port follow its request order whichever master holds the
-data. It computes each completion (MPS and RCB split, length, byte count,
-lower address) one cycle ahead and launches it when every line of it has
-arrived. The wait for the last line is needed because an RRESP error must be
-known before the header leaves. A launch pushes the header into the
-formatter's four-entry queue and the line run into the walker of the master,
-which holds two runs, so the next completions are planned and launched while
-the current one streams. An RRESP error launches a CA or UR header for the
-remaining bytes instead, and the rest of the request is read and discarded.
-UR completions and zero-length reads are answered by the planner directly,
-without a slot.
+A read is taken by the issue arbiter only when its master has free slots for
+every AR of the read and free lines for every 64-byte block it touches, when
+the port stays within 18 slots and 144 lines of that master, and when the
+port's entry ring has room for one entry per AR. The AR engine then emits one
+AR per cycle, each of at most 512 bytes, and every AR takes the lowest free
+slot. A request without data (UR or a zero-length read) also passes the
+engine, which writes one entry for it and no AR, so the entries of a request
+are always adjacent in the ring.
 
-A port whose completion stream is held by the transmit queue, and which has
-128 or more lines arrived and not yet read, issues no new read. The held
-state (``backed_up``) is set when ``txc_valid`` is high and ``txc_ready`` low,
-and cleared when the planner waits for data or the port has nothing left to
-send. A slow port therefore stops taking slots and lines, while a port whose
-lines wait only for an earlier read of its own keeps issuing.
+The reservation counters of each master are listed in the following table.
+Every count is reserved at issue and returned as the data leaves for the
+transmit queue, up to two lines and two slots per master in one cycle (one of
+each per bank).
 
-The read rate was limited by an earlier form of this rule, which stopped a
-port at 64 parked lines whatever the reason. Lines parked behind a late
-earlier read (the memory model spreads latency over 60 cycles) stopped issue,
-and each stop came back as a gap in the port's completions one memory latency
-later. Counts from the checker (``+DMAR_STATS``) over the 512-byte phase of
-``ib_read`` on seed 1 are given in the following table, per port, in cycles out
-of about 6,000 busy cycles.
+=================== ========= ===== ============================================
+Counter             Instances Limit Returned
+=================== ========= ===== ============================================
+Free slots          one       64    At the read of the last line of an AR
+Free lines          one       512   At the read of each line
+Port slots          per port  18    At the read of the last line of an AR of the
+                                    port
+Port lines          per port  144   At the read of each line of the port
+=================== ========= ===== ============================================
 
-============================================ ====== ====== ====== ======
-Count (earlier rule)                         Port 0 Port 1 Port 2 Port 3
-============================================ ====== ====== ====== ======
-Issue stopped by the park limit              684    806    1031   970
-Issue waiting for a free slot of the master  1478   1487   1479   1453
-Completion stream held by the transmit queue 254    63     103    277
-Completion rate, percent of link rate        97.5   90.8   70.0   84.4
-============================================ ====== ====== ====== ======
+The port limits keep a port whose drive has stopped taking completions to 18
+slots and 144 lines of each master, so the other three ports keep 46 slots and
+368 lines of each master.
 
-The completion stream was rarely held by the link, so the parked lines were
-lines waiting behind a late read. With the present rule the park limit did
-not act in any run of the 512-byte phase. The rates on seed 1 with all four
-ports reading at once are given in the following table. The first row is
-``ib_read`` itself (MPS 256, 512, 512, 256 and RCB 64, 128, 64, 128 on ports
-0 to 3). The other rows repeat its 512-byte phase with the settings shown and
-without the golden-image reads that open the test. Unaligned reads start 36
-bytes into a 64-byte block and touch nine blocks. On seeds 1 to 6 the
-``ib_read`` figures of ports 1 and 2 range from 89.3 to 95.7 %.
+The arbiter is round-robin per read within two groups. Ports whose completion
+stream is held by the transmit queue (``backed_up``) are served only when no
+other port is eligible, because they already have data waiting for their link.
+A port at MPS 512 asks for more reads per cycle than a port with smaller
+completions. A plain round-robin, fair per read, let ports held by their
+links take equal shares of the line pool and left the MPS 512 port of
+``ib_read_rate_unaligned_1`` at 79.0 % (seed 1, completions still in request
+order).
 
-=============================== ========= ====== ====== ====== ======
-Settings                        Reads     Port 0 Port 1 Port 2 Port 3
-=============================== ========= ====== ====== ====== ======
-``ib_read``                     aligned   99.9   94.5   94.1   99.9
-``ib_read`` settings            aligned   99.9   89.7   87.7   99.9
-``ib_read`` settings            unaligned 90.5   83.3   82.7   90.6
-MPS 128, RCB 128                aligned   99.9   99.9   99.9   99.9
-MPS 128, RCB 128                unaligned 99.9   99.9   99.4   99.9
-MPS 256, RCB 64                 aligned   99.9   99.8   99.9   98.7
-MPS 256, RCB 64                 unaligned 75.4   77.6   77.0   75.3
-MPS 512, RCB 64                 aligned   89.0   87.1   89.5   90.8
-MPS 512, RCB 64                 unaligned 81.2   80.8   81.4   81.3
-MPS 512, RCB 128                aligned   91.3   91.6   94.4   93.6
-MPS 512, RCB 128                unaligned 81.6   82.1   83.6   84.1
-=============================== ========= ====== ====== ====== ======
+A port that is held by its link and has 128 or more lines arrived and not yet
+read issues no new read (``backed_up`` and the park limit). The held state is set when ``txc_valid`` is high and
+``txc_ready`` low, and cleared when the port's planner has no ready entry or
+its formatter runs dry. The port limits bound a stopped port, and this hold
+stops a slow port earlier, while a port whose data only waits for memory keeps
+issuing. Holding at a lower count opens a gap in the port's completions one
+memory latency later. A limit of 32 lines, tried with completions in request
+order, failed all six tests of the read sweep and ``ib_read`` on seed 1.
+
+4.5.2 Reorder buffer banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reorder buffer of each master is two banks of 256 lines of 64 bytes. Each
+bank has its own buffer RAM, its own line table (slot x 9 + beat to line, 576
+words of 8 bits) and its own free list, so a line is a bank number and an
+8-bit index. The free list hands out lines never used since reset from a
+counter and returned lines from a RAM through a three-entry prefetch queue.
+Its head is registered from the next state of the counter and the queue, and
+one copy of the head per macro row (two rows of 128 lines) drives the write
+address of that row, which keeps the fresh compare and the fanout of 16
+macros off the write path.
+
+R beats are taken one a cycle and written to one bank. The first beat of an
+AR goes to the bank opposite the last beat stored on the master, and every
+later beat to the bank opposite the previous beat of its AR. When the chosen
+bank has no line ready the beat goes to the other bank. Lines are reserved
+at issue, so one of the two banks always has a line, and the pool still holds
+64 aligned or 56 unaligned reads. The bank of every beat is kept per slot
+(9 bits) and passed to the walker with each run.
+
+A slot reports ``done`` with its port and entry when its last beat (RLAST) is
+stored. Its error status (first error beat, SLVERR or DECERR) is kept per slot
+and read by the planner.
+
+4.5.3 Line reads
+~~~~~~~~~~~~~~~~
+
+Each port has one walker, which reads the lines of the runs that its planner
+launches, in launch order, into a four-line buffer. Each cycle the walker
+requests exactly one bank of one master, the bank of its next line. Each bank
+grants one of the four walkers round-robin, so up to two walkers of a master
+are granted a cycle, one a bank, and a walker that keeps requesting is
+granted within four cycles. A grant reads the line table in the next cycle and
+the buffer in the cycle after, and the line is written into the walker's
+buffer one cycle later. Beats of one AR alternate banks, so two walkers that
+collide on one bank ask for opposite banks from the next cycle on. The line
+returns to its bank's free list at the table read, and the slot returns at
+the table read of its last line. A discarded run (after an RRESP error) reads
+the table only.
+
+4.5.4 Completion order
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each port keeps a ring of 64 entries in issue order, one per AR or per
+request without data. The request fields sit in a RAM, and the ring keeps
+four flags per entry in flops: valid, done, follows (a later AR of a request)
+and killed (a later AR of a request ended by an RRESP error). An entry is
+ready when it is valid and done, and, if it follows, when the AR before it
+(the entry just below) has been planned. An entry without data is done when
+it is written.
+
+The planner takes the oldest ready entry counted from the head of the ring.
+The choice is registered, so it sees the ready entries of the cycle before,
+and the entry being planned is left out of it. Completions of different
+requests therefore leave in the order their data is complete, oldest first
+among those ready, and the completions of one request leave in address order
+because its ARs are planned in order. A read with a long memory latency holds
+only its own slot and lines. An entry leaves the ring when it is planned, and
+the head moves over planned entries one a cycle. Positions behind a late
+entry at the head are reused only after it is planned. A port at MPS 512
+issues 0.058 reads a cycle and keeps about 30 in flight, so the 64 positions let
+such an entry be about 590 cycles later than the others before issue waits.
+
+The planner reads the entry, then computes each completion of the AR (MPS and
+RCB split, length, byte count, lower address) one cycle ahead of its launch.
+A launch pushes the header into the formatter's four-entry queue and the line
+run into the walker's two-entry queue. An RRESP error launches a CA or UR
+header for the remaining bytes instead, and the rest of the AR and the later
+ARs of the request are read and discarded. UR completions and zero-length
+reads are answered from their entries without a line.
+
+4.5.5 Read rate
+~~~~~~~~~~~~~~~
 
 The bound that the architecture sets on the six ``ib_read_rate`` settings is
 given in the following table. Each port reads 512-byte reads at 90 % of its
@@ -326,11 +376,7 @@ its 3-DW header. Half of the reads of every port go to each master. An
 aligned read carries 8 R beats and holds 8 lines, an unaligned read 9 beats
 and 9 lines, so a master can hold at most 64 aligned or 56 unaligned reads
 (512 lines). The allowed hold is the longest time a read may keep its slot
-and lines at that read rate. Every setting asks less than the one R beat per
-cycle of a master, and every allowed hold is well above the 437 cycles from
-AR to the last R beat, so all six settings can reach 90 % with this
-architecture. A port at MPS 512 then keeps about 19 reads on each master,
-within its 32 slots and 256 lines.
+and lines at that read rate.
 
 ============= ========= ================= ============= ============= =========
 Settings      Reads     Link beats a read R beats a     Reads a cycle Allowed
@@ -350,75 +396,48 @@ Mix 2         unaligned 9, 12.3, 10.3,    0.91          0.101         556
 The mixes set MPS and RCB per port as follows: mix 0 is MPS 128, 256, 512,
 512 with RCB 64, 128, 64, 128, mix 1 is MPS 256, 512, 128, 128 with RCB 128,
 64, 128, 64, and mix 2 is MPS 512, 128, 256, 256 with RCB 64, 64, 64, 128.
-The unaligned figures average the start offsets that the tests draw. A read
-that is completed in one completion at MPS 512 takes 9 link beats whether it
-is aligned or not, while smaller MPS values add a header beat for every
-completion.
+The unaligned figures average the start offsets that the tests draw.
 
-The measured hold exceeds the allowed hold in mixes 0 and 2 and comes within
-30 cycles of it in mix 1, where port 1 at MPS 512 still misses the target,
-because the shortage comes in bursts. The checker splits the hold
-into the time from AR to the first and the last R beat and the time to the
-return of the slot at the read of its last line. Counts over the 300 reads
-of each port on seed 1 are given in the following table, per master, with
-``rob_crowded`` the cycles in which three or four walkers of the master
-asked for the reorder buffer read port.
+The hold was measured with the checker's counters (``+DMAR_STATS``) on seed 1
+in the ``ib_read_rate`` tests, averaged over both masters, and is given in the
+following table. It runs from AR to the read of the last line, and every
+setting stays below its allowed hold.
 
-============= ========= ======== ======== ========= ======== ======== ===========
-Settings      Reads     R busy   AR to    AR to     Hold     Buffer   Crowded
-                        (%)      first R  last R    (cycles) reads    cycles
-                                 (cycles) (cycles)           (%)      (%)
-============= ========= ======== ======== ========= ======== ======== ===========
-Mix 0         aligned   72.8     430      437       643      73       32
-Mix 1         aligned   72.7     426      434       623      73       24
-Mix 2         aligned   72.8     429      436       633      73       32
-Mix 0         unaligned 80.6     430      438       590      81       23
-Mix 1         unaligned 79.7     428      436       575      80       16
-Mix 2         unaligned 79.6     428      436       588      80       24
-============= ========= ======== ======== ========= ======== ======== ===========
+============= ========= ======== ======== ========= ========
+Settings      Reads     R busy   AR to    AR to     Hold
+                        (%)      first R  last R    (cycles)
+                                 (cycles) (cycles)
+============= ========= ======== ======== ========= ========
+Mix 0         aligned   72.7     443      450       555
+Mix 1         aligned   72.6     431      438       592
+Mix 2         aligned   72.7     433      440       563
+Mix 0         unaligned 78.1     480      488       527
+Mix 1         unaligned 79.6     449      458       553
+Mix 2         unaligned 79.3     459      467       535
+============= ========= ======== ======== ========= ========
 
-The rates of the six tests on seed 1 are given in the following table, in
-percent of the link beat slots of each port.
+The completion rates of the six ``ib_read_rate`` tests and of ``ib_read``
+(MPS 256, 512, 512, 256 and RCB 64, 128, 64, 128 on ports 0 to 3) are given
+in the following table, in percent of the link beat slots of each port, on
+seed 1 (as in ``make test``) and seed 1001 (as in ``make test-seed2``). The
+aligned sweep draws no random address, so its figures are the same on both
+seeds.
 
-============= ========= ====== ====== ====== ======
-Settings      Reads     Port 0 Port 1 Port 2 Port 3
-============= ========= ====== ====== ====== ======
-Mix 0         aligned   100.0  83.4   75.2   74.9
-Mix 1         aligned   90.6   83.4   100.0  100.0
-Mix 2         aligned   82.3   100.0  84.4   84.2
-Mix 0         unaligned 100.0  84.7   75.6   74.3
-Mix 1         unaligned 93.7   84.4   100.0  100.0
-Mix 2         unaligned 71.7   98.3   88.0   84.2
-============= ========= ====== ====== ====== ======
-
-About 140 to 210 cycles of every hold are spent after the last R beat, and
-the ports that miss the target are rarely held by their links (``txc_stall``
-at most 177 of about 6,500 busy cycles). Their formatters wait for lines
-instead. The memory is not the cause, since the first R beat follows the AR
-by 26 to 30 cycles more than the memory latency on average. The cause is the read port of the reorder buffer,
-which gives one line per cycle to the four walkers of its master. Each port
-reads eight 512-byte reads from one master before its addresses cross to the
-other, and ports that share a slow master are slowed together while the
-ports on the other master catch up and join them. For stretches of tens of
-cycles all four walkers of one master then ask for lines. Each gets
-one line in four cycles, while a completion stream at link rate needs 0.58
-lines per cycle and the read port of the other master is idle. Data waits in
-the buffer, slots and lines return late, and issue stops on an empty slot
-pool (aligned) or line pool (unaligned). A port at MPS 512 asks for the most
-reads per cycle, so the round-robin issue arbiter, which is fair per read,
-leaves it furthest short of its rate.
-
-Returning the slot at the last R beat does not help as long as lines are
-reserved at issue and returned as their data leaves, because the line pool
-holds exactly 64 aligned or 56 unaligned reads, so it runs dry at the same
-hold time as the slot pool. Two changes were run on mixes 0 and 2, aligned and
-unaligned, and neither was kept. A park limit of 32 lines for a port held by
-its link brought every port to between 73 and 88 %. An eight-line walker
-buffer moved the rates by up to 8 points either way, and no port below 90 %
-reached it. Reaching the target needs a second read of the reorder buffer
-per cycle on each master (a second bank or copy of the buffer and line
-table, and two returns per cycle into the free list and the issue
-counters). This has not been built or measured.
+============= ========= ==== ====== ====== ====== ======
+Settings      Reads     Seed Port 0 Port 1 Port 2 Port 3
+============= ========= ==== ====== ====== ====== ======
+``ib_read``   aligned   1    97.56  99.77  99.42  100.00
+``ib_read``   aligned   1001 97.56  99.24  99.35  100.00
+Mix 0         aligned   1    99.99  100.00 95.49  97.89
+Mix 1         aligned   1    100.00 100.02 99.99  99.99
+Mix 2         aligned   1    100.02 99.99  100.00 100.00
+Mix 0         unaligned 1    96.95  92.60  94.30  95.16
+Mix 0         unaligned 1001 95.56  92.52  96.41  97.86
+Mix 1         unaligned 1    94.52  99.17  100.02 100.00
+Mix 1         unaligned 1001 93.61  97.86  99.99  97.25
+Mix 2         unaligned 1    95.29  99.98  96.97  95.94
+Mix 2         unaligned 1001 98.44  99.99  96.91  95.56
+============= ========= ==== ====== ====== ====== ======
 
 5 Outbound path
 ===============

@@ -70,7 +70,7 @@ top level by `make test`.
 |---|---|
 | Inbound checks and routing | Fmt/Type, length against beats, MPS, 4 KB crossing, byte enables with the zero-length read legal, Requester ID bus range, poisoned data, prefixed and TD TLPs malformed, every route of the routing table, peer-to-peer writes, UR for unsupported requests, error, INTx and PM_PME messages, Bus Master Enable |
 | Inbound writes | MWr from all four ports to both masters, payload stored in address lanes, AWID = port, AWUSER = Requester ID, exact WSTRB, 128 writes outstanding per master, B into the epoch counters |
-| Inbound reads | MRd of 4 to 512 bytes, aligned and unaligned, 64 AR slots and a 512-line reorder buffer per master with per-port limits of 32 slots and 256 lines, CplD split on MPS and RCB with exact byte count and lower address, RRESP errors as CA or UR, zero-length read as a flush |
+| Inbound reads | MRd of 4 to 512 bytes, aligned and unaligned, 64 AR slots and a 512-line reorder buffer in two banks per master with per-port shares of 18 slots and 144 lines, completions of different requests in the order their data is complete, CplD split on MPS and RCB with exact byte count and lower address, RRESP errors as CA or UR, zero-length read as a flush |
 | Inbound ordering | Posted, non-posted and completion queues per port, one posted queue per destination, 32-epoch rings with four Requester ID streams, the barrier table with the per-destination rule, MSI window and INTx barriers, RO, IDO and relaxed mode, full-ring hold, peer copy |
 | Outbound | s_axi decode of ECAM and windows with Memory Space Enable, MWr, MRd, CfgRd and CfgWr TLPs, 32 tags per port with generation, completion pool and R beat reservation, RCB 64 and 128 reassembly with byte count and lower address checked, poisoned split reads answered at the last completion, completion timeout with the completion winning a tie, late completions dropped after tag reuse, unclaimed configuration space answered locally, ECAM bus 0 root port headers, ID order per AXI ID with reads and configuration writes parked in side queues so a hung drive holds only its own IDs |
 | Flow control | Receive credits advertised at link-up and returned at disposal, malformed non-posted TLPs included, transmit credits per class with infinite flags |
@@ -89,15 +89,15 @@ with random initial state. Each test prints its figures as `FIGURE` lines.
 | The same with RO clear in relaxed mode | `ib_write_no_ro_relaxed` | 92.5 % and 92.5 % | at least 90 % |
 | The same with RO clear in the default mode, masters alternating per write | `ib_write_no_ro_default` | 2.1 % and 2.3 % | none, one B latency per change of master |
 | The same with RO clear in the default mode, 16 writes per 4 KB page | `ib_write_no_ro_default` | 26.1 % and 29.9 % | none |
-| Completions per port, 512-byte reads, 400-cycle read latency, MPS 256/512/512/256 | `ib_read` | 100, 92.5, 92.2, 100 % of link beat slots | at least 90 % |
-| The same over three MPS and RCB mixes, aligned and unaligned | `ib_read_rate_*` | 71.7 to 100 %, 14 of 24 port figures below 90 % | at least 90 % |
+| Completions per port, 512-byte reads, 400-cycle read latency, MPS 256/512/512/256 | `ib_read` | 97.6, 99.8, 99.4, 100 % of link beat slots | at least 90 % |
+| The same over three MPS and RCB mixes, aligned and unaligned | `ib_read_rate_*` | 92.6 to 100 % | at least 90 % |
 | 4-byte MMIO read, AR to first TLP beat | `ob_read` | 7 cycles | at most 10 |
 | 4-byte MMIO read, last completion beat to R | `ob_read` | 7 cycles | at most 8 |
 | Containment, last live transmit beat after the trigger, every trigger kind with a TLP in progress | `ctn_trigger_cycles` | within 3 cycles | at most 3 |
 | Containment, 32 outstanding reads answered | `ctn_target` | 96 cycles | at most 100 |
 | Containment, throughput change of the other three ports | `ctn_target` | gains of 16 to 38 % | loss below 5 % |
 | Pulled peer target, throughput loss of the other ports | `dr07_pulled_peer` | 0, 0 and 0.07 % | below 5 % |
-| Slow port 3, read rate of the other ports | `dr08_slow_port_reads` | 97.3, 99.9, 97.3 % | at least 90 % |
+| Slow port 3, read rate of the other ports | `dr08_slow_port_reads` | 63.4, 63.3, 63.3 % (known issue) | at least 90 % |
 | Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 75.4 cycles against 77.3 without | at most 10 % above |
 | Commit under traffic | `commit_random` | 8 cycles | a few cycles |
 | Surprise link-down in a split read, read answered | `ctn_linkdown_split_read` | 11 cycles | at most 100 |
@@ -140,7 +140,7 @@ tests are also listed in `dv/tests/known_failures.txt`.
 
 | Item | Reason |
 |---|---|
-| Read sweep `ib_read_rate_*` below 90 % on some ports (71.7 to 88 %) | Each master's reorder buffer has one read port, shared round-robin by the four ports' completion walkers. When ports converge on one master the walkers starve, and a read holds its slot and lines past the hold time the pools allow. A second reorder buffer read per master is the proposed change and needs the design review first. |
+| `dr08_slow_port_reads` ports 0 to 2 at 63.4 % | Each port of the test reads from one master only, and the per-port share of 18 slots of a master allows 18 reads in flight where a 400-cycle read latency needs about 25. The share is set by the Interface Specification, section 7. |
 | Containment loss figure of `ctn_target` is weak | Before the trigger the other ports run below link rate, because they share the masters with the port that is contained. They gain once it stops, and a gain can hide a short stall. |
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
 | Root port header accesses and locally answered writes whose ID has responses owed elsewhere wait at the head of their address channel | The side queues do not hold these kinds. |
