@@ -300,12 +300,11 @@ order, failed all six tests of the read sweep and ``ib_read`` on seed 1.
 The reorder buffer of each master is two banks of 256 lines of 64 bytes. Each
 bank has its own buffer RAM, its own line table (slot x 9 + beat to line, 576
 words of 8 bits) and its own free list, so a line is a bank number and an
-8-bit index. The free list hands out lines never used since reset from a
-counter and returned lines from a RAM through a three-entry prefetch queue.
-Its head is registered from the next state of the counter and the queue, and
-one copy of the head per macro row (two rows of 128 lines) drives the write
-address of that row, which keeps the fresh compare and the fanout of 16
-macros off the write path.
+8-bit index. The free list is a map of 256 bits, one per line, set at reset.
+Its head is the lowest free line, found by an eight-level tree over the next
+state of the map and registered, and one copy of the head per macro row (two
+rows of 128 lines) drives the write address of that row. The search and the
+fanout of 16 macros therefore stay off the write path.
 
 R beats are taken one a cycle and written to one bank. The first beat of an
 AR goes to the bank opposite the last beat stored on the master, and every

@@ -433,6 +433,7 @@ module trv_dmar_chk #(
   logic [3:0]                         bank_slot_free;
   logic [3:0][`TRV_AR_SLOT_W-1:0] bank_slot_index;
   logic [3:0][                  8:0] bank_listed;
+  logic [3:0]                         bank_head_free;
   logic [1:0]                         beat_store;
   logic [1:0][                  3:0] beat_index;
   logic [1:0]                         alloc_valid;
@@ -449,9 +450,9 @@ module trv_dmar_chk #(
   assign bank_grant[0]      = u_rob0.g_bank[0].u_bank.rd_grant;
   assign bank_slot_free[0]  = u_rob0.g_bank[0].u_bank.free_slot_valid;
   assign bank_slot_index[0] = u_rob0.g_bank[0].u_bank.free_slot_index;
-  assign bank_listed[0]     = 9'(`TRV_ROB_BANK_LINES) - u_rob0.g_bank[0].u_bank.u_freelist.fresh_reg +
-      u_rob0.g_bank[0].u_bank.u_freelist.stored_reg + 9'(u_rob0.g_bank[0].u_bank.u_freelist.inflight_reg) +
-      9'(u_rob0.g_bank[0].u_bank.u_freelist.prefetch_count_reg);
+  assign bank_listed[0]     = 9'($countones(u_rob0.g_bank[0].u_bank.u_freelist.free_reg));
+  assign bank_head_free[0]  = !u_rob0.g_bank[0].u_bank.line_avail ||
+      u_rob0.g_bank[0].u_bank.u_freelist.free_reg[u_rob0.g_bank[0].u_bank.head_line];
 
   assign bank_wr[1]         = u_rob0.g_bank[1].u_bank.wr_en;
   assign bank_wr_line[1]    = u_rob0.g_bank[1].u_bank.head_line;
@@ -463,9 +464,9 @@ module trv_dmar_chk #(
   assign bank_grant[1]      = u_rob0.g_bank[1].u_bank.rd_grant;
   assign bank_slot_free[1]  = u_rob0.g_bank[1].u_bank.free_slot_valid;
   assign bank_slot_index[1] = u_rob0.g_bank[1].u_bank.free_slot_index;
-  assign bank_listed[1]     = 9'(`TRV_ROB_BANK_LINES) - u_rob0.g_bank[1].u_bank.u_freelist.fresh_reg +
-      u_rob0.g_bank[1].u_bank.u_freelist.stored_reg + 9'(u_rob0.g_bank[1].u_bank.u_freelist.inflight_reg) +
-      9'(u_rob0.g_bank[1].u_bank.u_freelist.prefetch_count_reg);
+  assign bank_listed[1]     = 9'($countones(u_rob0.g_bank[1].u_bank.u_freelist.free_reg));
+  assign bank_head_free[1]  = !u_rob0.g_bank[1].u_bank.line_avail ||
+      u_rob0.g_bank[1].u_bank.u_freelist.free_reg[u_rob0.g_bank[1].u_bank.head_line];
 
   assign bank_wr[2]         = u_rob1.g_bank[0].u_bank.wr_en;
   assign bank_wr_line[2]    = u_rob1.g_bank[0].u_bank.head_line;
@@ -477,9 +478,9 @@ module trv_dmar_chk #(
   assign bank_grant[2]      = u_rob1.g_bank[0].u_bank.rd_grant;
   assign bank_slot_free[2]  = u_rob1.g_bank[0].u_bank.free_slot_valid;
   assign bank_slot_index[2] = u_rob1.g_bank[0].u_bank.free_slot_index;
-  assign bank_listed[2]     = 9'(`TRV_ROB_BANK_LINES) - u_rob1.g_bank[0].u_bank.u_freelist.fresh_reg +
-      u_rob1.g_bank[0].u_bank.u_freelist.stored_reg + 9'(u_rob1.g_bank[0].u_bank.u_freelist.inflight_reg) +
-      9'(u_rob1.g_bank[0].u_bank.u_freelist.prefetch_count_reg);
+  assign bank_listed[2]     = 9'($countones(u_rob1.g_bank[0].u_bank.u_freelist.free_reg));
+  assign bank_head_free[2]  = !u_rob1.g_bank[0].u_bank.line_avail ||
+      u_rob1.g_bank[0].u_bank.u_freelist.free_reg[u_rob1.g_bank[0].u_bank.head_line];
 
   assign bank_wr[3]         = u_rob1.g_bank[1].u_bank.wr_en;
   assign bank_wr_line[3]    = u_rob1.g_bank[1].u_bank.head_line;
@@ -491,9 +492,9 @@ module trv_dmar_chk #(
   assign bank_grant[3]      = u_rob1.g_bank[1].u_bank.rd_grant;
   assign bank_slot_free[3]  = u_rob1.g_bank[1].u_bank.free_slot_valid;
   assign bank_slot_index[3] = u_rob1.g_bank[1].u_bank.free_slot_index;
-  assign bank_listed[3]     = 9'(`TRV_ROB_BANK_LINES) - u_rob1.g_bank[1].u_bank.u_freelist.fresh_reg +
-      u_rob1.g_bank[1].u_bank.u_freelist.stored_reg + 9'(u_rob1.g_bank[1].u_bank.u_freelist.inflight_reg) +
-      9'(u_rob1.g_bank[1].u_bank.u_freelist.prefetch_count_reg);
+  assign bank_listed[3]     = 9'($countones(u_rob1.g_bank[1].u_bank.u_freelist.free_reg));
+  assign bank_head_free[3]  = !u_rob1.g_bank[1].u_bank.line_avail ||
+      u_rob1.g_bank[1].u_bank.u_freelist.free_reg[u_rob1.g_bank[1].u_bank.head_line];
 
   assign beat_store  = {u_rob1.beat_store, u_rob0.beat_store};
   assign beat_index  = {u_rob1.beat_index, u_rob0.beat_index};
@@ -519,9 +520,9 @@ module trv_dmar_chk #(
           (bank_wr_copy[bank][0+:BANK_W] == bank_wr_line[bank]) &&
           (bank_wr_copy[bank][BANK_W+:BANK_W] == bank_wr_line[bank]));
 
-      a_bank_list_bound :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          bank_listed[bank] <= 9'(`TRV_ROB_BANK_LINES));
+      // The head offered for the next beat is a free line
+      a_bank_head_free :
+      assert property (@(posedge clk) disable iff (!rst_n) bank_head_free[bank]);
     end
   endgenerate
 
