@@ -322,6 +322,10 @@ module trv_dmar_chk #(
   // ==========================================================================
   // Master channels
   // ==========================================================================
+  logic [1:0][SLOTS-1:0] slot_busy;
+
+  assign slot_busy = {u_rob1.slot_busy_reg, u_rob0.slot_busy_reg};
+
   genvar master;
   generate
     for (master = 0; master < 2; master = master + 1) begin : g_master
@@ -406,6 +410,25 @@ module trv_dmar_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           u_issue.free_slots_reg[master] <= 7'(SLOTS));
 
+      // Slots reserved by the ports are free in the pool count, and slots
+      // allocated to ARs are among those reserved
+      logic [6:0] slots_held;
+
+      always_comb begin
+        slots_held = '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          slots_held = slots_held + 7'(u_issue.port_slots_reg[p*2+master]);
+        end
+      end
+
+      a_slots_conserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (u_issue.free_slots_reg[master] + slots_held) == 7'(SLOTS));
+
+      a_slots_allocated :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          7'($countones(slot_busy[master])) <= slots_held);
+
       a_lines_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
           u_issue.free_lines_reg[master] <= 10'(`TRV_ROB_LINES));
@@ -438,7 +461,6 @@ module trv_dmar_chk #(
   logic [1:0][                  3:0] beat_index;
   logic [1:0]                         alloc_valid;
   logic [1:0][`TRV_AR_SLOT_W-1:0] alloc_slot;
-  logic [1:0][SLOTS-1:0]             slot_busy;
 
   assign bank_wr[0]         = u_rob0.g_bank[0].u_bank.wr_en;
   assign bank_wr_line[0]    = u_rob0.g_bank[0].u_bank.head_line;
@@ -500,7 +522,6 @@ module trv_dmar_chk #(
   assign beat_index  = {u_rob1.beat_index, u_rob0.beat_index};
   assign alloc_valid = {u_rob1.alloc_valid, u_rob0.alloc_valid};
   assign alloc_slot  = {u_rob1.alloc_slot, u_rob0.alloc_slot};
-  assign slot_busy   = {u_rob1.slot_busy_reg, u_rob0.slot_busy_reg};
 
   genvar bank;
   generate
