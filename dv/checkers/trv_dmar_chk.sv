@@ -639,6 +639,7 @@ module trv_dmar_chk #(
       longint format_idle;
       longint format_line_wait;
       longint txc_stall;
+      longint reordered;
       longint txc_beats;
       longint np_wait;
       longint pool_slot;
@@ -672,6 +673,7 @@ module trv_dmar_chk #(
           format_idle <= 0;
           format_line_wait <= 0;
           txc_stall <= 0;
+          reordered <= 0;
           txc_beats <= 0;
           np_wait <= 0;
           pool_slot <= 0;
@@ -712,6 +714,9 @@ module trv_dmar_chk #(
           if (g_cpl[stat_port].u_cpl.u_fmt.hdr_valid && !g_cpl[stat_port].u_cpl.u_fmt.lines_ready)
             format_line_wait <= format_line_wait + 1;
           if (txc_valid[stat_port] && !txc_ready[stat_port]) txc_stall <= txc_stall + 1;
+          if (g_port[stat_port].taking &&
+              (g_cpl[stat_port].u_cpl.pick != g_cpl[stat_port].u_cpl.head_index))
+            reordered <= reordered + 1;
           if (txc_valid[stat_port] && txc_ready[stat_port]) txc_beats <= txc_beats + 1;
           if (np_valid[stat_port] && !np_ready[stat_port]) np_wait <= np_wait + 1;
         end
@@ -727,8 +732,8 @@ module trv_dmar_chk #(
               stat_port, at_slot_cap, at_line_cap, at_park_cap, pool_slot, pool_line, queue_full,
               engine_wait, issue_wait, np_wait);
           $display(
-              "DMAR_STATS port %0d rob_wait %0d launch_wait %0d format_idle %0d format_line_wait %0d txc_stall %0d",
-              stat_port, rob_wait, launch_wait, format_idle, format_line_wait, txc_stall);
+              "DMAR_STATS port %0d rob_wait %0d launch_wait %0d format_idle %0d format_line_wait %0d txc_stall %0d reordered %0d",
+              stat_port, rob_wait, launch_wait, format_idle, format_line_wait, txc_stall, reordered);
         end
       end
     end
