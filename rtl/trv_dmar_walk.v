@@ -64,7 +64,9 @@ module trv_dmar_walk #(
   reg  [            1:0] line_rd_reg;
   reg  [            1:0] line_wr_reg;
   reg  [            2:0] line_count_reg;
-  reg  [`TRV_DATA_W-1:0] line_in;
+  reg  [            1:0] source_a_reg;
+  reg  [            1:0] source_b_reg;
+  wire [`TRV_DATA_W-1:0] line_in;
 
   // ==========================================================================
   // Run queue
@@ -135,16 +137,14 @@ module trv_dmar_walk #(
   // ==========================================================================
   // Line buffer
   // ==========================================================================
-  // At most one bank returns a line of this port in a cycle
-  integer source;
-  always @(*) begin
-    line_in = {`TRV_DATA_W{1'b0}};
-    for (source = 0; source < 4; source = source + 1) begin
-      if (line_valid[source]) begin
-        line_in = line_in | line_data[source*`TRV_DATA_W+:`TRV_DATA_W];
-      end
-    end
+  // A line arrives two cycles after its grant, so the source of the grant,
+  // delayed by two cycles, selects the bank output to store.
+  always @(posedge clk) begin
+    source_a_reg <= {rd_grant[3] || rd_grant[2], rd_grant[3] || rd_grant[1]};
+    source_b_reg <= source_a_reg;
   end
+
+  assign line_in    = line_data[source_b_reg*`TRV_DATA_W+:`TRV_DATA_W];
 
   assign peek0      = line_reg[line_rd_reg];
   assign peek1      = line_reg[line_rd_reg+2'd1];

@@ -316,6 +316,12 @@ module trv_dmar_chk #(
       a_walker_one_line :
       assert property (@(posedge clk) disable iff (!rst_n)
           $onehot0(g_cpl[port].u_cpl.line_valid));
+
+      // A line comes from the bank that was granted two cycles earlier
+      a_walker_line_source :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (g_cpl[port].u_cpl.line_valid != 4'd0) |->
+          (g_cpl[port].u_cpl.line_valid == (4'd1 << g_cpl[port].u_cpl.u_walk.source_b_reg)));
     end
   endgenerate
 
