@@ -55,6 +55,9 @@ class trv_dll_model;
   longint    tx_data_used[3];
   int        credit_return_delay = 60;
 
+  // A link partner that stops taking TLPs holds m_tx_ready low
+  bit        tx_hold;
+
   // A pulled link leaves the transmit TLP in progress open, so that its
   // nullified end is still checked
   bit        tx_across_down;
@@ -368,7 +371,7 @@ class trv_dll_model;
       end
     end
 
-    tx_ready = tx_tokens >= tx_rate_den;
+    tx_ready = !tx_hold && tx_tokens >= tx_rate_den;
     vif.tx_ready <= tx_ready;
   endfunction
 

@@ -83,6 +83,11 @@ class trv_axi_mem;
   longint         first_w_cycle;
   longint         last_w_cycle;
 
+  // AR count, and fetches per 64-byte line while count_lines is set
+  longint         ar_count;
+  bit             count_lines;
+  int             line_fetches[bit [63:0]];
+
   function new(virtual trv_mem_if vif_handle, int index);
     vif = vif_handle;
     master = index;
@@ -199,6 +204,10 @@ class trv_axi_mem;
         read.due = r_pending[read.ar.id][$].due + 1;
       r_pending[read.ar.id].push_back(read);
       read_log.push_back(read);
+      ar_count++;
+      if (count_lines)
+        for (int beat = 0; beat <= int'(read.ar.len); beat++)
+          line_fetches[read.ar.addr+64'(beat*64)]++;
       reads_out++;
       if (reads_out > max_reads_out) max_reads_out = reads_out;
       if (reads_out > `TRV_AR_SLOTS)
