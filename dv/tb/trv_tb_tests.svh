@@ -37,6 +37,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_ctn::budget_of(name);
     if (cycles == 0) cycles = trv_tests_dr::budget_of(name);
     if (cycles == 0) cycles = trv_tests_mut::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_rd::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -46,18 +47,21 @@ class trv_tests;
     trv_tests_ctn ctn_tests;
     trv_tests_rand rand_tests;
     trv_tests_dr dr_tests;
+    trv_tests_rd rd_tests;
     bit handled;
     rand_tests = new(env);
     ord_tests = new(env);
     out_tests = new(env);
     ctn_tests = new(env);
     dr_tests = new(env);
+    rd_tests = new(env);
     rand_tests.run(name, handled);
     if (!handled) ord_tests.run(name, handled);
     if (!handled) out_tests.run(name, handled);
     if (!handled) ctn_tests.run(name, handled);
     if (!handled) dr_tests.run(name, handled);
     if (!handled) trv_tests_mut::dispatch(env, name, handled);
+    if (!handled) rd_tests.run(name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
@@ -454,6 +458,14 @@ class trv_tests;
     if ($test$plusargs("RATE_UNALIGNED")) unaligned = 1;
 
     env.bring_up(4'b1111, mps, rcb);
+
+    // A 2 KB read alone on each port, every line fetched once
+    if (name == "ib_read_rate_unaligned_0") begin
+      trv_tests_rd rd_tests;
+      rd_tests = new(env);
+      for (int p = 0; p < PORTS; p++)
+        rd_tests.long_read(p, DMA_BASE + (64'(p) << 24) + 64'h4F_0010 + (64'(p % 2) << 12), 2048);
+    end
     measure_read_rate(name, mps, rcb, unaligned);
   endtask
 
