@@ -186,3 +186,69 @@ following table.
        are ignored while the port is not running.
      - ``r4_intx_pulled_drive`` (drive pulled while Assert_INTA waits for a
        300-cycle B, INTA stays low through containment and after release)
+
+3 Review of the Two-Bank Reorder Buffer
+=======================================
+
+The change to two reorder buffer banks per master was reviewed with the
+requirements and the architecture only. The cases it gave are listed in the
+following table. The rate figures are completion beats against link beat
+slots, measured by the named tests with ``dv/scripts/run_tests.sh`` on
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5
+     - A port whose drive stops taking completions, or drains them at half
+       the link rate, holds 32 reads and 256 lines of each master. Three
+       ports reading aligned 512-byte blocks at the target need 36 to 44
+       reads of a master and fall to 71 to 81 %.
+     - high
+     - At most 18 reads and 144 lines of a master per port, and a transmit
+       head held by ``m_tx_ready`` counts toward the transmit stall trigger.
+     - ``r5_stuck_port`` (port 0 holds ``m_tx_ready`` low with reads on both
+       masters while ports 1 to 3 read in phase, then its transmit stall
+       trigger contains it and its eight held s_axi reads are answered once),
+       ``r5_half_rate_port`` (port 0 paced at half the link rate),
+       ``rd_contain_held_lines`` (port 0 contained while it holds reads on
+       both masters, after which the four ports reach 64 aligned and 56
+       unaligned reads of each master)
+   * - R6
+     - Unaligned 512-byte reads at MPS 512 on four ports at 90 % ask 2.08 R
+       beats a cycle of two channels that bring 2.0.
+     - medium
+     - None in the block. The ceiling of 86.5 % is specified, and the target
+       is measured on the cases the channels can carry.
+     - ``r6_unaligned_mps512``, a miss at the boundary listed in the known
+       failures
+   * - R7
+     - With memory latency spread by 200 cycles, completions in request
+       order hold the slots of later reads and the rate falls to 85 %.
+     - medium
+     - Completions of different requests of a port leave in the order their
+       data is complete, the oldest first. The completions of one request
+       stay in address order.
+     - ``r7_latency_spread`` (latency uniform over 300 to 520 cycles), and
+       the scoreboard, which takes completions of different reads in any
+       order and those of one read only in address order
+       (``rd_sb_any_order``)
+   * - R8
+     - A 2 KB read at offset 16 split into 512-byte pieces from its start
+       takes 36 R beats for 33 lines.
+     - low
+     - Each AR ends on a completion boundary, as the RTL already did.
+     - ``r8_read_2k_unaligned`` and ``ib_read_rate_unaligned_0`` (2 KB reads
+       alone, R beats equal to the lines touched and no line fetched twice)
+
+On the single-bank read engine, ``r8_read_2k_unaligned`` and
+``rd_sb_any_order`` pass. ``r5_stuck_port``, ``r5_half_rate_port``,
+``r6_unaligned_mps512``, ``r7_latency_spread`` and
+``rd_contain_held_lines`` fail, each with its figures in the known
+failures.
