@@ -36,6 +36,7 @@ class trv_tests_rd;
   int     ar_total[MASTERS][PORTS];
   int     ar_lines_total[MASTERS][PORTS];
   longint first_tx_valid[PORTS];
+  real    r_busy[MASTERS];
   bit     monitor_started;
   int     fill_round;
 
@@ -308,6 +309,9 @@ class trv_tests_rd;
     measure("r6_unaligned_mps512", 4'b1111, reads_base, 80000, rate, window_end);
     report_rates("r6_unaligned_mps512", 4'b1111, mps, 1, rate,
                  $sformatf("(ceiling %0.1f, target at least 90)", R_CEILING));
+    foreach (r_busy[m])
+      figure($sformatf("r6_unaligned_mps512.r_busy_m%0d", m), r_busy[m], "percent",
+             "(no target, R beats a cycle while every port is measured)");
     env.drain(60000);
     report_shares("r6_unaligned_mps512", -1);
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
@@ -621,9 +625,15 @@ class trv_tests_rd;
     longint window_stop[PORTS];
     bit [PORTS-1:0] started;
     bit [PORTS-1:0] sampled;
+    longint common_start;
+    longint common_stop;
+    longint r_start[MASTERS];
     int waited;
 
     waited = 0;
+    common_start = 0;
+    common_stop = 0;
+    foreach (r_busy[m]) r_busy[m] = 0.0;
     while ((sampled & ports) != ports && waited < limit) begin
       env.cycles(1);
       waited++;
@@ -640,6 +650,18 @@ class trv_tests_rd;
           window_stop[p] = cycle;
           beats_end[p] = env.dll[p].tx_beats_total;
         end
+      end
+
+      // R channels while every measured port is inside its window
+      if (common_start == 0 && (started & ports) == ports) begin
+        common_start = cycle;
+        foreach (env.mem[m]) r_start[m] = env.mem[m].r_beats;
+      end
+      if (common_start != 0 && common_stop == 0 && (sampled & ports) != 0) begin
+        common_stop = cycle;
+        foreach (env.mem[m])
+          if (common_stop > common_start)
+            r_busy[m] = 100.0 * real'(env.mem[m].r_beats - r_start[m]) / real'(common_stop - common_start);
       end
     end
     tb_check((sampled & ports) == ports, $sformatf("%s: reads of ports %b never reached %0d answered",
