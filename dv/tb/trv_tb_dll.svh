@@ -55,7 +55,8 @@ class trv_dll_model;
   longint    tx_data_used[3];
   int        credit_return_delay = 60;
 
-  // A link partner that stops taking TLPs holds m_tx_ready low
+  // A link partner that stops taking TLPs holds m_tx_ready low until its
+  // link is disabled, and then takes and discards every beat
   bit        tx_hold;
 
   // A pulled link leaves the transmit TLP in progress open, so that its
@@ -371,7 +372,7 @@ class trv_dll_model;
       end
     end
 
-    tx_ready = !tx_hold && tx_tokens >= tx_rate_den;
+    tx_ready = tx_hold ? vif.link_disable : tx_tokens >= tx_rate_den;
     vif.tx_ready <= tx_ready;
   endfunction
 
