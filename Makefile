@@ -11,6 +11,10 @@ JOBS       ?= $(shell nproc)
 RTL_F      := rtl/trv_top.f
 TB_F       := dv/tb/trv_tb.f
 CHECKERS   := $(sort $(wildcard dv/checkers/*_chk.sv)) $(sort $(wildcard dv/checkers/*_bind.sv))
+# Test plan cover points, bound by trv_cov_bind.sv
+COVER      := dv/checkers/trv_cov.sv
+# Every simulation build counts lines, branches and cover points
+COV_FLAGS  := --coverage-line --coverage-user
 VERILATOR  := verilator
 # Output is left ungrouped, so that a mutant copy recompiles only the files
 # holding the mutated logic and takes the rest from the compiler cache
@@ -27,12 +31,12 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 elab model formal synth pnr clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 coverage elab model formal synth pnr clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
 # The continuous integration command
-ci: lint elab test formal mutants-ci
+ci: lint elab test formal mutants-ci coverage
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -71,8 +75,8 @@ OBREQ_SRC  := $(BLOCKS) $(sort $(wildcard rtl/trv_obreq_*.v)) rtl/trv_obreq.v \
 $(TB_BIN): FORCE
 	mkdir -p $(BUILD)/tb
 	@echo "verilator: building the testbench, log in $(BUILD)/tb/build.log"
-	@$(VERILATOR) --binary --timing --assert $(VFLAGS) -j $(JOBS) --Mdir $(BUILD)/tb/obj \
-	  --top-module trv_tb_top -f $(RTL_F) -f $(TB_F) $(CHECKERS) -o ../Vtb \
+	@$(VERILATOR) --binary --timing --assert $(VFLAGS) $(COV_FLAGS) -j $(JOBS) --Mdir $(BUILD)/tb/obj \
+	  --top-module trv_tb_top -f $(RTL_F) -f $(TB_F) $(COVER) $(CHECKERS) -o ../Vtb \
 	  >$(BUILD)/tb/build.log 2>&1 || { grep -E '%Error|error:' $(BUILD)/tb/build.log | head -40; exit 1; }
 
 test: $(TB_BIN) $(UNIT_BINS) golden-check
@@ -90,30 +94,38 @@ test-seed2: $(TB_BIN)
 $(BUILD)/unit/trv_ord_tb/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_ord_tb, log in $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_ord_tb \
+	@$(VERILATOR) --binary --timing --assert -Wall $(COV_FLAGS) -Irtl -j $(JOBS) --top-module trv_ord_tb \
 	  --Mdir $(@D)/obj -o ../Vsim $(ORD_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 # The ordering bench again with the 4-epoch ring of the formal proofs
 $(BUILD)/unit/trv_ord_tb_e4/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_ord_tb at 4 epochs, log in $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_ord_tb \
+	@$(VERILATOR) --binary --timing --assert -Wall $(COV_FLAGS) -Irtl -j $(JOBS) --top-module trv_ord_tb \
 	  +define+TRV_EPOCH_W=2 --Mdir $(@D)/obj -o ../Vsim $(ORD_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 $(BUILD)/unit/trv_tlrx_tb/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_tlrx_tb, log in $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_tlrx_tb \
+	@$(VERILATOR) --binary --timing --assert -Wall $(COV_FLAGS) -Irtl -j $(JOBS) --top-module trv_tlrx_tb \
 	  --Mdir $(@D)/obj -o ../Vsim $(TLRX_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 $(BUILD)/unit/trv_obreq_tb/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_obreq_tb, log in $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_obreq_tb \
+	@$(VERILATOR) --binary --timing --assert -Wall $(COV_FLAGS) -Irtl -j $(JOBS) --top-module trv_obreq_tb \
 	  $(OBREQ_DEFINES) --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 golden-check:
 	@bash dv/scripts/golden_check.sh $(BUILD)/golden
+
+# ----------------------------------------------------------------------------
+# Coverage of rtl/ from the runs of make test
+# ----------------------------------------------------------------------------
+COV_EXCLUDE := dv/tests/coverage_exclusions.tsv
+
+coverage: test
+	python3 dv/scripts/coverage.py $(BUILD) $(COV_EXCLUDE) $(UNIT_TESTS) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Elaboration checks

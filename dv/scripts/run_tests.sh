@@ -26,12 +26,15 @@ run_one() {
   name=${entry%%:*}
   seed=${entry##*:}
   local log="$out/${name}_${seed}.log"
+  rm -f "$out/${name}_${seed}.dat"
   if [ $kind = unit ]; then
     bin=$build/unit/$name/Vsim
-    ( cd "$out" && timeout 900 "$bin" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" ) >"$log" 2>&1
+    ( cd "$out" && timeout 900 "$bin" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"${name}_${seed}.dat" ) >"$log" 2>&1
   else
     bin=$build/tb/Vtb
-    ( cd "$out" && timeout 900 "$bin" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" ) >"$log" 2>&1
+    ( cd "$out" && timeout 900 "$bin" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"${name}_${seed}.dat" ) >"$log" 2>&1
   fi
   echo $? >"$log.rc"
 }
