@@ -11,9 +11,9 @@ JOBS       ?= $(shell nproc)
 RTL_F      := rtl/trv_top.f
 TB_F       := dv/tb/trv_tb.f
 CHECKERS   := $(sort $(wildcard dv/checkers/*_chk.sv)) $(sort $(wildcard dv/checkers/*_bind.sv))
-# Test plan cover points, bound by trv_cov_bind.sv
-COVER      := dv/checkers/trv_cov.sv
-# Every simulation build counts lines, branches and cover points
+# The testbench build counts lines and branches of the design and the test
+# plan cover points, so its runs serve both test and coverage
+COVER      := dv/checkers/trv_cov.vlt dv/checkers/trv_cov.sv
 COV_FLAGS  := --coverage-line --coverage-user
 VERILATOR  := verilator
 # Output is left ungrouped, so that a mutant copy recompiles only the files
@@ -94,26 +94,26 @@ test-seed2: $(TB_BIN)
 $(BUILD)/unit/trv_ord_tb/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_ord_tb, log in $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -Wall $(COV_FLAGS) -Irtl -j $(JOBS) --top-module trv_ord_tb \
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_ord_tb \
 	  --Mdir $(@D)/obj -o ../Vsim $(ORD_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 # The ordering bench again with the 4-epoch ring of the formal proofs
 $(BUILD)/unit/trv_ord_tb_e4/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_ord_tb at 4 epochs, log in $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -Wall $(COV_FLAGS) -Irtl -j $(JOBS) --top-module trv_ord_tb \
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_ord_tb \
 	  +define+TRV_EPOCH_W=2 --Mdir $(@D)/obj -o ../Vsim $(ORD_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 $(BUILD)/unit/trv_tlrx_tb/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_tlrx_tb, log in $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -Wall $(COV_FLAGS) -Irtl -j $(JOBS) --top-module trv_tlrx_tb \
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_tlrx_tb \
 	  --Mdir $(@D)/obj -o ../Vsim $(TLRX_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 $(BUILD)/unit/trv_obreq_tb/Vsim: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: building trv_obreq_tb, log in $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -Wall $(COV_FLAGS) -Irtl -j $(JOBS) --top-module trv_obreq_tb \
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_obreq_tb \
 	  $(OBREQ_DEFINES) --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 golden-check:
@@ -125,7 +125,7 @@ golden-check:
 COV_EXCLUDE := dv/tests/coverage_exclusions.tsv
 
 coverage: test
-	python3 dv/scripts/coverage.py $(BUILD) $(COV_EXCLUDE) $(UNIT_TESTS) $(TESTS)
+	python3 dv/scripts/coverage.py $(BUILD) $(COV_EXCLUDE) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Elaboration checks
