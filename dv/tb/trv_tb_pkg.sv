@@ -20,5 +20,6 @@ package trv_tb_pkg;
   `include "trv_tb_tests_rand.svh"
   `include "trv_tb_tests_dr.svh"
   `include "trv_tb_tests_mut.svh"
+  `include "trv_tb_tests_cov.svh"
   `include "trv_tb_tests.svh"
 endpackage

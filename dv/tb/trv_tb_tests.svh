@@ -37,6 +37,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_ctn::budget_of(name);
     if (cycles == 0) cycles = trv_tests_dr::budget_of(name);
     if (cycles == 0) cycles = trv_tests_mut::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_cov::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -58,6 +59,7 @@ class trv_tests;
     if (!handled) ctn_tests.run(name, handled);
     if (!handled) dr_tests.run(name, handled);
     if (!handled) trv_tests_mut::dispatch(env, name, handled);
+    if (!handled) trv_tests_cov::dispatch(env, name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
