@@ -92,20 +92,25 @@ def summary(path):
 
 def main():
     if len(sys.argv) < 4:
-        fail("usage: coverage.py BUILD EXCLUSIONS TEST...")
+        fail("usage: coverage.py BUILD EXCLUSIONS NAME:SEED...")
     build = Path(sys.argv[1])
     exclusions = Path(sys.argv[2])
     out = build / "coverage"
     out.mkdir(parents=True, exist_ok=True)
 
-    # Every listed run must have left its data
+    # Every listed run must have left its data. The figures are still given
+    # for the runs that did, and the check fails.
     data_files = []
+    missing = []
     for entry in sys.argv[3:]:
-        name, seed = entry.removeprefix("unit:").split(":")
+        name, seed = entry.split(":")
         data = build / "tests" / f"{name}_{seed}.dat"
-        if not data.is_file() or data.stat().st_size == 0:
-            fail(f"{name} seed {seed} left no coverage data (crashed, failed or not run)")
-        data_files.append(str(data))
+        if data.is_file() and data.stat().st_size > 0:
+            data_files.append(str(data))
+        else:
+            missing.append(f"{name} seed {seed}")
+    if not data_files:
+        fail("no run left coverage data")
 
     merged = out / "merged.dat"
     run(["verilator_coverage", "--write", str(merged)] + data_files)
@@ -148,9 +153,11 @@ def main():
     run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-points", str(rtl_data)])
 
     # Report
-    failed = False
-    print(f"coverage: {len(data_files)} runs merged, {dropped} excluded points of "
-          f"{sum(len(lines) for lines in excluded.values())} excluded lines")
+    failed = bool(missing)
+    for run_name in missing:
+        print(f"FAIL   {run_name} left no coverage data (crashed, failed or not run)")
+    print(f"coverage: {len(data_files)} of {len(data_files) + len(missing)} runs merged, {dropped} "
+          f"points on {sum(len(lines) for lines in excluded.values())} excluded lines of rtl/")
     for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
         _, hit, total = figures[kind]
         percent = 100.0 * hit / total
