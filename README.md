@@ -33,7 +33,7 @@ interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
 | `dv/murphi/` | Murphi models of the inbound ordering protocol |
 | `dv/mutants/` | Mutant table and scripts (deliberate test bugs, applied to copies) |
 | `dv/tests/` | Test list, known failures, golden TLP images generated with cocotbext-pcie |
-| `doc/` | Interface specification, registers, microarchitecture, ordering, formal proofs, synthesis, design review |
+| `doc/` | Interface specification, registers, microarchitecture, ordering, formal proofs, coverage, synthesis, design review |
 | `syn/` | OpenROAD flow configuration, SDC, timing and report scripts |
 
 ## Use
@@ -53,8 +53,14 @@ It runs, in this order:
 | `make test` | Golden image check against cocotbext-pcie, the unit testbenches, then every top-level test of `dv/tests/tests.txt` on its fixed seed with random initial state and assertions on |
 | `make formal` | Ten SymbiYosys proofs in parallel at reduced sizes |
 | `make mutants-ci` | The 30 mutants of the table, each on a copy, against the test that kills it |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, read from the runs of `make test`, against 90 % of lines and branches and every cover point hit |
 
 On a fresh clone with an empty HOME, `.ci/run` took 15 minutes on 8 cores.
+That time predates `make coverage`, which has not yet been timed in a full
+`.ci/run`. Its share was measured apart on the shared machine: the
+coverage-instrumented testbench takes about 20 % more CPU time per test
+(five tests, both builds), so about one more CPU minute over the whole list,
+its generated C++ is 24 % larger, and the coverage script takes 4 s.
 
 Outside CI, `make test-seed2` runs every top-level test once more on a second
 seed of random initial state, `make model` runs the Murphi models,
@@ -119,6 +125,16 @@ active set whole, no s_axi request is decoded across a commit, and a
 received TLP's routing is held from its sop, proved by 4-step induction.
 `doc/formal.rst` gives each property, its assumptions and its run time.
 
+`make coverage` reads the coverage data that the runs of `make test` write
+and compares it with the requirements' figures. On the top-level test list it
+measured 99.1 % of the line points and 98.6 % of the branch points of `rtl/`
+(target 90 % each), with no line excluded, and hit every cover point of the
+test plan except the one for both banks of a reorder buffer, which this RTL
+does not have. Six trigger bins that no containment state allows are
+excluded with their reasons. The target fails, because of that cover point
+and because the seven known-failure runs leave no coverage data.
+`doc/coverage.rst` gives the method, the cover points and the exclusions.
+
 The Murphi models (`make model`) explore 2.26 million states (message level)
 and 3.01 million states (epoch pipeline) with no error, in about 2 and 3
 minutes.
@@ -147,4 +163,5 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | The long run that checks the credit totals with dropped posted TLPs is not written | Design review finding 3 is covered by `main_mix` and `np_malformed_credits` only. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | A 12-deep ordering run did not finish in the time budget, and the tag proof did not close by induction in 15 minutes. A write without RO let go behind a barrier write to its own destination is first released at step 11, so the proofs show only that it is never released early. The ordering harness drives only MRd and UR non-posted kinds, not the drop kind of a malformed request. |
 | Synthesis of the hierarchical `trv_top` did not finish in 90 minutes, and trv_ord's figures predate its transmit-queue split | Paths between units are not timed. trv_ord and trv_dmar are far above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
-| Coverage is not measured | The coverage target joins CI with the closure work. |
+| `make coverage` fails | The cover point for both banks of a reorder buffer in use is not hit, because each master has one reorder bank, and the seven known-failure runs leave no coverage data. |
+| Receive credits returned in the cycle after `link_up` falls (`cov_trigger_containing` seed 5) | trv_fc registers the credit increment of a TLP disposed of in the last cycle of the link and presents it one cycle later, against the rule that increments are zero while `link_up` is low. |
