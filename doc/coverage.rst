@@ -48,11 +48,11 @@ run.
 ==================================  ========================  ======  ======
 Figure                              Measured                  Target  Result
 ==================================  ========================  ======  ======
-Line points of rtl/                 99.1 % (634 of 640)       90 %    pass
-Branch points of rtl/               98.6 % (1435 of 1456)     90 %    pass
-Line points, per instance           98.8 % (1053 of 1066)     none
-Branch points, per instance         96.1 % (1998 of 2080)     none
-Cover points not excluded           34 of 35 hit              all     fail
+Line points of rtl/                 99.1 % (637 of 643)       90 %    pass
+Branch points of rtl/               98.6 % (1453 of 1474)     90 %    pass
+Line points, per instance           98.7 % (1055 of 1069)     none
+Branch points, per instance         96.1 % (2021 of 2104)     none
+Cover points not excluded           33 of 34 hit              all     fail
 Runs of the test list with data     67 of 74                  all     fail
 ==================================  ========================  ======  ======
 
