@@ -125,25 +125,37 @@ elab:
 # ----------------------------------------------------------------------------
 # Synthesis and timing (outside CI)
 # ----------------------------------------------------------------------------
-FLOW_HOME  ?= /opt/orfs/flow
-SYN_BUILD  := $(abspath $(BUILD))/syn
-SYN_UNITS  ?= trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_regs trv_top
-SYN_FLOW   := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-              WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS)
+SYN_BUILD   := $(abspath $(BUILD))/syn
+SYN_RESULTS := $(SYN_BUILD)/results/asap7
+SYN_JOBS    ?= 1
+SYN_PORTS   := 0 1 2 3
+# Longest runs first, so that runs side by side finish together
+SYN_RUNS    ?= trv_ord trv_obreq trv_dmar trv_dmaw trv_regs $(SYN_PORTS:%=trv_tlrx_port%) \
+               trv_fc trv_ctn trv_top
+SYN_RTL     := $(shell sed -n 's|^\$${TRV_RTL}|rtl|p' $(RTL_F)) $(wildcard rtl/*.vh)
+SYN_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS)
 
-# Every unit is run even when an earlier one fails, and report.sh then
-# fails on the unit whose figures are missing.
-synth:
+# Each run starts from a clean folder, so that no netlist of older RTL is
+# linked into the block
+$(SYN_RESULTS)/%/base/1_2_yosys.v: $(SYN_RTL) syn/config.mk syn/constraint.sdc
+	rm -rf $(SYN_RESULTS)/$* $(SYN_BUILD)/logs/asap7/$* $(SYN_BUILD)/reports/asap7/$*
 	mkdir -p $(SYN_BUILD)
-	cd $(SYN_BUILD) && for unit in $(SYN_UNITS); do \
-	  rm -f reports/asap7/$$unit/base/synth_timing.txt; \
-	  start=$$(date +%s); \
-	  $(SYN_FLOW) TRV_UNIT=$$unit synth > $$unit.synth.log 2>&1 && \
-	  $(SYN_FLOW) TRV_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	    RUN_LOG_NAME_STEM=sta > $$unit.sta.log 2>&1; \
-	  echo "synth: $$unit exit $$? after $$(( $$(date +%s) - start )) s"; \
-	done
-	bash syn/report.sh $(SYN_BUILD) $(SYN_UNITS)
+	$(SYN_FLOW) TRV_RUN=$* $@ > $(SYN_BUILD)/$*.synth.log 2>&1
+
+$(SYN_BUILD)/block.v: $(SYN_RUNS:%=$(SYN_RESULTS)/%/base/1_2_yosys.v) syn/link.tcl
+	cd $(SYN_BUILD) && SYN_RESULTS=$(SYN_RESULTS) TMPDIR=/tmp \
+	  yosys -q -l link.log -c $(CURDIR)/syn/link.tcl
+
+$(SYN_BUILD)/timing.txt: $(SYN_BUILD)/block.v syn/sta.tcl
+	$(SYN_FLOW) TRV_RUN=trv_top run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=block_sta \
+	  OPENROAD_EXE=$$(command -v sta) TRV_BLOCK_DIR=$(SYN_BUILD) > $(SYN_BUILD)/sta.log 2>&1
+
+# Every run is tried even when another fails, and the report then fails on
+# what is missing
+synth:
+	-$(MAKE) -k -j$(SYN_JOBS) $(SYN_BUILD)/timing.txt
+	python3 syn/report.py $(SYN_BUILD) $(SYN_RUNS)
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate test bugs applied to copies of the RTL)

@@ -2,11 +2,15 @@
 # config.mk : OpenROAD flow configuration for ASAP7
 # ============================================================================
 
-# TRV_UNIT picks the top module, so each unit gets its own flow folder
-TRV_UNIT                   ?= trv_top
+# TRV_RUN names the run and its flow folder. A receive unit is run once per
+# port, because PORT_ID changes its decode logic.
+TRV_RUN                    ?= trv_top
+TRV_PORT                    = $(patsubst trv_tlrx_port%,%,$(filter trv_tlrx_port%,$(TRV_RUN)))
+TRV_UNIT                    = $(if $(TRV_PORT),trv_tlrx,$(TRV_RUN))
 export PLATFORM             = asap7
 export DESIGN_NAME          = $(TRV_UNIT)
-export DESIGN_NICKNAME      = $(TRV_UNIT)
+export DESIGN_NICKNAME      = $(TRV_RUN)
+export VERILOG_TOP_PARAMS   = $(if $(TRV_PORT),PORT_ID $(TRV_PORT))
 
 # Sources
 export TRV_ROOT            ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
@@ -21,10 +25,12 @@ export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE       =
 export SYNTH_MEMORY_MAX_BITS = 4096
 
-# trv_top keeps its unit hierarchy, because a flat top does not map in ABC
-# within hours
-TRV_HIER                   ?= $(if $(filter trv_top,$(TRV_UNIT)),1,0)
-export SYNTH_HIERARCHICAL   = $(TRV_HIER)
+# A unit keeps its sub-modules, so that area is reported per sub-module.
+# trv_top is synthesized with its units as black boxes, and the unit netlists
+# are linked under it for timing.
+TRV_BLOCK_UNITS             = trv_tlrx trv_ord trv_dmaw trv_dmar trv_obreq trv_fc trv_ctn trv_regs
+export SYNTH_HIERARCHICAL   = $(if $(filter trv_top,$(TRV_UNIT)),0,1)
+export SYNTH_BLACKBOXES     = $(if $(filter trv_top,$(TRV_UNIT)),$(TRV_BLOCK_UNITS))
 
 # Register file macros behind trv_ram_1r1w
 export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef

@@ -14,11 +14,11 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Data ports
-# A unit run puts the same delays on the unit's own ports. Several unit
-# boundaries are not registered (trv_fc passes its credit checks straight
-# through to trv_ord), so a path that crosses units can need more than the
-# 1603 ps these delays leave to each side. Such paths are timed only in the
-# hierarchical trv_top run.
+# Every port has its own maximum and minimum delay. A unit run puts the same
+# delays on the unit's own ports, which leaves 1603 ps to each side of an
+# unregistered unit boundary. Paths across units are timed in the block,
+# where the units are linked under trv_top and these delays apply to the
+# ports of trv_top only.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs

@@ -1,106 +1,267 @@
 # ============================================================================
-# sta.tcl : timing of the synthesized netlist at both corners
+# sta.tcl : block timing of the linked unit netlists
 # ============================================================================
 
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+set block_dir   $::env(TRV_BLOCK_DIR)
+set path_count  12
+set path_search 400
+set detail_count 12
 
-set report_file $::env(REPORTS_DIR)/synth_timing.txt
-set path_count  3
-set path_search 2000
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_verilog $block_dir/block.v
+link_design trv_top
+read_sdc $::env(SDC_FILE)
+
+set output [open $block_dir/timing.txt w]
+set detail [open $block_dir/paths.txt w]
 
 # ----------------------------------------------------------------------------
 # Path helpers
 # ----------------------------------------------------------------------------
 
-# Bits of one bus and the cell suffix of a mapped register are folded
-# together, so that the listed paths name different registers.
-proc path_stem { name } {
-  regsub -all {\[[0-9]+\]} $name {[*]} name
-  regsub {\$_[A-Z0-9_]+_(/[A-Z]+)?$} $name {} name
-  regsub {/[A-Z]+$} $name {} name
-  return $name
+set units {}
+foreach cell [get_cells *] {
+  if { [string match trv_* [get_property $cell ref_name]] } {
+    dict set units [get_full_name $cell] [get_property $cell ref_name]
+  }
 }
 
-# A top-level pin is named without a hierarchy separator
-proc is_port { pin } {
-  return [expr { [string first "/" [get_full_name $pin]] < 0 }]
+# The unit of a pin is its top-level instance, and the top's own glue
+# counts as trv_top
+proc unit_of { pin } {
+  set name [get_full_name $pin]
+  set slash [string first "/" $name]
+  if { $slash < 0 } {
+    return port
+  }
+  set instance [string range $name 0 [expr { $slash - 1 }]]
+  if { [dict exists $::units $instance] } {
+    return $instance
+  }
+  return trv_top
+}
+
+# Units in the order the path enters them
+proc path_units { path_end } {
+  set visited {}
+  foreach point [get_property $path_end points] {
+    set unit [unit_of [get_property $point pin]]
+    if { $unit ne [lindex $visited end] } {
+      lappend visited $unit
+    }
+  }
+  return [join $visited ">"]
 }
 
 proc logic_depth { path_end } {
   set depth 0
+  set previous ""
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
-    if { [get_property $pin direction] eq "output" && ![is_port $pin] } {
+    if { [get_property $pin is_hierarchical] } {
+      continue
+    }
+    if { [get_property $pin direction] eq "output" && [unit_of $pin] ne "port" } {
       incr depth
     }
   }
-  if { ![is_port [get_property $path_end startpoint]] } {
+  if { [unit_of [get_property $path_end startpoint]] ne "port" } {
     incr depth -1
   }
   return $depth
 }
 
-proc pin_name { object } {
-  return [get_full_name $object]
+# Bits of one bus are folded together, so that listed paths differ
+proc path_stem { name } {
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  regsub {/[A-Z_a-z0-9]+$} $name {} name
+  return $name
+}
+
+proc put_path { label path_end } {
+  puts $::output [format "%s %.1f %d %s %s %s" $label \
+    [get_property $path_end slack] [logic_depth $path_end] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] [path_units $path_end]]
+}
+
+# Distinct start and end registers, worst first
+proc put_paths { label count path_ends } {
+  set listed {}
+  set shown {}
+  foreach path_end $path_ends {
+    set key "[path_stem [get_full_name [get_property $path_end startpoint]]]\
+      [path_stem [get_full_name [get_property $path_end endpoint]]]"
+    if { [lsearch -exact $listed $key] >= 0 } {
+      continue
+    }
+    lappend listed $key
+    lappend shown $path_end
+    put_path $label $path_end
+    if { [llength $listed] == $count } {
+      break
+    }
+  }
+  return $shown
+}
+
+proc put_detail { title path_ends } {
+  foreach path_end $path_ends {
+    puts $::detail "$title"
+    puts $::detail [report_path_end_to_string $path_end]
+  }
+}
+
+proc report_path_end_to_string { path_end } {
+  sta::with_output_to_variable text {
+    report_path_end $path_end
+  }
+  return $text
 }
 
 # ----------------------------------------------------------------------------
-# Setup at WC
+# Whole block
 # ----------------------------------------------------------------------------
 
-set output [open $report_file w]
-puts $output "unit $::env(DESIGN_NAME)"
+set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == false" *]
+puts $output "cells [llength $leaf_cells]"
+puts $output "units [dict size $units]"
 
-set setup_ends [find_timing_paths -path_delay max -corner WC \
-  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack]
-if { [llength $setup_ends] > 0 } {
-  puts $output [format "setup_wc %.1f" [get_property [lindex $setup_ends 0] slack]]
-}
+set worst [find_timing_paths -path_delay max -corner WC -group_path_count 1]
+puts $output [format "setup_wc %.1f" [get_property [lindex $worst 0] slack]]
+set worst [find_timing_paths -path_delay min -corner BC -group_path_count 1]
+puts $output [format "hold_bc %.1f" [get_property [lindex $worst 0] slack]]
 
-set listed {}
-foreach path_end $setup_ends {
-  set start [pin_name [get_property $path_end startpoint]]
-  set end   [pin_name [get_property $path_end endpoint]]
-  set key   "[path_stem $start] [path_stem $end]"
-  if { [lsearch -exact $listed $key] >= 0 } {
+# ----------------------------------------------------------------------------
+# Inside each unit
+# ----------------------------------------------------------------------------
+
+# A search frees the path ends of the one before, so each result is read
+# before the next search.
+dict for {instance unit} $units {
+  set inside [get_cells $instance/*]
+  if { [llength $inside] == 0 } {
+    puts $output "unit $instance $unit empty"
     continue
   }
-  lappend listed $key
-  puts $output [format "path %.1f %d %s %s" \
-    [get_property $path_end slack] [logic_depth $path_end] $start $end]
-  if { [llength $listed] == $path_count } {
-    break
+  set setup [find_timing_paths -path_delay max -corner WC -from $inside -to $inside \
+    -group_path_count 1]
+  if { [llength $setup] == 0 } {
+    puts $output "unit $instance $unit none"
+    continue
+  }
+  set path_end [lindex $setup 0]
+  set line [format "unit %s %s %.1f %d %s %s" $instance $unit \
+    [get_property $path_end slack] [logic_depth $path_end] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+  set hold [find_timing_paths -path_delay min -corner BC -from $inside -to $inside \
+    -group_path_count 1]
+  if { [llength $hold] == 0 } {
+    puts $output "unit $instance $unit none"
+    continue
+  }
+  puts $output [format "%s %.1f" $line [get_property [lindex $hold 0] slack]]
+}
+
+# ----------------------------------------------------------------------------
+# Between units
+# ----------------------------------------------------------------------------
+
+# A path that enters a unit through one of its input pins and was launched
+# inside the block, by a register or macro of another unit or of the top
+set unit_inputs {}
+dict for {instance unit} $units {
+  foreach pin [get_pins -of_objects [get_cells $instance]] {
+    if { [get_property $pin direction] eq "input" && ![string match clk* [get_name $pin]] } {
+      lappend unit_inputs $pin
+    }
   }
 }
 
-proc put_path { output label path_ends } {
-  foreach path_end $path_ends {
-    puts $output [format "%s %.1f %d %s %s" $label [get_property $path_end slack] \
-      [logic_depth $path_end] [pin_name [get_property $path_end startpoint]] \
-      [pin_name [get_property $path_end endpoint]]]
+set cross_setup {}
+foreach path_end [find_timing_paths -path_delay max -corner WC -through $unit_inputs \
+  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack] {
+  if { [unit_of [get_property $path_end startpoint]] ne "port" } {
+    lappend cross_setup $path_end
+  }
+}
+set shown [put_paths cross $path_count $cross_setup]
+put_detail "Between units, setup at WC" $shown
+
+set failing 0
+foreach path_end $cross_setup {
+  if { [get_property $path_end slack] < 0 } {
+    incr failing
+  }
+}
+puts $output "cross_failing $failing"
+
+set cross_hold {}
+foreach path_end [find_timing_paths -path_delay min -corner BC -through $unit_inputs \
+  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack] {
+  if { [unit_of [get_property $path_end startpoint]] ne "port" } {
+    lappend cross_hold $path_end
+  }
+}
+put_paths cross_hold 3 $cross_hold
+
+# ----------------------------------------------------------------------------
+# Trigger to transmit stop
+# ----------------------------------------------------------------------------
+
+proc put_chain { label port path_ends } {
+  if { [llength $path_ends] == 0 } {
+    puts $::output "$label $port none"
+  } else {
+    put_path "$label $port" [lindex $path_ends 0]
+    put_detail "Trigger to transmit stop, port $port ($label)" $path_ends
   }
 }
 
-# Register to register, free of the port delays
-put_path $output internal [find_timing_paths -path_delay max -corner WC \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 1]
 
-# A combinational path from an input port to an output port shows an
-# unregistered unit boundary
-put_path $output through [find_timing_paths -path_delay max -corner WC \
-  -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 1]
-
-# ----------------------------------------------------------------------------
-# Hold at BC
-# ----------------------------------------------------------------------------
-
-set hold_ends [find_timing_paths -path_delay min -corner BC -group_path_count 1]
-if { [llength $hold_ends] > 0 } {
-  puts $output [format "hold_bc %.1f" [get_property [lindex $hold_ends 0] slack]]
+# Per port, the worst path through trig_malformed of the receive unit and
+# tx_stop of the containment unit into the transmit gate of trv_ord, and the
+# worst path through tx_stop from any trigger
+dict for {instance unit} $units {
+  if { $unit ne "trv_ctn" } {
+    continue
+  }
+  regexp {g_port\[([0-9]+)\]} $instance match port
+  set receive "g_port\[$port\].u_tlrx"
+  set malformed [get_pins -of_objects [get_cells $receive] -filter "direction == output"]
+  set malformed [lsearch -all -inline -glob [get_full_name $malformed] */trig_malformed]
+  set stop [lsearch -all -inline -glob \
+    [get_full_name [get_pins -of_objects [get_cells $instance]]] */tx_stop]
+  set chain [find_timing_paths -path_delay max -corner WC -through [get_pins $malformed] \
+    -through [get_pins $stop] -group_path_count 1]
+  put_chain chain $port $chain
+  set any [find_timing_paths -path_delay max -corner WC -through [get_pins $stop] \
+    -group_path_count 1]
+  put_chain chain_any $port $any
 }
+
+# ----------------------------------------------------------------------------
+# Block ports
+# ----------------------------------------------------------------------------
+
+set inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+put_paths port_in 3 [find_timing_paths -path_delay max -corner WC -from $inputs \
+  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack]
+put_paths port_out 3 [find_timing_paths -path_delay max -corner WC -to [all_outputs] \
+  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack]
+put_paths port_hold 1 [find_timing_paths -path_delay min -corner BC -from $inputs \
+  -group_path_count 1]
+
+puts $output "end"
+close $detail
 close $output
-
-report_checks -path_delay max -corner WC -group_path_count $path_count \
-  -fields {slew cap fanout} -digits 1
-report_checks -path_delay min -corner BC -digits 1
