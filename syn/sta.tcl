@@ -132,7 +132,7 @@ proc report_path_end_to_string { path_end } {
 # Whole block
 # ----------------------------------------------------------------------------
 
-set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == false" *]
+set leaf_cells [get_cells -hierarchical -filter "ref_name !~ trv_*" *]
 puts $output "cells [llength $leaf_cells]"
 puts $output "units [dict size $units]"
 
@@ -219,6 +219,15 @@ put_paths cross_hold 3 $cross_hold
 # Trigger to transmit stop
 # ----------------------------------------------------------------------------
 
+proc unit_pin { instance name } {
+  foreach pin [get_pins -of_objects [get_cells $instance]] {
+    if { [get_name $pin] eq $name } {
+      return $pin
+    }
+  }
+  return ""
+}
+
 proc put_chain { label port path_ends } {
   if { [llength $path_ends] == 0 } {
     puts $::output "$label $port none"
@@ -228,7 +237,6 @@ proc put_chain { label port path_ends } {
   }
 }
 
-
 # Per port, the worst path through trig_malformed of the receive unit and
 # tx_stop of the containment unit into the transmit gate of trv_ord, and the
 # worst path through tx_stop from any trigger
@@ -237,15 +245,16 @@ dict for {instance unit} $units {
     continue
   }
   regexp {g_port\[([0-9]+)\]} $instance match port
-  set receive "g_port\[$port\].u_tlrx"
-  set malformed [get_pins -of_objects [get_cells $receive] -filter "direction == output"]
-  set malformed [lsearch -all -inline -glob [get_full_name $malformed] */trig_malformed]
-  set stop [lsearch -all -inline -glob \
-    [get_full_name [get_pins -of_objects [get_cells $instance]]] */tx_stop]
-  set chain [find_timing_paths -path_delay max -corner WC -through [get_pins $malformed] \
-    -through [get_pins $stop] -group_path_count 1]
+  set malformed [unit_pin "g_port\[$port\].u_tlrx" trig_malformed]
+  set stop [unit_pin $instance tx_stop]
+  if { $malformed eq "" || $stop eq "" } {
+    puts $output "chain $port missing"
+    continue
+  }
+  set chain [find_timing_paths -path_delay max -corner WC -through $malformed \
+    -through $stop -group_path_count 1]
   put_chain chain $port $chain
-  set any [find_timing_paths -path_delay max -corner WC -through [get_pins $stop] \
+  set any [find_timing_paths -path_delay max -corner WC -through $stop \
     -group_path_count 1]
   put_chain chain_any $port $any
 }
