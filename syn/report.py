@@ -87,33 +87,44 @@ def instance_path(module):
     return module.split("$", 1)[1].split(".", 1)[1] if "$" in module else ""
 
 
+def mean_area(areas):
+    mean = Area()
+    for area in areas:
+        mean.add(area)
+    mean.cells = [round(cells / len(areas)) for cells in mean.cells]
+    mean.area = [area / len(areas) for area in mean.area]
+    return mean
+
+
 def area_rows(unit, modules):
-    """Sub-module rows to DEPTH, identical siblings folded into one row."""
+    """Sub-module rows to DEPTH. Copies of one sub-module in a generate loop
+    share a row, which gives the mean of the copies."""
     memo = {}
     rows = []
 
-    def walk(module, depth, label, copies, weight):
-        rows.append((depth, label, copies, module.split("$")[0],
-                     total_area(module, modules, memo), weight))
-        own, children = local_area(modules[module], modules)
-        if depth >= DEPTH or not children:
+    def walk(members, depth, label, copies, weight):
+        rows.append((depth, label, copies, members[0].split("$")[0],
+                     mean_area([total_area(member, modules, memo) for member in members]),
+                     weight))
+        locals_ = [local_area(modules[member], modules) for member in members]
+        if depth >= DEPTH or not locals_[0][1]:
             return
-        rows.append((depth + 1, "(own logic)", 1, "", own, weight))
-        base = instance_path(module)
+        rows.append((depth + 1, "(own logic)", 1, "",
+                     mean_area([own for own, children in locals_]), weight))
         groups = {}
-        for child, count in children:
-            relative = instance_path(child)[len(base) + 1 if base else 0:]
-            area = total_area(child, modules, memo)
-            key = (re.sub(r"\[[0-9]+\]", "[*]", relative), child.split("$")[0],
-                   tuple(area.cells), tuple(round(a, 1) for a in area.area))
-            groups.setdefault(key, []).append((child, relative, count))
+        for member, (own, children) in zip(members, locals_):
+            base = instance_path(member)
+            for child, count in children:
+                relative = instance_path(child)[len(base) + 1 if base else 0:]
+                key = (re.sub(r"\[[0-9]+\]", "[*]", relative), child.split("$")[0])
+                groups.setdefault(key, []).append((child, relative))
         for key in sorted(groups):
-            members = groups[key]
-            count = sum(member[2] for member in members)
-            label = key[0] if len(members) > 1 else members[0][1]
-            walk(members[0][0], depth + 1, label, count, weight * count)
+            group = groups[key]
+            count = len(group) // len(members)
+            label = key[0] if count > 1 else group[0][1]
+            walk([child for child, relative in group], depth + 1, label, count, weight * count)
 
-    walk(unit, 0, unit, 1, 1)
+    walk([unit], 0, unit, 1, 1)
     return rows
 
 
@@ -165,7 +176,8 @@ def print_area(build, runs):
         if run == "trv_top" or (top == "trv_tlrx" and run != "trv_tlrx_port0"):
             continue
         print()
-        print(f"{top} by sub-module (one copy per row, Copies in all, Share of the unit's area)")
+        print(f"{top} by sub-module (one copy per row, the mean where Copies is above 1, "
+              "and the Share of all copies in the unit's area)")
         print(f"{'Instance':<40} {'Copies':>6} {'Module':<20} {'Cells':>8} {'FF area':>9} "
               f"{'Logic area':>10} {'Macros':>6} {'Area':>10} {'Share':>6}")
         unit_area = sum(area.area)
