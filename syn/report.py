@@ -172,11 +172,13 @@ def print_area(build, runs):
               f"{area.area[0]:>9.1f} {area.cells[1]:>8} {area.area[1]:>10.1f} "
               f"{area.cells[2]:>6} {area.area[2]:>10.1f} {timing[0]:>7.1f} {timing[1]:>7.1f}")
 
+    shown = set()
     for run, (top, modules, area) in unit_stats.items():
-        if run == "trv_top" or (top == "trv_tlrx" and run != "trv_tlrx_port0"):
+        if top in shown or not local_area(modules[top], modules)[1]:
             continue
+        shown.add(top)
         print()
-        print(f"{top} by sub-module (one copy per row, the mean where Copies is above 1, "
+        print(f"{top} by sub-module, from {run} (one copy per row, the mean where Copies is above 1, "
               "and the Share of all copies in the unit's area)")
         print(f"{'Instance':<40} {'Copies':>6} {'Module':<20} {'Cells':>8} {'FF area':>9} "
               f"{'Logic area':>10} {'Macros':>6} {'Area':>10} {'Share':>6}")
