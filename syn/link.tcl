@@ -16,11 +16,14 @@ proc netlist { run } {
 # ----------------------------------------------------------------------------
 
 # Each unit is flattened into one module under its own name, so that the
-# sub-module names of the four receive unit runs cannot clash.
+# sub-module names of the four receive unit runs cannot clash. The kept
+# sub-modules carry keep_hierarchy, which flatten would obey.
 proc read_unit { run unit } {
   read_verilog [netlist $run]
-  flatten $unit
+  setattr -mod -unset keep_hierarchy
+  flatten -noscopeinfo $unit
   delete "*\$$unit.*"
+  select -assert-none "$unit/t:*\$$unit.*"
   if { $run ne $unit } {
     yosys rename $unit $run
   }

@@ -66,7 +66,7 @@ def local_area(cells, modules):
         if cell_type in modules:
             children.append((cell_type, count))
             continue
-        if cell_type in UNIT_INSTANCES:
+        if cell_type in UNIT_INSTANCES or cell_type == "submodules":
             continue
         kind = 2 if MACRO.match(cell_type) else 0 if SEQUENTIAL.match(cell_type) else 1
         area.cells[kind] += count
