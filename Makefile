@@ -132,13 +132,19 @@ SYN_PORTS   := 0 1 2 3
 # Longest runs first, so that runs side by side finish together
 SYN_RUNS    ?= trv_ord trv_obreq trv_dmar trv_dmaw trv_regs $(SYN_PORTS:%=trv_tlrx_port%) \
                trv_fc trv_ctn trv_top
-SYN_RTL     := $(shell sed -n 's|^\$${TRV_RTL}|rtl|p' $(RTL_F)) $(wildcard rtl/*.vh)
+# A unit run depends on the unit's own files and the shared ones, so that a
+# change in one unit leaves the netlists of the others standing
+SYN_RTL     := $(shell sed -n 's|^\$${TRV_RTL}|rtl|p' $(RTL_F))
+SYN_SHARED  := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v $(wildcard rtl/*.vh)
+syn_unit     = $(if $(filter trv_tlrx_port%,$1),trv_tlrx,$1)
+syn_sources  = $(if $(filter trv_top,$1),$(SYN_RTL) $(RTL_F),$(filter rtl/$(call syn_unit,$1).v rtl/$(call syn_unit,$1)_%,$(SYN_RTL)))
 SYN_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS)
 
 # Each run starts from a clean folder, so that no netlist of older RTL is
 # linked into the block
-$(SYN_RESULTS)/%/base/1_2_yosys.v: $(SYN_RTL) syn/config.mk syn/constraint.sdc
+.SECONDEXPANSION:
+$(SYN_RESULTS)/%/base/1_2_yosys.v: $$(call syn_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc
 	rm -rf $(SYN_RESULTS)/$* $(SYN_BUILD)/logs/asap7/$* $(SYN_BUILD)/reports/asap7/$*
 	mkdir -p $(SYN_BUILD)
 	$(SYN_FLOW) TRV_RUN=$* $@ > $(SYN_BUILD)/$*.synth.log 2>&1
