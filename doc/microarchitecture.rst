@@ -130,6 +130,10 @@ The read port of the posted buffer is shared as follows.
   granted (``pb_peer_rd_grant``, combinational) only in cycles in which
   ``pb_rd_en`` is low, and its data appears on ``pb_rd_data`` in the next cycle.
 
+``pb_rd_next`` and ``pb_peer_rd_next`` come from one lookup of the next-line
+table at the line being read, so each is valid only in the cycles in which
+its own read is made (``pb_rd_en`` high, or ``pb_peer_rd_grant`` high).
+
 A chain is disposed of exactly once, with a one-cycle pulse of
 ``dw_free_valid`` (write engine, at the read of the last line) or
 ``pc_free_valid`` (peer copy, at the read of the last line), or by trv_tlrx
@@ -161,7 +165,11 @@ enqueue.
 
 trv_tlrx presents a TLP to trv_ord on ``ibd_valid`` only after its eop beat
 has passed every check, in receive order, one TLP at a time. A TLP whose
-descriptor is not yet taken holds the receive stream. Messages, dropped
+descriptor is not yet taken holds the receive stream. The next TLP to end
+waits in the line stage until the descriptor register is taken, whether or
+not it makes a descriptor itself, so ``s_rx_ready`` does not depend on the
+completion tag check. A TLP without a descriptor that ends while the
+register is full therefore waits at least one cycle. Messages, dropped
 posted TLPs and events never produce a descriptor, except INTx messages
 (posted, kind INTX, no payload). Every non-posted TLP produces one. A
 malformed non-posted TLP gets kind DROP (value 2) and only carries its
@@ -213,11 +221,18 @@ trv_dmaw takes descriptors from ``wr0`` and ``wr1``, issues AW with AWID equal t
 the port number and AWUSER equal to RID, and streams W from the port's
 posted buffer. It never reads one port's buffer for both masters at once.
 When a B arrives it reports ``wcM_valid`` with the port, epoch and stream of
-the write (one report per master per cycle). B responses with one AWID
-return in order, so a FIFO per master and port holds the epoch and stream of
-each write in flight. Each master keeps at most ``TRV_WR_OUTSTANDING`` writes
-outstanding (128). Like the epoch ring, it can be set smaller with a
-``+define+`` for the formal proofs.
+the write (one report per master per cycle). Each master keeps at most
+``TRV_WR_OUTSTANDING`` writes outstanding (128). Like the epoch ring, it can
+be set smaller with a ``+define+`` for the formal proofs.
+
+B responses with one AWID return in order, so trv_dmaw_track keeps one list
+per AWID through a shared table of ``TRV_WR_OUTSTANDING`` entries, each
+holding the epoch and stream of a write and the entry of the next write of
+its AWID. An AW takes the lowest free entry (a bit per entry and a tree of
+pairs) and links it behind the tail of its AWID. A B takes the head of its
+AWID, reads the entry's epoch and stream for the report in the next cycle
+and frees the entry. One port can therefore hold all 128 writes of a
+master.
 
 4.5 trv_dmar
 ------------
@@ -516,11 +531,30 @@ ring lines of a cut TLP are returned at once. ``flush`` or a low ``running``
 also drops each class head as it appears and takes every TLP offered to the
 port without storing it.
 
+trv_fc keeps, per class, a register of the data room left under the link
+partner's limit after the credits consumed up to the present cycle, and a
+register of the header check, so ``tx_ok`` depends on ``tx_need_*`` through
+one subtraction and a compare. A raised limit is therefore used from the
+cycle after it arrives. A class whose limit falls, or that stops being
+infinite, is held for one cycle, and so is every class in the first cycle of
+``link_up``. With steady limits ``tx_ok`` follows the credit rule of the
+Torrevieja-RC Interface Specification, section 4.2, in every cycle, which
+the bound assertion ``a_gate_exact`` checks.
+
 trv_fc returns receive credits on the ``rxfc_*_inc`` outputs. In the first
 cycle after ``link_up`` rises it emits the full advertisement (32 PH, 272 PD,
 32 NPH, 64 NPD) as one increment, and after that every credit freed inside
-the block. ``trig_txstall`` pulses when a class head has waited for credits for
-longer than the port's stall timeout.
+the block.
+
+trv_fc counts, per class, the consecutive cycles in which the class head is
+valid and held, because ``tx_ok`` is low or because the link controller is
+not taking the beat presented on ``m_tx`` (``m_tx_valid`` high and
+``m_tx_ready`` low). A cycle in which the head is not held starts the count
+again, so a link that still takes beats, however slowly, does not trip the
+trigger through its ready. The timer expires (cycle 0 of the trigger) in the
+cycle in which a head has been held for STALL_TIMEOUT + 1 consecutive
+cycles, and ``trig_txstall`` pulses in the next cycle, once per wait. A
+STALL_TIMEOUT of 0 disables it.
 
 6 Containment
 =============
