@@ -209,7 +209,8 @@ def print_timing(build, unit_stats):
         keyed.setdefault(words[0], []).append(words[1:])
     if ["end"] != [words[0] for words in lines[-1:]]:
         fail("block", "timing report cut short")
-    for section in ("cells", "units", "setup_wc", "hold_bc", "unit", "cross", "cross_failing",
+    for section in ("cells", "units", "setup_wc", "hold_bc", "unit", "unit_hold", "cross",
+                    "cross_failing",
                     "cross_hold", "chain", "chain_any", "port_in", "port_out", "port_hold"):
         if section not in keyed:
             fail("block", f"no {section} section in the timing report")
@@ -229,15 +230,16 @@ def print_timing(build, unit_stats):
     print(f"Block trv_top at 425 MHz: {cells} cells, worst setup at WC "
           f"{keyed['setup_wc'][0][0]} ps, worst hold at BC {keyed['hold_bc'][0][0]} ps")
     print()
-    print("Inside each unit (worst setup path at WC, worst hold at BC, ps)")
+    print("Worst path into each unit (setup at WC, hold at BC, ps)")
     print(f"{'Instance':<18} {'Unit':<16} {'Setup':>8} {'Hold':>7} {'Depth':>5}  Worst setup path")
+    holds = {words[0]: words[2] for words in keyed["unit_hold"] if len(words) == 3}
     for words in keyed["unit"]:
-        if len(words) != 8:
-            fail("block", f"unit {words[0]} has no timed path inside")
+        if len(words) != 7 or words[0] not in holds:
+            fail("block", f"unit {words[0]} has no timed path")
             continue
-        instance, unit, setup, depth, start, end, hold = words[0], words[1], words[2], \
-            words[3], words[4], words[5], words[7]
-        print(f"{instance:<18} {unit:<16} {setup:>8} {hold:>7} {depth:>5}  {start} -> {end}")
+        instance, unit, setup, depth, start, end, units = words
+        print(f"{instance:<18} {unit:<16} {setup:>8} {holds[instance]:>7} {depth:>5}  "
+              f"{start} -> {end}  [{units}]")
 
     def paths(title, section):
         print()
@@ -251,7 +253,7 @@ def print_timing(build, unit_stats):
             print(f"  {label:<12} {slack:>8} {depth:>5}  {start} -> {end}  [{units}]")
 
     paths("Between units, setup at WC (slack ps, depth, start -> end, units on the way)", "cross")
-    print(f"  Paths between units failing at WC: {keyed['cross_failing'][0][0]}")
+    print(f"  Paths between units failing at WC: {' '.join(keyed['cross_failing'][0])}")
     paths("Between units, hold at BC", "cross_hold")
 
     print()

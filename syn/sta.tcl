@@ -4,7 +4,7 @@
 
 set block_dir   $::env(TRV_BLOCK_DIR)
 set path_count  12
-set path_search 400
+set path_search 200
 set detail_count 12
 
 # ----------------------------------------------------------------------------
@@ -142,78 +142,80 @@ set worst [find_timing_paths -path_delay min -corner BC -group_path_count 1]
 puts $output [format "hold_bc %.1f" [get_property [lindex $worst 0] slack]]
 
 # ----------------------------------------------------------------------------
-# Inside each unit
+# Each unit and the paths between units
 # ----------------------------------------------------------------------------
 
-# A search frees the path ends of the one before, so each result is read
-# before the next search.
+# One path group per unit instance, by endpoint, so that a single search
+# gives the worst paths into every unit. A search with -from or -to lists of
+# a whole unit takes many minutes on the full block. A search also frees the
+# path ends of the one before, so each result is read before the next.
 dict for {instance unit} $units {
-  set inside [get_cells $instance/*]
-  if { [llength $inside] == 0 } {
-    puts $output "unit $instance $unit empty"
-    continue
-  }
-  set setup [find_timing_paths -path_delay max -corner WC -from $inside -to $inside \
-    -group_path_count 1]
-  if { [llength $setup] == 0 } {
-    puts $output "unit $instance $unit none"
-    continue
-  }
-  set path_end [lindex $setup 0]
-  set line [format "unit %s %s %.1f %d %s %s" $instance $unit \
-    [get_property $path_end slack] [logic_depth $path_end] \
-    [get_full_name [get_property $path_end startpoint]] \
-    [get_full_name [get_property $path_end endpoint]]]
-  set hold [find_timing_paths -path_delay min -corner BC -from $inside -to $inside \
-    -group_path_count 1]
-  if { [llength $hold] == 0 } {
-    puts $output "unit $instance $unit none"
-    continue
-  }
-  puts $output [format "%s %.1f" $line [get_property [lindex $hold 0] slack]]
+  group_path -name $instance -to [get_cells $instance/*]
 }
 
-# ----------------------------------------------------------------------------
-# Between units
-# ----------------------------------------------------------------------------
+proc unit_ends { delay corner count } {
+  set ends {}
+  foreach path_end [find_timing_paths -path_delay $delay -corner $corner \
+    -group_path_count $count -endpoint_path_count 1 -sort_by_slack] {
+    set unit [unit_of [get_property $path_end endpoint]]
+    if { [dict exists $::units $unit] } {
+      dict lappend ends $unit $path_end
+    }
+  }
+  return $ends
+}
 
-# A path that enters a unit through one of its input pins and was launched
-# inside the block, by a register or macro of another unit or of the top
-set unit_inputs {}
+set setup_ends [unit_ends max WC $path_search]
+set cross_setup {}
 dict for {instance unit} $units {
-  foreach pin [get_pins -of_objects [get_cells $instance]] {
-    if { [get_property $pin direction] eq "input" && ![string match clk* [get_name $pin]] } {
-      lappend unit_inputs $pin
+  if { ![dict exists $setup_ends $instance] } {
+    puts $output "unit $instance $unit none"
+    continue
+  }
+  set path_end [lindex [dict get $setup_ends $instance] 0]
+  puts $output [format "unit %s %s %.1f %d %s %s %s" $instance $unit \
+    [get_property $path_end slack] [logic_depth $path_end] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] [path_units $path_end]]
+  foreach path_end [dict get $setup_ends $instance] {
+    set start [unit_of [get_property $path_end startpoint]]
+    if { $start ne "port" && $start ne $instance } {
+      lappend cross_setup [list [get_property $path_end slack] $path_end]
     }
   }
 }
 
-set cross_setup {}
-foreach path_end [find_timing_paths -path_delay max -corner WC -through $unit_inputs \
-  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack] {
-  if { [unit_of [get_property $path_end startpoint]] ne "port" } {
-    lappend cross_setup $path_end
-  }
-}
-set shown [put_paths cross $path_count $cross_setup]
-put_detail "Between units, setup at WC" $shown
-
+# A path between units starts at a register or macro of one unit (or of the
+# top) and ends in another
+set cross_setup [lsort -real -index 0 $cross_setup]
 set failing 0
-foreach path_end $cross_setup {
-  if { [get_property $path_end slack] < 0 } {
+foreach entry $cross_setup {
+  if { [lindex $entry 0] < 0 } {
     incr failing
   }
 }
-puts $output "cross_failing $failing"
+set shown [put_paths cross $path_count [lmap entry $cross_setup {lindex $entry 1}]]
+put_detail "Between units, setup at WC" $shown
+puts $output "cross_failing $failing of [llength $cross_setup] within the $path_search worst endpoints of each unit"
 
+set hold_ends [unit_ends min BC $path_search]
 set cross_hold {}
-foreach path_end [find_timing_paths -path_delay min -corner BC -through $unit_inputs \
-  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack] {
-  if { [unit_of [get_property $path_end startpoint]] ne "port" } {
-    lappend cross_hold $path_end
+dict for {instance unit} $units {
+  if { ![dict exists $hold_ends $instance] } {
+    puts $output "unit_hold $instance $unit none"
+    continue
+  }
+  set path_end [lindex [dict get $hold_ends $instance] 0]
+  puts $output [format "unit_hold %s %s %.1f" $instance $unit [get_property $path_end slack]]
+  foreach path_end [dict get $hold_ends $instance] {
+    set start [unit_of [get_property $path_end startpoint]]
+    if { $start ne "port" && $start ne $instance } {
+      lappend cross_hold [list [get_property $path_end slack] $path_end]
+    }
   }
 }
-put_paths cross_hold 3 $cross_hold
+set cross_hold [lsort -real -index 0 $cross_hold]
+put_paths cross_hold 3 [lmap entry $cross_hold {lindex $entry 1}]
 
 # ----------------------------------------------------------------------------
 # Trigger to transmit stop
@@ -233,7 +235,7 @@ proc put_chain { label port path_ends } {
     puts $::output "$label $port none"
   } else {
     put_path "$label $port" [lindex $path_ends 0]
-    put_detail "Trigger to transmit stop, port $port ($label)" $path_ends
+    put_detail "Trigger to transmit stop, port $port ($label)" [lrange $path_ends 0 0]
   }
 }
 
@@ -252,10 +254,10 @@ dict for {instance unit} $units {
     continue
   }
   set chain [find_timing_paths -path_delay max -corner WC -through $malformed \
-    -through $stop -group_path_count 1]
+    -through $stop -group_path_count 1 -sort_by_slack]
   put_chain chain $port $chain
   set any [find_timing_paths -path_delay max -corner WC -through $stop \
-    -group_path_count 1]
+    -group_path_count 1 -sort_by_slack]
   put_chain chain_any $port $any
 }
 
@@ -269,7 +271,7 @@ put_paths port_in 3 [find_timing_paths -path_delay max -corner WC -from $inputs 
 put_paths port_out 3 [find_timing_paths -path_delay max -corner WC -to [all_outputs] \
   -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack]
 put_paths port_hold 1 [find_timing_paths -path_delay min -corner BC -from $inputs \
-  -group_path_count 1]
+  -group_path_count 1 -sort_by_slack]
 
 puts $output "end"
 close $detail
