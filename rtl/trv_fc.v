@@ -100,10 +100,13 @@ module trv_fc (
     end
   end
 
-  assign rxfc_ph_inc  = ph_inc_reg;
-  assign rxfc_pd_inc  = pd_inc_reg;
-  assign rxfc_nph_inc = nph_inc_reg;
-  assign rxfc_npd_inc = npd_inc_reg;
+  // An increment taken in the last cycle of the link would appear after
+  // link_up falls, so the outputs are gated by the present link_up. The
+  // advertisement restarts at the next link-up, so nothing is owed.
+  assign rxfc_ph_inc  = link_up ? ph_inc_reg : {HDR_W{1'b0}};
+  assign rxfc_pd_inc  = link_up ? pd_inc_reg : {DATA_W{1'b0}};
+  assign rxfc_nph_inc = link_up ? nph_inc_reg : {HDR_W{1'b0}};
+  assign rxfc_npd_inc = link_up ? npd_inc_reg : {DATA_W{1'b0}};
 
   // ==========================================================================
   // Transmit credit check
