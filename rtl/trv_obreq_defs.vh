@@ -39,6 +39,11 @@
 `define TRV_OB_MAX_READ_BYTES   512
 `define TRV_OB_MAX_READ_BEATS   64
 
+// Completions of a port whose data is in its pool and whose release is due.
+// Each is also held in the completion queue of trv_ord, which takes 32.
+`define TRV_OB_CHAIN_DEPTH      32
+`define TRV_OB_CHAIN_ADDR_W     5
+
 // ----------------------------------------------------------------------------
 // Answer state of a tag
 // ----------------------------------------------------------------------------
@@ -62,6 +67,12 @@
 `define TRV_OB_RUN_W            6
 `define TRV_OB_POSTED_DEPTH     32
 `define TRV_OB_POSTED_ADDR_W    5
+
+// Kind of a parked write that is not a run of posted B responses
+`define TRV_OB_PARK_KIND_W      2
+`define TRV_OB_PARK_KIND_PORT   2'd0
+`define TRV_OB_PARK_KIND_LOCAL  2'd1
+`define TRV_OB_PARK_KIND_REGS   2'd2
 
 // ----------------------------------------------------------------------------
 // Posted write segment (strobe scan to TLP emitter)
