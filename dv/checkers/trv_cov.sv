@@ -140,7 +140,8 @@ module trv_cov #(
            u_obreq.g_port[port].u_tags.rq_ones);
       assign answer_ones = u_obreq.g_port[port].u_tags.rq_ones;
 
-      assign timeout_meets_completion = u_obreq.g_port[port].u_tags.expired_found &&
+      assign timeout_meets_completion = u_obreq.g_port[port].u_tags.expired_found_reg &&
+          u_obreq.g_port[port].u_tags.expired_still &&
           !u_obreq.g_port[port].u_tags.flush &&
           ((u_obreq.g_port[port].u_tags.arrival &&
             (u_obreq.g_port[port].u_tags.arrival_index ==
