@@ -21,5 +21,6 @@ package trv_tb_pkg;
   `include "trv_tb_tests_dr.svh"
   `include "trv_tb_tests_rd.svh"
   `include "trv_tb_tests_mut.svh"
+  `include "trv_tb_tests_ctn2.svh"
   `include "trv_tb_tests.svh"
 endpackage

@@ -38,6 +38,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_dr::budget_of(name);
     if (cycles == 0) cycles = trv_tests_mut::budget_of(name);
     if (cycles == 0) cycles = trv_tests_rd::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_ctn2::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -48,6 +49,7 @@ class trv_tests;
     trv_tests_rand rand_tests;
     trv_tests_dr dr_tests;
     trv_tests_rd rd_tests;
+    trv_tests_ctn2 ctn2_tests;
     bit handled;
     rand_tests = new(env);
     ord_tests = new(env);
@@ -55,6 +57,7 @@ class trv_tests;
     ctn_tests = new(env);
     dr_tests = new(env);
     rd_tests = new(env);
+    ctn2_tests = new(env);
     rand_tests.run(name, handled);
     if (!handled) ord_tests.run(name, handled);
     if (!handled) out_tests.run(name, handled);
@@ -62,6 +65,7 @@ class trv_tests;
     if (!handled) dr_tests.run(name, handled);
     if (!handled) trv_tests_mut::dispatch(env, name, handled);
     if (!handled) rd_tests.run(name, handled);
+    if (!handled) ctn2_tests.run(name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
