@@ -82,6 +82,7 @@ class trv_tests_ctn2;
     trv_cpu_req header_write;
     trv_cpu_req absent_read;
     trv_cpu_req miss_write;
+    trv_cpu_req idle_probe;
     trv_cpu_req late_probe;
     trv_cpu_req after_probe;
     trv_cpu_req r_order[$];
@@ -107,11 +108,20 @@ class trv_tests_ctn2;
     env.cpu.ready_pct = 100;
     env.reg_write(port_reg(0, REG_ERR_STATUS), 32'h1_FFFF);
 
-    // Reference round with port 0 idle
+    // Devices answer after a fixed delay and unsplit, so that both rounds
+    // see the same completion timing
+    env.sb.resp_delay_min = 60;
+    env.sb.resp_delay_max = 60;
+    env.sb.split_pct = 0;
+
+    // Reference round with port 0 idle, then a header read alone
     other_traffic(0, base_reqs, base_probes);
     env.drain(20000);
     dr.request_latency(base_reqs, base_mean, base_max);
     probe_base = answer_mean(base_probes);
+    idle_probe = trv_cpu_req::make_read(PROBE_ID, ECAM_ADDR + 48'h3C, 4);
+    env.cpu_issue(idle_probe);
+    out.wait_done(idle_probe, 200);
 
     // Port 0 hangs on a configuration write and a read of the same ID
     config_write = trv_cpu_req::make_write(HUNG_ID, ECAM_ADDR + (48'(sec_bus(0)) << 20) + 48'h10,
@@ -199,6 +209,14 @@ class trv_tests_ctn2;
     env.cpu_issue(late_probe);
     out.wait_done(late_probe, 200);
     tb_check(!config_write.done, "configuration write answered before the late header read");
+    figure("r3_parked.header_read_alone_idle", real'(idle_probe.resp_cycle - idle_probe.addr_cycle),
+           "cycles", "(reference, ID 31)");
+    figure("r3_parked.header_read_alone_hung", real'(late_probe.resp_cycle - late_probe.addr_cycle),
+           "cycles", "(at most the reference)");
+    tb_check(late_probe.resp_cycle - late_probe.addr_cycle <= idle_probe.resp_cycle - idle_probe.addr_cycle,
+             $sformatf("header read alone took %0d cycles with port 0 hung, %0d without",
+                       late_probe.resp_cycle - late_probe.addr_cycle,
+                       idle_probe.resp_cycle - idle_probe.addr_cycle));
 
     // Timeout answers ID 2A, parked requests follow in request order
     out.wait_done(config_write, 2 * PERIOD);
