@@ -50,8 +50,15 @@ The findings of the first review are given in the following table.
        every TLP against the credits granted), ``np_malformed_credits``
        (malformed non-posted TLPs beyond the advertised credits on a port
        that stays up, every credit returned), ``trv_tlrx_tb`` (credit
-       return of dropped TLPs). The long run that checks the credit totals
-       with dropped posted TLPs is not yet written.
+       return of dropped TLPs), ``dr03_long_credit_run`` (40,000 cycles in
+       which every DLL model always has TLPs to send, mixing posted writes
+       with malformed, unsupported, poisoned, out-of-range and peer posted
+       TLPs that are dropped, forwarded peer writes, messages and
+       non-posted requests. Credits are counted at the pins, taken at each
+       sop beat and returned by the ``rxfc_*_inc`` outputs. The returned
+       total never exceeds the consumed total plus the advertisement in
+       any cycle, and at the end every class is back at its advertised
+       value on all four ports).
    * - 4
      - Payload stored behind its header needs five buffer reads for four W
        beats, so W is capped at 0.80.
@@ -123,7 +130,11 @@ The findings of the first review are given in the following table.
      - 64 R beats and 64 pool lines per port reserved at issue, flush
        answers first on R and B, held IDs wait for other ports.
      - ``ctn_target`` (32 reads with shared IDs answered in 96 cycles),
-       ``trv_obreq_chk`` reservation assertions
+       ``ctn_window_loss`` (the ``ctn_target`` traffic run twice from reset,
+       without and with the trigger, and the beats of ports 0, 2 and 3
+       compared per window of 1,000 cycles from the trigger to 6,000 cycles
+       after it. The test fails when any window of any of these ports
+       loses 5 % or more), ``trv_obreq_chk`` reservation assertions
    * - 13
      - Reorder slots tied to aligned blocks halve the read rate for
        unaligned reads.
@@ -177,7 +188,14 @@ following table.
        the B of the hung ID waits for its timeout), ``r3_side_queue_full``
        (the read address channel is held only once the side queue and the
        two decode stages are full, and with one entry free a read of
-       another ID passes the parked ones), ``trv_obreq_tb``
+       another ID passes the parked ones), ``r3_parked_local`` (with a
+       configuration write and a read of one ID hung at port 0, a root port
+       header read and write, a read of an absent device and a two-beat
+       write to a decode miss of that ID are parked without holding their
+       address channels, other IDs and a header read of another ID keep
+       their latency, the header keeps its old value until the timeout
+       answers the ID, and R and B of the ID return in request order),
+       ``trv_obreq_tb``
    * - R4
      - An INTx message released after the trigger sets a level that no
        drive will clear.
