@@ -611,8 +611,9 @@ class trv_tests_ctn2;
           continue;
         end
         loss = 100.0 * (1.0 - real'(contained[p][w]) / real'(reference[p][w]));
-        $display("ctn_window_loss: port %0d window %0d (from %0d cycles after the push) %0d beats, %0d without the trigger, loss %0.2f %%",
-                 p, w, longint'(w - BEFORE) * WINDOW_LEN, contained[p][w], reference[p][w], loss);
+        $display("ctn_window_loss: port %0d window %0d (from %0d cycles after the push) %0d beats, %0d %s %0.2f %%",
+                 p, w, longint'(w - BEFORE) * WINDOW_LEN, contained[p][w], reference[p][w],
+                 "without the trigger, loss", loss);
 
         // Both runs are the same cycle for cycle until the push
         if (w < BEFORE) begin
