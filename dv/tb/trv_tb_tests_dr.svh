@@ -237,6 +237,13 @@ class trv_tests_dr;
     env.cpu.valid_pct = 100;
     env.cpu.ready_pct = 100;
 
+    // The device answers after a fixed delay and never splits, so the
+    // healthy and hung rounds see the same completion timing and differ
+    // only by the hung port
+    env.sb.resp_delay_min = 60;
+    env.sb.resp_delay_max = 60;
+    env.sb.split_pct = 0;
+
     // Reference run, all ports healthy
     r3_traffic(0, base_reqs);
     env.drain(20000);
