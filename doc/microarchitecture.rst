@@ -520,11 +520,19 @@ and, on the write channel, the posted B queue each answer in request order,
 so responses of one ID stay in order as long as all that are owed come from
 one destination. A decoded request that would break this is pushed
 into its side queue instead of being admitted, whatever its kind. The side
-queue offers its oldest entry that is the oldest of its ID and whose
-destination matches, and that entry is admitted ahead of the decoder. A
-root port header read shown to trv_regs keeps its turn until it is taken.
-When it came from the side queue, the side queue keeps offering that entry
-(``hold``), because an older entry may become free meanwhile.
+queue picks its oldest entry that is the oldest of its ID and whose
+destination matches, registers the pick, and offers that entry in the next
+cycle ahead of the decoder, after checking it again. The decoder waits in
+every cycle in which the side queue has a turn, so the address ready and
+the decoder's own admission never depend on the side queue's search. A pop
+moves entries, so no turn follows a pop directly. A root port header read
+shown to trv_regs keeps its turn until it is taken, and when it came from
+the side queue, the side queue keeps its pick (``keep``).
+
+Configuration writes and reads share each port's tag table. A configuration
+write claims its port one cycle before it takes a tag there (``wr_claim_reg``),
+and reads to that port wait while the claim stands, so neither channel's
+admission depends on the other's request in the same cycle.
 
 A write that is not posted takes its W beats when it is parked, so the W
 channel, which carries no ID, keeps moving for the writes behind it. A

@@ -304,17 +304,32 @@ module trv_obreq #(
   wire [                     1:0] wr_alloc_port;
   wire [           `TRV_S_ID_W-1:0] wr_alloc_id;
   wire                            wr_alloc_ready;
-  wire                            wr_takes_port;
+  reg                             wr_claim_reg;
+  reg  [                     1:0] wr_claim_port_reg;
+  wire [           NUM_PORTS-1:0] wr_owns;
 
   wire [           NUM_PORTS-1:0] alloc_valid;
   wire [           NUM_PORTS-1:0] alloc_ready;
   wire [           NUM_PORTS-1:0] alloc_write;
   wire [NUM_PORTS*`TRV_TAG_W-1:0] alloc_tag;
 
-  // Configuration writes are rare and go first when both want one port
-  assign wr_takes_port  = wr_alloc_valid && (wr_alloc_port == rd_alloc_port);
-  assign rd_alloc_ready = alloc_ready[rd_alloc_port[PORT_W-1:0]] && !wr_takes_port;
-  assign wr_alloc_ready = alloc_ready[wr_alloc_port[PORT_W-1:0]];
+  // Configuration writes are rare and go first when both want one port. A
+  // write claims its port one cycle before it takes a tag there, so neither
+  // channel's ready waits for the other channel's request.
+  assign rd_alloc_ready = alloc_ready[rd_alloc_port[PORT_W-1:0]] &&
+      !wr_owns[rd_alloc_port[PORT_W-1:0]];
+  assign wr_alloc_ready = alloc_ready[wr_alloc_port[PORT_W-1:0]] &&
+      wr_owns[wr_alloc_port[PORT_W-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_claim_reg      <= 1'b0;
+      wr_claim_port_reg <= 2'd0;
+    end else begin
+      wr_claim_reg      <= wr_alloc_valid && !wr_alloc_ready;
+      wr_claim_port_reg <= wr_alloc_port;
+    end
+  end
 
   // ==========================================================================
   // Read admission
@@ -564,8 +579,10 @@ module trv_obreq #(
       wire              write_selected;
       wire              alloc_config_any;
 
-      assign write_selected = wr_alloc_valid && (wr_alloc_port == port);
-      assign alloc_valid[port] = write_selected || (rd_alloc_valid && (rd_alloc_port == port));
+      assign wr_owns[port] = wr_claim_reg && (wr_claim_port_reg == port);
+      assign write_selected = wr_owns[port];
+      assign alloc_valid[port] = write_selected ?
+          (wr_alloc_valid && (wr_alloc_port == port)) : (rd_alloc_valid && (rd_alloc_port == port));
       assign alloc_write[port] = write_selected;
       assign alloc_config_any = write_selected || rd_alloc_config;
 

@@ -73,6 +73,7 @@ module trv_obreq_rdissue #(
   wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy;
   wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest;
   wire                                        park_valid;
+  wire                                        park_turn;
   wire [                   `TRV_OB_CMD_W-1:0] park_cmd;
   wire                                        park_push;
   wire                                        park_ready;
@@ -83,7 +84,7 @@ module trv_obreq_rdissue #(
   reg                                         regs_shown_park_reg;
 
   // A root port header read shown to trv_regs stays until it is taken
-  assign use_park = regs_shown_reg ? regs_shown_park_reg : park_valid;
+  assign use_park = regs_shown_reg ? regs_shown_park_reg : park_turn;
 
   // ==========================================================================
   // Request fields
@@ -167,7 +168,8 @@ module trv_obreq_rdissue #(
       .push_cmd    (cmd),
       .check_bucket(new_bucket),
       .check_parked(bucket_parked),
-      .hold        (regs_shown_reg && regs_shown_park_reg),
+      .keep        (use_park && cfg_valid && !cfg_ready),
+      .out_turn    (park_turn),
       .out_valid   (park_valid),
       .out_pop     (use_park && fire),
       .out_cmd     (park_cmd)
@@ -177,13 +179,14 @@ module trv_obreq_rdissue #(
   // Admission
   // ==========================================================================
   wire                      sel_valid;
+  wire                      new_fire;
   wire                      hdr_in_ready;
   wire                      local_in_ready;
   reg                       regs_pending_reg;
   reg  [   `TRV_S_ID_W-1:0] regs_id_reg;
   wire                      local_push;
 
-  assign sel_valid = use_park || new_valid;
+  assign sel_valid = use_park ? park_valid : new_valid;
   assign alloc_valid = sel_valid && to_tag && hdr_in_ready;
   assign alloc_port = port;
   assign alloc_config = is_config;
@@ -197,7 +200,12 @@ module trv_obreq_rdissue #(
   assign fire = to_tag ? (alloc_valid && alloc_ready) :
       is_regs ? (cfg_valid && cfg_ready) :
       (sel_valid && local_in_ready && !regs_pending_reg);
-  assign cmd_ready = (fire && !use_park) || (park_push && park_ready);
+  // The decoder's own take is written without the side queue's check, so
+  // the address ready does not wait for it
+  assign new_fire = to_tag ? (new_valid && hdr_in_ready && alloc_ready) :
+      is_regs ? (new_valid && local_in_ready && !regs_pending_reg && cfg_ready) :
+      (new_valid && local_in_ready && !regs_pending_reg);
+  assign cmd_ready = new_fire || (park_push && park_ready);
   assign local_push = regs_pending_reg || (fire && !to_tag && !is_regs);
 
   // Header data arrives one cycle after the request is taken

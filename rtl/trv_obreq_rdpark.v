@@ -25,8 +25,9 @@ module trv_obreq_rdpark #(
     input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
     output reg                         check_parked,
 
-    // Oldest read free to go, or the one still shown to trv_regs
-    input  wire                     hold,
+    // Oldest read free to go, kept while shown to trv_regs and not taken
+    input  wire                     keep,
+    output wire                     out_turn,
     output wire                     out_valid,
     input  wire                     out_pop,
     output wire [`TRV_OB_CMD_W-1:0] out_cmd
@@ -54,7 +55,10 @@ module trv_obreq_rdpark #(
   reg     [    INDEX_W-1:0] free_pick;
   reg                         pick_found;
   reg     [    INDEX_W-1:0] pick_reg;
+  reg                         turn_reg;
   wire    [    INDEX_W-1:0] pick;
+  wire                        push;
+  wire                        pop;
   reg     [`TRV_OB_KIND_W-1:0] kind;
   reg     [              1:0] port;
   integer                     entry;
@@ -102,22 +106,29 @@ module trv_obreq_rdpark #(
     end
   end
 
-  // A root port header read shown and not taken stays in place, because only
-  // a pop moves entries and an older entry may become free meanwhile
-  assign pick       = hold ? pick_reg : free_pick;
-  assign out_valid  = hold || pick_found;
-  assign out_cmd    = cmd_reg[pick];
+  // The pick is registered, so the admission and the address ready see the
+  // side queue's turn from flops, and it is checked again when it is used. A
+  // pop moves entries, so no turn follows it directly.
+  assign pick       = pick_reg;
+  assign out_turn   = turn_reg;
+  assign out_valid  = turn_reg && entry_free[pick_reg];
+  assign out_cmd    = cmd_reg[pick_reg];
 
   always @(posedge clk) begin
-    pick_reg <= pick;
+    if (!rst_n) begin
+      turn_reg <= 1'b0;
+      pick_reg <= {INDEX_W{1'b0}};
+    end else if (!keep) begin
+      turn_reg <= pick_found && !pop;
+      pick_reg <= free_pick;
+    end
   end
+
   assign push_ready = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
 
   // ==========================================================================
   // Storage, oldest first
   // ==========================================================================
-  wire               push;
-  wire               pop;
   wire [COUNT_W-1:0] push_slot;
 
   assign push      = push_valid && push_ready;

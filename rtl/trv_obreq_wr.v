@@ -158,6 +158,7 @@ module trv_obreq_wr #(
   // ==========================================================================
   // Side queue
   // ==========================================================================
+  wire                   side_claim;
   wire                   side_valid;
   wire [`TRV_OB_PARK_KIND_W-1:0] side_kind;
   wire [            1:0] side_resp;
@@ -204,6 +205,7 @@ module trv_obreq_wr #(
       .cfg_push_reg  ({config_hdr_reg[95:80], config_hdr_reg[75:66]}),
       .cfg_push_data (lane_data),
       .cfg_push_strb (lane_strb),
+      .cfg_turn      (side_claim),
       .cfg_valid     (side_valid),
       .cfg_pop       (side_fire || side_local || side_regs),
       .cfg_kind      (side_kind),
@@ -241,15 +243,15 @@ module trv_obreq_wr #(
   assign park = !is_mem && !order_ok;
   assign park_single = (to_port && is_config) || (is_regs && (cmd[`TRV_OB_CMD_NBEATS] == 9'd1));
 
-  assign alloc_valid = side_turn ? side_running :
+  assign alloc_valid = side_claim ? (side_turn && side_running) :
       (idle && cmd_valid && to_port && is_config && order_ok);
-  assign alloc_port = side_turn ? side_port : port;
-  assign alloc_id = side_turn ? side_id : id;
+  assign alloc_port = side_claim ? side_port : port;
+  assign alloc_id = side_claim ? side_id : id;
   assign side_fire = side_turn && side_running && alloc_ready;
   assign side_regs = side_turn && (side_kind == `TRV_OB_PARK_KIND_REGS);
   assign side_local = side_turn && !side_running && !side_regs && local_in_ready;
 
-  assign fire = idle && !side_valid && cmd_valid &&
+  assign fire = idle && !side_claim && cmd_valid &&
       (is_mem ? (posted_space && !scan_active && (order_ok || run_merge || park_space)) :
        park ? park_space :
        (to_port && is_config) ? alloc_ready : 1'b1);

@@ -39,7 +39,8 @@ module trv_obreq_wrpark #(
     input wire [                   31:0] cfg_push_data,
     input wire [                    3:0] cfg_push_strb,
 
-    // Oldest such write free to go
+    // Oldest such write free to go, and its turn from flops
+    output wire                           cfg_turn,
     output wire                           cfg_valid,
     input  wire                           cfg_pop,
     output wire [`TRV_OB_PARK_KIND_W-1:0] cfg_kind,
@@ -95,8 +96,13 @@ module trv_obreq_wrpark #(
   reg     [      DEPTH-1:0] entry_free;
   reg     [      DEPTH-1:0] older_same;
   reg     [      DEPTH-1:0] younger_same;
-  reg     [    INDEX_W-1:0] pick;
+  reg     [    INDEX_W-1:0] free_pick;
   reg                       pick_found;
+  reg     [    INDEX_W-1:0] pick_reg;
+  reg                       turn_reg;
+  wire    [    INDEX_W-1:0] pick;
+  wire                      pick_free;
+  reg                       remove;
   reg     [    INDEX_W-1:0] credit_index;
   reg                       credit_found;
   reg     [    INDEX_W-1:0] merge_index;
@@ -138,11 +144,11 @@ module trv_obreq_wrpark #(
     end
 
     pick_found = 1'b0;
-    pick       = {INDEX_W{1'b0}};
+    free_pick  = {INDEX_W{1'b0}};
     for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
       if (entry_free[entry]) begin
         pick_found = 1'b1;
-        pick       = entry[INDEX_W-1:0];
+        free_pick  = entry[INDEX_W-1:0];
       end
     end
 
@@ -176,8 +182,14 @@ module trv_obreq_wrpark #(
   end
 
   assign space     = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
-  assign cfg_valid = pick_found && !run_reg[pick];
-  assign b_valid   = pick_found && run_reg[pick];
+  // The pick is registered, so the admission and the address ready see the
+  // side queue's turn from flops, and it is checked again when it is used. A
+  // removal moves entries, so no turn follows it directly.
+  assign pick      = pick_reg;
+  assign pick_free = turn_reg && entry_free[pick_reg];
+  assign cfg_turn  = turn_reg && !run_reg[pick];
+  assign cfg_valid = pick_free && !run_reg[pick];
+  assign b_valid   = pick_free && run_reg[pick];
   assign cfg_kind  = kind_reg[pick];
   assign cfg_resp  = resp_reg[pick];
   assign cfg_id    = id_reg[pick];
@@ -195,7 +207,6 @@ module trv_obreq_wrpark #(
   reg     [  DEPTH-1:0] run_next;
   reg     [  RUN_W-1:0] pending_next [0:DEPTH-1];
   reg     [  RUN_W-1:0] ready_next   [0:DEPTH-1];
-  reg                   remove;
   reg                   merge;
   reg                   append;
   reg     [COUNT_W-1:0] slot;
@@ -257,6 +268,8 @@ module trv_obreq_wrpark #(
       valid_reg <= {DEPTH{1'b0}};
       run_reg   <= {DEPTH{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
+      turn_reg  <= 1'b0;
+      pick_reg  <= {INDEX_W{1'b0}};
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         pending_reg[entry] <= {RUN_W{1'b0}};
         ready_reg[entry]   <= {RUN_W{1'b0}};
@@ -264,6 +277,8 @@ module trv_obreq_wrpark #(
     end else begin
       valid_reg <= valid_next;
       run_reg   <= run_next;
+      turn_reg  <= pick_found && !remove;
+      pick_reg  <= free_pick;
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, append} -
           {{(COUNT_W - 1) {1'b0}}, remove};
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
