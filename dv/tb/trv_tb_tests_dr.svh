@@ -668,6 +668,8 @@ class trv_tests_dr;
   // ==========================================================================
   task dr08_slow_port_reads();
     localparam int SLOW_PORT = 3;
+    localparam int SHARE_READS = 18;
+    localparam int SHARE_LINES = 144;
     int reads_base[PORTS];
     longint beats_start[PORTS];
     longint beats_end[PORTS];
@@ -730,10 +732,10 @@ class trv_tests_dr;
              "port 3 was not slowed down");
     env.drain(60000);
     foreach (slots_peak[m]) begin
-      figure($sformatf("dr08_slow_port.p3_slots_peak_m%0d", m), real'(slots_peak[m]), "reads", "(limit 32)");
-      figure($sformatf("dr08_slow_port.p3_lines_peak_m%0d", m), real'(lines_peak[m]), "lines", "(limit 256)");
-      tb_check(slots_peak[m] <= 32, $sformatf("port 3 held %0d reads of m_axi%0d", slots_peak[m], m));
-      tb_check(lines_peak[m] <= 256,
+      figure($sformatf("dr08_slow_port.p3_slots_peak_m%0d", m), real'(slots_peak[m]), "reads", "(share 18)");
+      figure($sformatf("dr08_slow_port.p3_lines_peak_m%0d", m), real'(lines_peak[m]), "lines", "(share 144)");
+      tb_check(slots_peak[m] <= SHARE_READS, $sformatf("port 3 held %0d reads of m_axi%0d", slots_peak[m], m));
+      tb_check(lines_peak[m] <= SHARE_LINES,
                $sformatf("port 3 held at least %0d lines of m_axi%0d", lines_peak[m], m));
     end
     slot_port = -1;
