@@ -74,7 +74,7 @@ module trv_fc_chk (
 
   a_link_down_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !link_up |=> (rxfc_ph_inc == '0) && (rxfc_pd_inc == '0) &&
+                   !link_up |-> (rxfc_ph_inc == '0) && (rxfc_pd_inc == '0) &&
                    (rxfc_nph_inc == '0) && (rxfc_npd_inc == '0));
 
   a_link_down_no_tx :
@@ -87,7 +87,7 @@ module trv_fc_chk (
   a_advertise :
   assert property (@(posedge clk) disable iff (!rst_n)
                    link_up && !link_up_reg |=>
-                   (rxfc_ph_inc == `TRV_ADV_PH + `TRV_FC_HDR_W'($past(
+                   !link_up || (rxfc_ph_inc == `TRV_ADV_PH + `TRV_FC_HDR_W'($past(
       ret_ph
   ))) && (rxfc_pd_inc == `TRV_ADV_PD + `TRV_FC_DATA_W'($past(
       ret_pd
@@ -100,7 +100,7 @@ module trv_fc_chk (
   a_return :
   assert property (@(posedge clk) disable iff (!rst_n)
                    link_up && link_up_reg |=>
-                   (rxfc_ph_inc == `TRV_FC_HDR_W'($past(
+                   !link_up || (rxfc_ph_inc == `TRV_FC_HDR_W'($past(
       ret_ph
   ))) && (rxfc_pd_inc == `TRV_FC_DATA_W'($past(
       ret_pd

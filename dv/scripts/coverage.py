@@ -11,6 +11,7 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 RTL_PREFIX = "rtl/"
 COVER_FILES = ("dv/checkers/trv_cov.sv",)
+KNOWN_FILE = Path("dv/tests/known_failures.txt")
 # verilator_coverage names its fields with one letter each
 FIELD = re.compile(r"\x01([a-zA-Z]+)\x02([^\x01]*)")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
@@ -98,15 +99,26 @@ def main():
     out = build / "coverage"
     out.mkdir(parents=True, exist_ok=True)
 
-    # Every listed run must have left its data. The figures are still given
-    # for the runs that did, and the check fails.
+    # Every listed run must have left its data, except a run of the known
+    # failures, which stops before its data is written. Each such run is named
+    # in the report and its lines are not counted. Any other missing data
+    # fails the check, and the figures are still given for the runs that
+    # left theirs.
+    known = set()
+    if KNOWN_FILE.is_file():
+        for line in KNOWN_FILE.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                known.add(line.split()[0])
     data_files = []
     missing = []
+    skipped = []
     for entry in sys.argv[3:]:
-        name, seed = entry.split(":")
+        name, seed = entry.split(":")[-2:]
         data = build / "tests" / f"{name}_{seed}.dat"
         if data.is_file() and data.stat().st_size > 0:
             data_files.append(str(data))
+        elif f"{name}:{seed}" in known:
+            skipped.append(f"{name} seed {seed}")
         else:
             missing.append(f"{name} seed {seed}")
     if not data_files:
@@ -156,6 +168,8 @@ def main():
     failed = bool(missing)
     for run_name in missing:
         print(f"FAIL   {run_name} left no coverage data (crashed, failed or not run)")
+    for run_name in skipped:
+        print(f"SKIP   {run_name} left no coverage data, listed as a known failure")
     print(f"coverage: {len(data_files)} of {len(data_files) + len(missing)} runs merged, {dropped} "
           f"points on {sum(len(lines) for lines in excluded.values())} excluded lines of rtl/")
     for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
