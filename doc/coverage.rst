@@ -17,7 +17,9 @@ of an uninstrumented build. The unit testbenches are not instrumented.
 which does the following:
 
 * fails when any run of ``dv/tests/tests.txt`` left no data file, which is
-  the case for a crash, a time-out and a failed test;
+  the case for a crash, a time-out and a failed test, except a run listed in
+  ``dv/tests/known_failures.txt``, which is named in the report as skipped
+  and whose lines are not counted;
 * merges the files with ``verilator_coverage --write`` and fails on any line
   of the merged file it can't read;
 * keeps the points of ``rtl/`` and removes those of the excluded lines;
