@@ -36,8 +36,8 @@ module trv_cov #(
 
   assign side_queue_full = !u_obreq.u_rdissue.u_park.push_ready;
 
-  // Each master has one reorder bank in this RTL, so the point is not reached
-  assign rob_both_banks  = 1'b0;
+  // Both banks of one master hand a line to the walkers in the same cycle
+  assign rob_both_banks  = (&u_dmar.u_rob0.out_valid) || (&u_dmar.u_rob1.out_valid);
 
   c_side_queue_full :
   cover property (@(posedge clk) rst_n && side_queue_full);
