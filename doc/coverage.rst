@@ -43,7 +43,8 @@ measured with its two steps run by hand on the testbench that ``make`` built:
 the top-level test list run by ``dv/scripts/run_tests.sh``, three runs at a
 time, and then ``dv/scripts/coverage.py``. The golden image check and the
 unit testbenches of ``make test``, which give no coverage data, were not
-run.
+run. The whole list was run on the RTL before the two-bank reorder buffer
+was merged, and has not been run again since.
 
 ==================================  ========================  ======  ======
 Figure                              Measured                  Target  Result
@@ -57,14 +58,19 @@ Runs of the test list with data     67 of 74                  all     fail
 ==================================  ========================  ======  ======
 
 The figures are of the 67 runs that left data. The seven runs without data
-are the tests of the known-issues list: the six read sweep tests
-(``ib_read_rate_*``) and ``cov_trigger_containing`` on seed 5. No line of
-``rtl/`` is excluded. The points not reached are arms for lengths and
+were the tests of the known-issues list at that time: the six read sweep
+tests (``ib_read_rate_*``) and ``cov_trigger_containing`` on seed 5. No line
+of ``rtl/`` is excluded. The points not reached are arms for lengths and
 counters at their limits (a length field of 0, a maximum payload size above
 512 in the issue stage, a saturated counter or wait count), three byte
 enable cases and one bus decode case of trv_obreq_decode, the arms of the
 posted buffer free-list head in trv_tlrx_pbuf where two lists return lines
 in one cycle, and four other arms of trv_obreq and trv_ord.
+
+The point missed in that run, ``c_rob_both_banks``, had no bank to watch
+before the merge. On the merged RTL it was hit by ``ib_read``,
+``ib_read_line_reuse``, ``r7_latency_spread`` and ``cov_mps_128``, run
+alone with the same build.
 
 3 Cover points
 ==============
@@ -97,15 +103,14 @@ Point                           Hit when
                                 another completion before or after it
 ``c_epoch_ring_full``           The epoch ring of a port is full
 ``c_side_queue_full``           The read side queue of trv_obreq is full
-``c_rob_both_banks``            Both banks of a read reorder buffer are in use
+``c_rob_both_banks``            Both banks of one master's reorder buffer pass a line to
+                                the completion walkers in the same cycle
 ``c_every_tag_outstanding``     All 32 tags of a port are open at once
 ==============================  ==========================================================
 
-Each point was hit in the run above, except ``c_rob_both_banks``. Each
-master has a single reorder bank in this RTL, so that point is written on a
-constant and stays unhit until the two-bank reorder buffer is in the RTL.
-``c_commit_old_window`` and ``c_timeout_meets_completion`` were hit once
-each, by ``commit_queued_old_window`` and ``cpl_timeout_race``.
+Every point not excluded was hit in the runs above. ``c_commit_old_window``
+and ``c_timeout_meets_completion`` were hit once each, by
+``commit_queued_old_window`` and ``cpl_timeout_race``.
 
 The following tests were added to reach cover points and lines that the
 rest of the list missed. Their expected values come from the reference

@@ -132,14 +132,16 @@ induction. `doc/formal.rst` gives each property, its assumptions and its
 run time.
 
 `make coverage` reads the coverage data that the runs of `make test` write
-and compares it with the requirements' figures. On the top-level test list it
-measured 99.1 % of the line points and 98.6 % of the branch points of `rtl/`
-(target 90 % each), with no line excluded, and hit every cover point of the
-test plan except the one for both banks of a reorder buffer, which this RTL
-does not have. Six trigger bins that no containment state allows are
-excluded with their reasons. The target fails, because of that cover point
-and because the seven known-failure runs leave no coverage data.
-`doc/coverage.rst` gives the method, the cover points and the exclusions.
+and compares it with the requirements' figures. On the top-level test list,
+run before the two-bank reorder buffer was merged, it measured 99.1 % of the
+line points and 98.6 % of the branch points of `rtl/` (target 90 % each),
+with no line excluded, and hit every cover point of the test plan except the
+one for both banks of a reorder buffer, which that RTL did not have. On the
+merged RTL that point is hit by `ib_read` and three other tests run alone.
+Six trigger bins that no containment state allows are excluded with their
+reasons. The target fails while any test of the known-issues list fails,
+because a failed run leaves no coverage data. `doc/coverage.rst` gives the
+method, the cover points and the exclusions.
 
 The Murphi models (`make model`) explore 2.26 million states (message level)
 and 3.01 million states (epoch pipeline) with no error, in about 2 and 3
@@ -169,5 +171,5 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
 | `make formal` came within 94 s of its 600 s limit per proof | Under a load average of about 20 from other work, model preparation of the seven ordering tasks took 4 to 5 minutes each instead of about one. |
 | Synthesis of the hierarchical `trv_top` did not finish in 90 minutes, and trv_ord's figures predate its transmit-queue split | Paths between units are not timed. trv_ord and trv_dmar are far above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
-| `make coverage` fails | The cover point for both banks of a reorder buffer in use is not hit, because each master has one reorder bank, and the seven known-failure runs leave no coverage data. |
-| Receive credits returned in the cycle after `link_up` falls (`cov_trigger_containing` seed 5) | trv_fc registers the credit increment of a TLP disposed of in the last cycle of the link and presents it one cycle later, against the rule that increments are zero while `link_up` is low. |
+| `make coverage` fails | The failing tests of the known-issues list leave no coverage data, and a run without data fails the target. |
+| `cov_trigger_containing` seed 5 fails | The `a_return` assertion of the trv_fc checker expects the credits returned in the last cycle of the link one cycle later, after `link_up` has fallen, where trv_fc now holds the increments at zero as the Interface Specification requires. |
