@@ -2,6 +2,8 @@
 // trv_ord_tx_chk.sv : bound assertions for the transmit queues
 // ============================================================================
 
+`include "trv_defs.vh"
+
 module trv_ord_tx_chk (
     input wire clk,
     input wire rst_n,
@@ -22,11 +24,25 @@ module trv_ord_tx_chk (
     input wire m_tx_valid,
     input wire m_tx_sop,
     input wire m_tx_eop,
-    input wire m_tx_nullify
+    input wire m_tx_nullify,
+
+    input wire                      req_valid,
+    input wire                      req_ready,
+    input wire                      req_np,
+    input wire                      req_sop,
+    input wire                      req_eop,
+    input wire [   `TRV_DATA_W-1:0] req_data,
+    input wire [`TRV_LAST_DW_W-1:0] req_last_dw
 );
 
   default clocking cb @(posedge clk);
   endclocking
+
+  // Request skid toward the class queues
+  a_req_hold :
+  assert property (disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(
+      {req_np, req_sop, req_eop, req_data, req_last_dw}
+  ));
 
   // Head pops
   a_p_pop :
