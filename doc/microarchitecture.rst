@@ -202,25 +202,10 @@ leaves its queue. A peer write is copied line by line into the target port's
 transmit posted buffer and is complete for its epoch when the copy is
 accepted.
 
-Each port (trv_ord_rx) keeps its posted descriptors and its completion
-entries in one descriptor store of 64 words of 192 bits behind
-``trv_ram_1r1w``, with the 32 posted slots in the lower half and the 32
-completion entries in the upper half, and its non-posted entries in a second
-store of 32 words. Only the release metadata of each entry (barrier flag,
-boundary and stream mask) is kept in flip-flops, because the release checks
-read it in every cycle. Each release check compares the entry's boundary
-with the nearest busy epoch of every stream it waits on. Those distances are
-found once per port from ``old`` and the nonzero epoch counts and are shared
-by the six queues.
-
-The completion at the head of the queue is fetched from the store into a
-register as soon as it is written, ahead of its release, and a completion
-that arrives at an empty head is loaded directly. A released completion is
-therefore offered in the next cycle, as it would be from flip-flops. Fetches
-take the store's read port ahead of the posted queues but never in two
-cycles in a row, so a posted queue waits at most one cycle for the port and
-back-to-back completions of one port wait one cycle when a posted queue
-reads in between.
+Each release check of trv_ord_rx compares the entry's boundary with the
+nearest busy epoch of every stream it waits on. Those distances are found
+once per port from ``old`` and the nonzero epoch counts and are shared by
+the six queues.
 
 A DROP entry is not a barrier and is never shown on ``np``. It leaves the
 queue by itself once it reaches the output register. Its data credits are
@@ -599,34 +584,31 @@ which runs the Yosys generic synthesis with the hierarchy kept and no
 technology mapping, so a cell is a generic gate or flip-flop and each
 register file macro counts as one cell. The counts rank the submodules but
 are not ASAP7 cells, which ``make synth`` reports (Torrevieja-RC Synthesis,
-section 4). The RTL changes behind the figures are the completion entries in
-the descriptor store and the shared release search of trv_ord_rx (section
-4.3), and the four-DW non-posted store, the three-entry output FIFO and the
-request skid buffers (section 5.2). The macro count stays at 88.
+section 4). The RTL changes behind the figures are the shared release
+search of trv_ord_rx (section 4.3), the four-DW non-posted store, the
+three-entry output FIFO and the request skid buffers (section 5.2).
 
 ================================  ========  ========  ========  ==========  ==========
 Submodule                         Copies    Cells     Cells     Flip-flops  Flip-flops
                                             30a57e4   now       30a57e4     now
 ================================  ========  ========  ========  ==========  ==========
-trv_ord_rx, own logic             4         81766     48739     19484       10444
-trv_ord_epoch                     4         42688     42716     4792        4792
+trv_ord_rx, own logic             4         81766     76034     19484       19484
+trv_ord_epoch                     4         42688     42656     4792        4792
 trv_ord_peer with its FIFO        4         25711     25799     6940        6940
 trv_ord_tx, own logic             4         10156     12792     1148        2716
 Transmit output FIFO              4         14652     10472     8324        6248
 trv_ord_tx_queue, own logic       4         10960     10964     324         324
 Non-posted FIFO                   4         16696     9016      8820        4724
-Posted descriptor FIFO            4         11336     11350     3684        3684
+Posted descriptor FIFO            4         11336     11312     3684        3684
 Completion descriptor FIFO        4         9480      9480      3028        3028
 Arbiters, RAM wrappers, top       1 to 4    1967      1967      53          53
-Total                                       225412    183295    56597       42953
+Total                                       225412    210492    56597       51993
 ================================  ========  ========  ========  ==========  ==========
 
-The small changes in the epoch counters, the peer copy and the posted
-descriptor FIFO come from the mapping alone, because their RTL did not
-change. The completion store removes 9,040 flip-flops from trv_ord_rx. The
-skid buffers add 2,080 flip-flops to trv_ord_tx, and the narrower
-non-posted store (with its staging register) and the shorter output FIFO
-remove 6,684.
+The small changes in the epoch counters and the peer copy come from the
+mapping alone, because their RTL did not change. The skid buffers add 2,080
+flip-flops to trv_ord_tx, and the narrower non-posted store (with its
+staging register) and the shorter output FIFO remove 6,684.
 
 6 Containment
 =============

@@ -81,7 +81,7 @@ Reorder slot table            trv_dmar   2         576 x 9       5          10
 Reorder line free list        trv_dmar   2         512 x 9       4          8
 Transmit posted buffer        trv_ord    4         64 x 512      8          32
 Transmit completion staging   trv_ord    4         32 x 512      8          32
-Inbound descriptor store      trv_ord    4         64 x 192      3          12
+Inbound descriptor store      trv_ord    4         32 x 192      3          12
 Inbound non-posted queue      trv_ord    4         32 x 192      3          12
 Write tracking table          trv_dmaw   2         128 x 7       none       none
 ============================  =========  ========  ============  =========  =============
