@@ -259,7 +259,6 @@ module trv_ord_rx (
   wire                     store_read;
   wire    [    SLOT_W-1:0] store_read_slot;
   wire    [`TRV_IBD_W-1:0] store_rd_data;
-  wire                     cpl_read;
 
   integer                  s;
   always @(*) begin
@@ -273,6 +272,20 @@ module trv_ord_rx (
 
   assign slot_available = (slot_free_reg != {SLOTS{1'b0}});
   assign store_write    = enq && in_write;
+
+  trv_ram_1r1w #(
+      .DEPTH (SLOTS),
+      .WIDTH (`TRV_IBD_W),
+      .ADDR_W(SLOT_W)
+  ) u_store (
+      .clk    (clk),
+      .wr_en  (store_write),
+      .wr_addr(alloc_slot),
+      .wr_data(in_word),
+      .rd_en  (store_read),
+      .rd_addr(store_read_slot),
+      .rd_data(store_rd_data)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -371,7 +384,7 @@ module trv_ord_rx (
       .grant  (read_grant)
   );
 
-  assign store_read = rst_n && (read_request != {DESTS{1'b0}}) && !cpl_read;
+  assign store_read = rst_n && (read_request != {DESTS{1'b0}});
   assign store_read_slot = read_grant[2] ? read_slot[2*SLOT_W+:SLOT_W] :
                            read_grant[1] ? read_slot[SLOT_W+:SLOT_W] : read_slot[SLOT_W-1:0];
 
@@ -494,13 +507,9 @@ module trv_ord_rx (
   reg  [   CPL_PTR_W:0] cpl_wr_reg;
   reg  [   CPL_PTR_W:0] cpl_rel_reg;
   reg  [   CPL_PTR_W:0] cpl_rd_reg;
-  reg  [    META_W-1:0] cpl_meta_reg       [0:CPL_DEPTH-1];
-  reg  [   CPL_PTR_W:0] cpl_fetch_reg;
-  reg                   cpl_head_valid_reg;
-  reg                   cpl_fresh_reg;
-  reg  [     CPL_W-1:0] cpl_head_reg;
+  reg  [    META_W-1:0] cpl_meta_reg    [0:CPL_DEPTH-1];
+  reg  [     CPL_W-1:0] cpl_word_reg    [0:CPL_DEPTH-1];
   wire [     CPL_W-1:0] cpl_in_word;
-  wire [     CPL_W-1:0] cpl_store_word;
   wire [     CPL_W-1:0] cpl_out_word;
   reg  [`TRV_IBD_W-1:0] cpl_out_desc;
   wire                  cpl_push;
@@ -508,9 +517,6 @@ module trv_ord_rx (
   wire                  cpl_advance;
   wire                  cpl_take;
   wire                  cpl_room;
-  wire                  cpl_head_free;
-  wire                  cpl_stored;
-  wire                  cpl_bypass;
 
   assign cpl_push = enq && in_cpl;
   assign cpl_take = cpl_valid && cpl_ready;
@@ -541,73 +547,29 @@ module trv_ord_rx (
   always @(posedge clk) begin
     if (cpl_push) begin
       cpl_meta_reg[cpl_wr_reg[CPL_PTR_W-1:0]] <= enq_meta;
+      cpl_word_reg[cpl_wr_reg[CPL_PTR_W-1:0]] <= cpl_in_word;
     end
   end
 
   // Completion entries keep only the completion fields, the rest leave as zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [CPL_W-1:0] cpl_fields;
-    input [`TRV_IBD_W-1:0] word;
-    begin
-      cpl_fields = {
-        word[`TRV_IBD_LEN],
-        word[`TRV_IBD_RID],
-        word[`TRV_IBD_TAG],
-        word[`TRV_IBD_TC],
-        word[`TRV_IBD_RO],
-        word[`TRV_IBD_IDO],
-        word[`TRV_IBD_NS],
-        word[`TRV_IBD_EP],
-        word[`TRV_IBD_CLASS],
-        word[`TRV_IBD_STATUS],
-        word[`TRV_IBD_BYTECNT],
-        word[`TRV_IBD_LOWADDR],
-        word[`TRV_IBD_PD],
-        word[`TRV_IBD_DATA]
-      };
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign cpl_in_word = {
+    ibd[`TRV_IBD_LEN],
+    ibd[`TRV_IBD_RID],
+    ibd[`TRV_IBD_TAG],
+    ibd[`TRV_IBD_TC],
+    ibd[`TRV_IBD_RO],
+    ibd[`TRV_IBD_IDO],
+    ibd[`TRV_IBD_NS],
+    ibd[`TRV_IBD_EP],
+    ibd[`TRV_IBD_CLASS],
+    ibd[`TRV_IBD_STATUS],
+    ibd[`TRV_IBD_BYTECNT],
+    ibd[`TRV_IBD_LOWADDR],
+    ibd[`TRV_IBD_PD],
+    ibd[`TRV_IBD_DATA]
+  };
 
-  assign cpl_in_word = cpl_fields(ibd);
-  assign cpl_store_word = cpl_fields(store_rd_data);
-
-  // Head entry
-  // The words wait in the upper half of the descriptor store. The entry at
-  // cpl_rd_reg is fetched into the head as soon as it is written, ahead of
-  // its release, and one that arrives at an empty head skips the store. A
-  // fetch yields the store's read port to the posted queues every other
-  // cycle, so neither side waits more than one cycle for it.
-  assign cpl_head_free = !cpl_head_valid_reg || cpl_take;
-  assign cpl_stored = (cpl_fetch_reg != cpl_wr_reg);
-  assign cpl_read      = rst_n && cpl_head_free && cpl_stored
-                         && !(cpl_fresh_reg && (read_request != {DESTS{1'b0}}));
-  assign cpl_bypass = cpl_head_free && !cpl_stored && cpl_push;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cpl_fetch_reg      <= {(CPL_PTR_W + 1) {1'b0}};
-      cpl_head_valid_reg <= 1'b0;
-      cpl_fresh_reg      <= 1'b0;
-    end else begin
-      if (cpl_read || cpl_bypass) begin
-        cpl_fetch_reg <= cpl_fetch_reg + 1'b1;
-      end
-      cpl_head_valid_reg <= !cpl_head_free || cpl_read || cpl_bypass;
-      cpl_fresh_reg      <= cpl_read;
-    end
-  end
-
-  // A fetched word is kept here, so the store's read data can move on
-  always @(posedge clk) begin
-    if (cpl_bypass) begin
-      cpl_head_reg <= cpl_in_word;
-    end else if (cpl_fresh_reg) begin
-      cpl_head_reg <= cpl_store_word;
-    end
-  end
-
-  assign cpl_out_word = cpl_fresh_reg ? cpl_store_word : cpl_head_reg;
+  assign cpl_out_word = cpl_word_reg[cpl_rd_reg[CPL_PTR_W-1:0]];
 
   always @(*) begin
     cpl_out_desc = {`TRV_IBD_W{1'b0}};
@@ -618,36 +580,8 @@ module trv_ord_rx (
      cpl_out_desc[`TRV_IBD_PD], cpl_out_desc[`TRV_IBD_DATA]} = cpl_out_word;
   end
 
-  assign cpl_valid = rst_n && cpl_head_valid_reg && (cpl_rd_reg != cpl_rel_reg);
+  assign cpl_valid = rst_n && (cpl_rd_reg != cpl_rel_reg);
   assign cpl_desc  = cpl_out_desc;
-
-  // ==========================================================================
-  // Descriptor store
-  // ==========================================================================
-  // Posted slots take the lower half and completion entries the upper half
-  wire            store_wr_en;
-  wire [SLOT_W:0] store_wr_addr;
-  wire            store_rd_en;
-  wire [SLOT_W:0] store_rd_addr;
-
-  assign store_wr_en   = store_write || cpl_push;
-  assign store_wr_addr = cpl_push ? {1'b1, cpl_wr_reg[CPL_PTR_W-1:0]} : {1'b0, alloc_slot};
-  assign store_rd_en   = store_read || cpl_read;
-  assign store_rd_addr = cpl_read ? {1'b1, cpl_fetch_reg[CPL_PTR_W-1:0]} : {1'b0, store_read_slot};
-
-  trv_ram_1r1w #(
-      .DEPTH (SLOTS + CPL_DEPTH),
-      .WIDTH (`TRV_IBD_W),
-      .ADDR_W(SLOT_W + 1)
-  ) u_store (
-      .clk    (clk),
-      .wr_en  (store_wr_en),
-      .wr_addr(store_wr_addr),
-      .wr_data(in_word),
-      .rd_en  (store_rd_en),
-      .rd_addr(store_rd_addr),
-      .rd_data(store_rd_data)
-  );
 
   // ==========================================================================
   // INTx queue
