@@ -592,21 +592,22 @@ three-entry output FIFO and the request skid buffers (section 5.2).
 Submodule                         Copies    Cells     Cells     Flip-flops  Flip-flops
                                             30a57e4   now       30a57e4     now
 ================================  ========  ========  ========  ==========  ==========
-trv_ord_rx, own logic             4         81766     76034     19484       19484
-trv_ord_epoch                     4         42688     42656     4792        4792
+trv_ord_rx, own logic             4         81766     75994     19484       19484
+trv_ord_epoch                     4         42688     42644     4792        4792
 trv_ord_peer with its FIFO        4         25711     25799     6940        6940
 trv_ord_tx, own logic             4         10156     12792     1148        2716
 Transmit output FIFO              4         14652     10472     8324        6248
 trv_ord_tx_queue, own logic       4         10960     10964     324         324
 Non-posted FIFO                   4         16696     9016      8820        4724
-Posted descriptor FIFO            4         11336     11312     3684        3684
+Posted descriptor FIFO            4         11336     11322     3684        3684
 Completion descriptor FIFO        4         9480      9480      3028        3028
 Arbiters, RAM wrappers, top       1 to 4    1967      1967      53          53
-Total                                       225412    210492    56597       51993
+Total                                       225412    210450    56597       51993
 ================================  ========  ========  ========  ==========  ==========
 
-The small changes in the epoch counters and the peer copy come from the
-mapping alone, because their RTL did not change. The skid buffers add 2,080
+The small changes in the epoch counters, the peer copy and the posted
+descriptor FIFO come from the mapping alone, because their RTL did not
+change. The skid buffers add 2,080
 flip-flops to trv_ord_tx, and the narrower non-posted store (with its
 staging register) and the shorter output FIFO remove 6,684.
 
