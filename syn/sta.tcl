@@ -153,6 +153,17 @@ dict for {instance unit} $units {
   group_path -name $instance -to [get_cells $instance/*]
 }
 
+# A path between units passes through two units or more, wherever it starts
+proc crosses { path_end } {
+  set inside {}
+  foreach unit [split [path_units $path_end] ">"] {
+    if { [dict exists $::units $unit] && [lsearch -exact $inside $unit] < 0 } {
+      lappend inside $unit
+    }
+  }
+  return [expr { [llength $inside] > 1 }]
+}
+
 proc unit_ends { delay corner count } {
   set ends {}
   foreach path_end [find_timing_paths -path_delay $delay -corner $corner \
@@ -178,15 +189,12 @@ dict for {instance unit} $units {
     [get_full_name [get_property $path_end startpoint]] \
     [get_full_name [get_property $path_end endpoint]] [path_units $path_end]]
   foreach path_end [dict get $setup_ends $instance] {
-    set start [unit_of [get_property $path_end startpoint]]
-    if { $start ne "port" && $start ne $instance } {
+    if { [crosses $path_end] } {
       lappend cross_setup [list [get_property $path_end slack] $path_end]
     }
   }
 }
 
-# A path between units starts at a register or macro of one unit (or of the
-# top) and ends in another
 set cross_setup [lsort -real -index 0 $cross_setup]
 set failing 0
 foreach entry $cross_setup {
@@ -208,8 +216,7 @@ dict for {instance unit} $units {
   set path_end [lindex [dict get $hold_ends $instance] 0]
   puts $output [format "unit_hold %s %s %.1f" $instance $unit [get_property $path_end slack]]
   foreach path_end [dict get $hold_ends $instance] {
-    set start [unit_of [get_property $path_end startpoint]]
-    if { $start ne "port" && $start ne $instance } {
+    if { [crosses $path_end] } {
       lappend cross_hold [list [get_property $path_end slack] $path_end]
     }
   }
