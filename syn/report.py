@@ -226,6 +226,8 @@ def print_timing(build, unit_stats):
     if int(keyed["units"][0][0]) != sum(UNIT_INSTANCES.values()):
         fail("block", f"{keyed['units'][0][0]} unit instances linked")
 
+    if float(keyed["setup_wc"][0][0]) < 0:
+        fail("block", f"misses 425 MHz at WC, worst setup slack {keyed['setup_wc'][0][0]} ps")
     print()
     print(f"Block trv_top at 425 MHz: {cells} cells, worst setup at WC "
           f"{keyed['setup_wc'][0][0]} ps, worst hold at BC {keyed['hold_bc'][0][0]} ps")
@@ -269,8 +271,8 @@ def print_timing(build, unit_stats):
             slack, depth, start, end, units = words[1:6]
             print(f"  {section:<10} {words[0]} {slack:>8} {depth:>5}  {start} -> {end}  [{units}]")
 
-    paths("Block ports, setup at WC", "port_in")
-    paths("", "port_out")
+    paths("Block inputs, setup at WC", "port_in")
+    paths("Block outputs, setup at WC", "port_out")
     paths("Block ports, hold at BC", "port_hold")
 
 
