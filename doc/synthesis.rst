@@ -6,19 +6,32 @@ Torrevieja-RC Synthesis
 ======
 
 Torrevieja-RC is synthesized for ASAP7 with the stock OpenROAD flow scripts
-and timed at 425 MHz. The full-size block does not map as one flat module
-(ABC ran for more than an hour on the flattened ``trv_top``), so synthesis is
-done unit by unit, at the parameters with which ``trv_top`` instantiates each
-unit, and then once more for ``trv_top`` with its hierarchy kept. Every run
-uses the one configuration ``syn/config.mk`` and the one constraint file
-``syn/constraint.sdc``. The make variable ``TRV_UNIT`` names the top module
-of a run and its folder under ``$(BUILD)/syn``.
+and timed as one block at 425 MHz. The block is built bottom-up, because the
+flattened ``trv_top`` does not map in ABC within hours. Each distinct unit
+is synthesized once at full size, with the parameters that ``trv_top``
+gives it, and keeps its sub-modules so that area is reported per
+sub-module. ``trv_top`` is then synthesized with its units as black boxes,
+the unit netlists are linked under it, and OpenSTA times the linked block.
+Paths between units are therefore timed through the top's own wiring.
 
-``make synth`` runs every module in ``SYN_UNITS`` in turn. For each one it
-runs the flow's ``synth`` step, then ``syn/sta.tcl`` in OpenROAD on the
-synthesized netlist, and at the end ``syn/report.sh`` prints one table of the
-figures. The report fails when a unit's statistics, timing report or any of
-its figures is missing. The flow settings are given in the following table.
+The receive unit trv_tlrx is synthesized once per port, because its
+``PORT_ID`` parameter selects the port's own configuration and peer windows
+in the decoder. trv_fc and trv_ctn have no parameter that differs between
+ports, so one netlist of each serves all four instances. The other units
+occur once.
+
+Every run uses the one configuration ``syn/config.mk`` and the one
+constraint file ``syn/constraint.sdc``. The make variable ``TRV_RUN`` names
+a run and its folder under ``$(BUILD)/syn``, and a run named
+``trv_tlrx_port<n>`` synthesizes trv_tlrx with ``PORT_ID`` set to n.
+``make synth`` runs the flow's synthesis step for every run of
+``SYN_RUNS`` (``SYN_JOBS`` of them at once), links the block with
+``syn/link.tcl`` in Yosys, times it with ``syn/sta.tcl`` in OpenSTA and
+prints the area and timing tables with ``syn/report.py``. The report fails
+when a run did not finish, when a statistics file, timing report or report
+section is missing, when a unit is linked as a black box, or when the linked
+block does not hold exactly the cells of the unit netlists. The flow
+settings are given in the following table.
 
 =====================  ======================================================
 Setting                Value
@@ -27,39 +40,51 @@ HDL frontend           slang, with ``TRV_ASAP7_MACROS`` defined
 Synthesis arguments    ``-noabc`` (cells are still mapped by ABC at the end)
 Adder map              none
 Memory limit           4,096 bits per inferred array
-Hierarchy              flat for a unit, kept for ``trv_top``
+Hierarchy              kept in a unit, sub-modules below 1,000 NAND2
+                       equivalents flattened into their parent (platform
+                       default)
+Top                    units as black boxes (``SYNTH_BLACKBOXES``)
 Liberty corners        WC (SS) for setup, BC (FF) for hold
 Macros                 ``fakeregfile_128x64`` LEF and Liberty
 Temporary files        ``TMPDIR=/tmp``
 =====================  ======================================================
 
-2 Constraints and timing method
-===============================
+In the link, each unit netlist is flattened into one module, the four
+receive unit netlists are renamed after their port, and the parameters that
+the black boxes of the top kept are removed, because OpenSTA reads none. The
+block keeps one level of hierarchy, so every pin of a path names its unit
+instance.
+
+2 Constraints
+=============
 
 The clock ``clk`` has a period of 2353 ps and 50 ps of uncertainty. Every
-data port carries an input or output delay of 700 ps maximum and 50 ps
-minimum. Paths from ``rst_n`` to registers are not timed, because before
-placement the reset is one unbuffered net to every register and would hide
-the data paths. A unit run places the same delays on the unit's own ports.
+port of the block carries its own maximum and minimum delay, given in the
+following table. A unit run reads the same file, of which synthesis uses
+only the clock period (as the delay target of ABC).
+
+===================  =========  =========
+Ports                Max (ps)   Min (ps)
+===================  =========  =========
+Data inputs          700        50
+``rst_n``            700        50
+Outputs              700        50
+===================  =========  =========
+
+The constraint file holds one timing exception. Paths from ``rst_n`` to
+registers are not timed, because before placement the reset is one
+unbuffered net to every register and its delay would hide the data paths.
+Paths from ``rst_n`` to outputs, such as ``link_disable``, stay timed.
 
 The netlist is timed as it leaves synthesis, before floorplan. The clock is
 ideal, no wire parasitics exist because nothing is placed, and no buffer is
-inserted or cell resized. Setup is checked at WC and hold at BC. Because high
-fanout nets are still unbuffered, a few single gates show slews over 1 ns
-(for example the write address of the reorder buffer RAM in trv_dmar). The
-figures are therefore optimistic in wire delay and pessimistic in fanout.
-
-Hold before clock tree synthesis includes the 50 ps uncertainty and the 50 ps
-hold time of the register file macros. The negative hold figures below come
-from register outputs wired straight to a macro or register input, and they
-are repaired by the flow's hold fixing after clock tree synthesis. They are
-not sign-off figures.
-
-Most unit boundaries are not registered, as the port-to-port paths in
-section 5 show. A unit run leaves each side of such a boundary 1603 ps, so a
-path that crosses two units can pass in both unit runs and still miss the
-clock in the block. Those paths are timed only in the hierarchical
-``trv_top`` run.
+inserted or cell resized. Setup is checked at WC and hold at BC. Because
+high fanout nets are still unbuffered, some single gates show large slews.
+The figures are therefore optimistic in wire delay and pessimistic in
+fanout. Hold before clock tree synthesis includes the 50 ps uncertainty and
+the 50 ps hold time of the register file macros, and negative hold slack on
+a register wired straight to a macro or register is repaired by the flow's
+hold fixing after clock tree synthesis.
 
 3 Memories
 ==========
@@ -83,7 +108,7 @@ Transmit posted buffer        trv_ord    4         64 x 512      8          32
 Transmit completion staging   trv_ord    4         32 x 512      8          32
 Inbound descriptor store      trv_ord    4         32 x 192      3          12
 Inbound non-posted queue      trv_ord    4         32 x 192      3          12
-Write tracking table          trv_dmaw   2         128 x 7       none       none
+Write tracking table          trv_dmaw   2         512 x 7       none       none
 ============================  =========  ========  ============  =========  =============
 
 The five memories of the architecture (posted data buffer, completion pool,
@@ -96,150 +121,277 @@ each macro unused (seven eighths for the write emit buffer). The platform
 also has ``fakeregfile_64x64`` and ``fakeregfile_32x46``, which would hold
 the 64-word and 32-word arrays in less area.
 
-4 Results
-=========
+4 Area
+======
 
-The figures in the following table were printed by ``make synth``. Slacks
-are in ps at 425 MHz, setup at WC and hold at BC before clock tree synthesis.
-Cells include the macros. The synthesis time is the wall time of the Yosys
-step on the shared build machine. The RTL column gives the main-branch commit
-whose RTL was synthesized. The RTL of trv_fc, trv_regs, trv_dmaw, trv_dmar
-and trv_obreq did not change between the two commits (``trv_defs.vh`` changed
-only in a form that is equal at the full-size widths). The RTL of trv_ord has
-changed since its run (the transmit queues moved into ``trv_ord_tx_queue``),
-and it was not synthesized again because its flat run takes more than an
-hour.
+The figures of this section were printed by ``make synth`` on the RTL of
+main commit 30a57e4. Areas are in square micrometres from the WC Liberty
+files, and include the register file macros. Flip-flop cells are the
+sequential cells of the library, logic cells are all other standard cells,
+and the tie cells that the flow adds per module are counted as logic. The
+time is the wall time of the synthesis step on the shared build machine,
+which was loaded well beyond its eight cores.
 
-=========  =========  =======  ======  =======  =======  ==========  =======
-Unit       In         Cells    Macros  Setup    Hold     Synthesis   RTL
-           trv_top                     WC (ps)  BC (ps)  time (min)
-=========  =========  =======  ======  =======  =======  ==========  =======
-trv_tlrx   4          27529    8       443.8    -51.9    5.5         315d148
-trv_ord    1          390473   88      106.8    -50.0    66          7dda00a
-trv_dmaw   1          72481    0       582.6    0.9      14          7dda00a
-trv_dmar   1          265869   82      503.4    -42.5    31          7dda00a
-trv_obreq  1          159637   40      47.5     -50.0    41          7dda00a
-trv_fc     4          1810     0       347.7    1.1      0.4         7dda00a
-trv_ctn    4          87       0       781.2    0.5      0.6         315d148
-trv_regs   1          22472    0       570.2    -2.1     3.8         7dda00a
-=========  =========  =======  ======  =======  =======  ==========  =======
+The runs are listed in the following table. The block holds trv_fc and
+trv_ctn four times each, from one netlist, so it has 1,128,394 cells and
+211,696 square micrometres, of which 66,576 are in 242 macros.
 
-No unit has a setup path that fails at 425 MHz. trv_obreq passes by only 47.5
-ps, on a path from its release input to its timeout trigger output, and
-trv_ord by 106.8 ps, on a path from ``txr_port`` to ``txr_ready`` (the
-outbound request stream of trv_obreq entering a transmit queue). The negative
-hold slacks are register-to-macro and register-to-register paths of one or
-two cells, which are fixed after clock tree synthesis (see section 2).
+==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
+Run             Cells   Area     FF cells  FF area  Logic cells  Logic area  Macros  Macro area  Minutes
+==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
+trv_ord         400748  76227.9  56597     20643.3  344063       31380.0     88      24204.5     48.3
+trv_obreq       240326  41514.8  30554     11156.8  209732       19358.0     40      11000.0     37.8
+trv_dmar        269108  57154.1  36720     13384.4  232306       21197.8     82      22571.9     17.3
+trv_dmaw        75379   10015.0  12667     4619.3   62712        5395.7      0       0.0         4.8
+trv_regs        24090   3243.9   3658      1333.3   20432        1910.6      0       0.0         1.7
+trv_tlrx_port0  27716   5630.8   2617      953.9    25091        2476.9      8       2200.0      2.3
+trv_tlrx_port1  27770   5625.2   2617      953.9    25145        2471.3      8       2200.0      5.6
+trv_tlrx_port2  27994   5649.6   2617      953.9    25369        2495.7      8       2200.0      4.3
+trv_tlrx_port3  27671   5623.6   2617      953.9    25046        2469.7      8       2200.0      3.5
+trv_fc          1810    238.4    181       66.0     1629         172.5       0       0.0         0.4
+trv_ctn         87      14.3     21        7.7      66           6.7         0       0.0         0.3
+trv_top         4       0.5      0         0.0      4            0.5         0       0.0         0.5
+==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
 
-5 Worst paths
-=============
+Each unit that has sub-modules is broken down in one of the tables below,
+which follow the instance tree to three levels. Sub-modules under the flow's
+keep threshold are counted in their parent, as is the logic of a parent
+outside its kept sub-modules (the own logic rows). Copies in a generate loop
+share one row, which gives the mean of one copy, and the share is that of all
+copies in the unit's area. Dots in the first column show the depth.
 
-The three worst setup paths of each unit at WC are listed in the following
-table, bits of one bus counted once, and then the worst path from register to
-register. A path that starts or ends at a port carries the 700 ps port delay.
-The depth counts the cells between the start and end points. Register names
-are given without the cell suffix that synthesis adds.
+The sub-modules of trv_ord are given in the following table.
 
-=========  ==========  =====  ================================  ===================================
-Unit       Slack (ps)  Depth  Start point                       End point
-=========  ==========  =====  ================================  ===================================
-trv_tlrx   443.8       12     tag_gen[23]                       s_rx_ready
-           444.8       11     tag_gen[58]                       cpl_wr_valid
-           447.8       12     pb_peer_rd_line[0]                pb_peer_rd_next[6]
-           1248.5      21     u_decode.tlp_tag[0]/Q             cpl_wr_data[505]/D
-trv_ord    106.8       18     txr_port[1]                       txr_ready
-           195.0       20     rst_n                             rel_desc[100]
-           238.2       14     rst_n                             intx_valid[0]
-           561.3       23     _658995_/Q                        g_port[1].u_tx.eng_line_reg[3]/D
-trv_dmaw   582.6       8      rst_n                             dw_free_valid[1]
-           616.1       7      rst_n                             dw_free_pd[10]
-           616.3       7      rst_n                             dw_free_head[10]
-           1462.2      15     u_master1.u_wq.count[0]/Q         u_master0.u_wq.mem[1][11]/D
-trv_dmar   503.4       9      rst_n                             txc_valid[0]
-           520.5       8      rst_n                             m_axi0_arvalid
-           526.6       8      rst_n                             m_axi1_arvalid
-           721.3       6      u_rob1.u_freelist.fresh_reg[7]/Q  u_rob1.u_buffer.u_macro/waddr_in[0]
-trv_obreq  47.5        19     rel_desc[99]                      trig_cto[2]
-           173.5       18     port_running[2]                   s_axi_arready
-           175.4       17     port_running[2]                   s_axi_awready
-           873.9       23     u_wr.u_scan.pos_reg[2]/Q          u_wr.u_scan.beats_left_reg[0]/D
-trv_fc     347.7       11     tx_need_cpld[1]                   tx_ok_cpl
-           379.5       12     txfc_npd_limit[4]                 tx_ok_np
-           393.3       11     txfc_pd_limit[0]                  tx_ok_p
-           1550.4      13     g_class[2].data_used_reg[1]/Q     g_stall[2].wait_reg[18]/D
-trv_ctn    781.2       3      trig_malformed                    tx_stop
-           797.7       3      rst_n                             link_disable
-           1393.5      5      trig_malformed                    cause[0]/D
-           1994.3      6      state[0]/Q                        cause[0]/D
-trv_regs   570.2       7      quiesce_rx[1]                     commit[0]
-           689.9       5      rst_n                             irq_err[3]
-           689.9       5      rst_n                             s_apb_pready
-           1575.7      13     req_addr_reg[8]/Q                 g_port[2].u_port.shadow_reg[137]/D
-=========  ==========  =====  ================================  ===================================
+==================  ======  ================  ======  =======  ==========  ======  =======  =========
+Instance            Copies  Module            Cells   FF area  Logic area  Macros  Area     Share (%)
+==================  ======  ================  ======  =======  ==========  ======  =======  =========
+trv_ord             1       trv_ord           400748  20643.3  31380.0     88      76227.9  100.0
+. (own logic)       1                         2651    3.3      299.8       0       303.0    0.4
+. g_port[*].u_peer  4       trv_ord_peer      15010   632.4    1208.5      0       1840.9   9.7
+. . (own logic)     1                         10484   253.0    904.5       0       1157.4   6.1
+. . u_out           1       trv_fifo          4526    379.4    304.0       0       683.4    3.6
+. g_port[*].u_rx    4       trv_ord_rx        44220   2216.7   3552.0      6       7419.8   38.9
+. . (own logic)     1                         30658   1780.0   2306.9      0       4086.9   21.4
+. . u_epoch         1       trv_ord_epoch     13552   436.7    1244.9      0       1681.6   8.8
+. . u_np_ram        1       trv_ram_1r1w      5       0.0      0.1         3       825.7    4.3
+. . u_store         1       trv_ram_1r1w      5       0.0      0.1         3       825.7    4.3
+. g_port[*].u_tx    4       trv_ord_tx        40294   2310.9   3009.6      16      9720.5   51.0
+. . (own logic)     1                         3496    105.7    293.2       0       398.9    2.1
+. . u_out           1       trv_fifo          10829   758.5    764.8       0       1523.4   8.0
+. . u_queue         1       trv_ord_tx_queue  25969   1446.7   1951.6      16      7798.3   40.9
+. . . (own logic)   1                         5111    31.3     464.9       0       496.2    2.6
+. . . u_c_desc      1       trv_fifo          3800    275.9    288.6       0       564.6    3.0
+. . . u_c_ram       1       trv_ram_1r1w      10      0.0      0.1         8       2200.1   11.5
+. . . u_np          1       trv_fifo          11921   803.7    833.8       0       1637.5   8.6
+. . . u_p_desc      1       trv_fifo          5117    335.7    364.1       0       699.8    3.7
+. . . u_p_ram       1       trv_ram_1r1w      10      0.0      0.1         8       2200.1   11.5
+==================  ======  ================  ======  =======  ==========  ======  =======  =========
 
-6 Paths to improve
-==================
+The sub-modules of trv_dmar are given in the following table.
 
-No unit path fails at 425 MHz before placement. The paths below cross unit
-boundaries or drive high fanout, so they are expected to lose most of their
-slack after placement or in the block, and the following changes are
-proposed to the unit designers.
+====================  ======  ==============  ======  =======  ==========  ======  =======  =========
+Instance              Copies  Module          Cells   FF area  Logic area  Macros  Area     Share (%)
+====================  ======  ==============  ======  =======  ==========  ======  =======  =========
+trv_dmar              1       trv_dmar        269108  13384.4  21197.8     82      57154.1  100.0
+. (own logic)         1                       38      0.0      2.9         0       2.9      0.0
+. g_cpl[*].u_cpl      4       trv_dmar_cpl    59108   2946.6   4651.8      0       7598.4   53.2
+. . (own logic)       1                       6027    184.4    493.3       0       677.7    4.7
+. . g_walk[*].u_walk  2       trv_dmar_walk   12703   776.4    933.4       0       1709.7   23.9
+. . u_fmt             1       trv_dmar_fmt    15506   361.9    1424.8      0       1786.7   12.5
+. . u_req             1       trv_fifo        12169   847.5    867.1       0       1714.5   12.0
+. u_issue             1       trv_dmar_issue  8541    442.5    716.0       0       1158.5   2.0
+. u_rob0              1       trv_dmar_rob    12035   577.7    938.5       41      12802.1  22.4
+. . (own logic)       1                       7864    575.2    567.8       0       1142.9   2.0
+. . u_buffer          1       trv_ram_1r1w    3978    0.7      354.7       32      9165.5   16.0
+. . u_freelist.u_ram  1       trv_ram_1r1w    94      0.7      8.0         4       1108.7   1.9
+. . u_table           1       trv_ram_1r1w    99      1.1      8.0         5       1385.0   2.4
+. u_rob1              1       trv_dmar_rob    12061   577.7    933.2       41      12796.8  22.4
+. . (own logic)       1                       7890    575.2    562.5       0       1137.6   2.0
+. . u_buffer          1       trv_ram_1r1w    3978    0.7      354.7       32      9165.5   16.0
+. . u_freelist.u_ram  1       trv_ram_1r1w    94      0.7      8.0         4       1108.7   1.9
+. . u_table           1       trv_ram_1r1w    99      1.1      8.0         5       1385.0   2.4
+====================  ======  ==============  ======  =======  ==========  ======  =======  =========
 
-trv_obreq (``rtl/trv_obreq_tags.v``)
-  ``trig_cto`` is ``timeout_fire``, which compares ``rel_index`` from
-  ``rel_desc`` (trv_ord) and ``arrival_index`` with ``expired_index``, the
-  result of a 32-tag priority search over ``alloc_reg``, ``answered_reg``,
-  ``age_reg`` and ``queued_reg``. The path is 19 cells and leaves trv_obreq
-  for trv_ctn, which turns it into ``tx_stop``. Registering the search
-  (``expired_found_reg`` and ``expired_index_reg``, from the next state of
-  those registers) leaves a 5-bit compare on the path. The registered tag
-  must be checked again against its own ``answered_reg`` and ``queued_reg``
-  bits, because a completion can arrive in the cycle the search is
-  registered, and a timeout can then fire one cycle later than today.
+The sub-modules of trv_obreq are given in the following table.
 
-trv_fc (``rtl/trv_fc.v``)
-  ``tx_ok_p``, ``tx_ok_np`` and ``tx_ok_cpl`` are computed from
-  ``tx_need_*`` through two chained 12-bit subtractions
-  (``data_limit - data_used_reg - data_need``) and a compare, 11 to 12 cells
-  and about 555 ps. The inputs come from the transmit queue heads of trv_ord
-  and the outputs return to its scheduler in the same cycle. A register
-  ``data_room_reg`` per class, loaded with ``data_limit - data_used_next``,
-  leaves one subtraction and the compare on the path. The header check can
-  be registered in the same way, because it does not depend on the request.
+===========================  ======  =================  ======  =======  ==========  ======  =======  =========
+Instance                     Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
+===========================  ======  =================  ======  =======  ==========  ======  =======  =========
+trv_obreq                    1       trv_obreq          240326  11156.8  19358.0     40      41514.8  100.0
+. (own logic)                1                          29023   988.9    2515.4      0       3504.3   8.4
+. g_port[*].u_pool.u_chains  4       trv_fifo           7136    475.7    519.3       0       995.0    9.6
+. g_port[*].u_pool.u_ram     4       trv_ram_1r1w       10      0.0      0.1         8       2200.1   21.2
+. g_port[*].u_tags           4       trv_obreq_tags     22659   1190.0   1755.8      0       2945.8   28.4
+. u_ar_decode                1       trv_obreq_decode   2301    67.8     217.9       0       285.7    0.7
+. u_aw_decode                1       trv_obreq_decode   2213    67.4     211.2       0       278.6    0.7
+. u_rdissue                  1       trv_obreq_rdissue  33403   1352.9   2781.6      0       4134.6   10.0
+. . (own logic)              1                          4697    152.7    372.2       0       525.0    1.3
+. . u_order                  1       trv_obreq_idord    18089   1030.0   1472.0      0       2502.0   6.0
+. . u_park                   1       trv_obreq_rdpark   10617   170.2    937.4       0       1107.6   2.7
+. u_rresp                    1       trv_obreq_rresp    5146    52.5     437.8       0       490.3    1.2
+. u_wr                       1       trv_obreq_wr       49018   1964.6   4093.2      8       8257.8   19.9
+. . (own logic)              1                          7724    293.1    597.0       0       890.0    2.1
+. . u_emit                   1       trv_obreq_wemit    11089   419.5    929.6       8       3549.2   8.5
+. . . (own logic)            1                          11079   419.5    929.5       0       1349.1   3.2
+. . . u_buffer               1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   5.3
+. . u_order                  1       trv_obreq_idord    18089   1030.0   1472.0      0       2502.0   6.0
+. . u_park                   1       trv_obreq_wrpark   10012   127.9    916.4       0       1044.4   2.5
+. . u_scan                   1       trv_obreq_wscan    2104    94.0     178.2       0       272.2    0.7
+===========================  ======  =================  ======  =======  ==========  ======  =======  =========
 
-trv_tlrx (``rtl/trv_tlrx.v``)
-  ``s_rx_ready`` depends on ``s1_stall``, which contains ``produce_desc``.
-  That term holds the completion tag check (``tag_gen`` indexed by
-  ``cpl_tag_index`` and compared with the TLP's generation), and
-  ``out_busy`` holds ``ibd_ready`` from trv_ord. The path from the tag table
-  of trv_obreq through trv_tlrx to the link's ready is 12 cells. Stalling on
-  ``final_cand && out_busy`` without ``produce_desc`` removes the tag check
-  from the ready cone, at the cost of one stall cycle for a TLP that makes no
-  descriptor while the output register is full.
+The sub-modules of trv_dmaw are given in the following table. The write
+tracking table (512 words of 7 bits) is below the macro limit and stays in
+flip-flops.
 
-trv_dmar (``rtl/trv_dmar_freelist.v``)
-  The reorder buffer write address ``head_line`` is a multiplexer on
-  ``fresh_avail`` (a 10-bit compare of ``fresh_reg``) and drives the address
-  pins of 32 macros without a register, so a single gate carries 185 fF and
-  a 2.6 ns slew before placement. A registered ``head_line_reg``, loaded from
-  the next state of ``fresh_reg`` and ``prefetch_reg``, and one copy per
-  macro row of ``u_buffer`` take the compare and the fanout off the path.
+===============  ======  ===============  =====  =======  ==========  ======  =======  =========
+Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area     Share (%)
+===============  ======  ===============  =====  =======  ==========  ======  =======  =========
+trv_dmaw         1       trv_dmaw         75379  4619.3   5395.7      0       10015.0  100.0
+. (own logic)    1                        345    0.4      33.0        0       33.3     0.3
+. u_master0      1       trv_dmaw_master  37511  2309.5   2683.8      0       4993.3   49.9
+. . (own logic)  1                        8583   365.6    660.9       0       1026.5   10.3
+. . u_beatq      1       trv_fifo         8765   633.9    599.5       0       1233.3   12.3
+. . u_track      1       trv_ram_1r1w     20163  1310.0   1423.4      0       2733.4   27.3
+. u_master1      1       trv_dmaw_master  37523  2309.5   2678.9      0       4988.4   49.8
+. . (own logic)  1                        8595   365.6    656.0       0       1021.6   10.2
+. . u_beatq      1       trv_fifo         8765   633.9    599.5       0       1233.3   12.3
+. . u_track      1       trv_ram_1r1w     20163  1310.0   1423.4      0       2733.4   27.3
+===============  ======  ===============  =====  =======  ==========  ======  =======  =========
 
-trv_ctn (``rtl/trv_ctn.v``)
-  ``tx_stop`` follows ``trig_malformed`` and the other triggers through 3
-  cells, so the chain from the malformed checks of trv_tlrx through trv_ctn
-  to the transmit gate of trv_ord is one cycle. Its timing is known only
-  from the hierarchical ``trv_top`` run.
+The sub-modules of trv_tlrx on port 0 are given in the following table. The
+other ports differ by less than 1 % in cells.
 
-7 Limits of these results
+===============  ======  ===============  =====  =======  ==========  ======  ======  =========
+Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area    Share (%)
+===============  ======  ===============  =====  =======  ==========  ======  ======  =========
+trv_tlrx         1       trv_tlrx         27716  953.9    2476.9      8       5630.8  100.0
+. (own logic)    1                        11518  515.4    1013.3      0       1528.7  27.1
+. u_decode       1       trv_tlrx_decode  4847   101.3    468.3       0       569.6   10.1
+. u_pbuf         1       trv_tlrx_pbuf    11351  337.2    995.3       8       3532.5  62.7
+. . (own logic)  1                        11342  337.2    995.3       0       1332.5  23.7
+. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  39.1
+===============  ======  ===============  =====  =======  ==========  ======  ======  =========
+
+The sub-modules of trv_regs are given in the following table.
+
+==================  ======  =============  =====  =======  ==========  ======  ======  =========
+Instance            Copies  Module         Cells  FF area  Logic area  Macros  Area    Share (%)
+==================  ======  =============  =====  =======  ==========  ======  ======  =========
+trv_regs            1       trv_regs       24090  1333.3   1910.6      0       3243.9  100.0
+. (own logic)       1                      1132   51.8     85.9        0       137.7   4.2
+. g_port[*].u_port  4       trv_regs_port  5739   320.4    456.2       0       776.6   95.8
+==================  ======  =============  =====  =======  ==========  ======  ======  =========
+
+5 Block timing
+==============
+
+The figures of this section were printed by ``make synth`` on the RTL of
+main commit 30a57e4 (section 4 gives the runs). OpenSTA linked all
+1,128,394 cells of the unit netlists under ``trv_top`` and timed them at WC
+for setup and BC for hold. Slacks are in ps at 425 MHz, and the depth
+counts the cells on the path. The block misses 425 MHz at WC by 862.3 ps.
+The worst hold slack at BC is -52.0 ps, on a register wired straight to a
+macro input, which the hold fixing after clock tree synthesis repairs.
+
+The worst setup path into each unit is given in the following table, with
+the units it passes through (port stands for a port of the block). The four
+copies of trv_tlrx, trv_fc and trv_ctn differ by less than 60 ps, and the
+worst copy is shown. Register names are given without the cell suffix that
+synthesis adds.
+
+=========  =============  ============  =====  =======================================================  =============================
+Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                         Units on the way
+=========  =============  ============  =====  =======================================================  =============================
+trv_obreq  -380.1         -50.0         61     ``u_wr.u_park.id_reg`` to ``u_wr.u_order.count_reg``     trv_obreq
+trv_ord    62.9           -52.0         36     ``txfc_npd_limit`` to ``u_tx.u_queue.c_used_reg``        port, trv_fc, trv_ord
+trv_fc     148.2          -3.7          32     ``txfc_cpld_limit`` to ``data_used_reg``                 port, trv_fc, trv_ord, trv_fc
+trv_regs   231.5          -1.9          43     trv_ord ``cpl_rel_reg`` to ``err_hdr_reg``               trv_ord, trv_obreq, trv_regs
+trv_tlrx   343.7          -48.6         36     trv_ord ``u_epoch.cnt_reg`` to ``u_pbuf.next_reg``       trv_ord, trv_tlrx
+trv_ctn    599.8          0.1           34     trv_ord ``cpl_rel_reg`` to ``cause_reg``                 trv_ord, trv_obreq, trv_ctn
+trv_dmar   753.8          -42.5         5      ``u_freelist.fresh_reg`` to reorder buffer ``waddr_in``  trv_dmar
+trv_dmaw   888.3          0.2           18     ``m_axi1_bid`` to ``u_track.rd_data``                    port, trv_dmaw
+=========  =============  ============  =====  =======================================================  =============================
+
+A path between units is one that passes through two units or more. The
+worst of them are given in the following table. Every path between units that starts at a register inside the block meets 425 MHz at WC (0 of 1,082 among the 200 worst endpoints of each unit fail). The one that misses starts at ``rst_n`` and is listed with the block ports below.
+
+==========  =====  ==========================================  =========================================  ============================
+Slack (ps)  Depth  Start                                       End                                        Units on the way
+==========  =====  ==========================================  =========================================  ============================
+231.5       43     trv_ord ``g_port[1].u_rx.cpl_rel_reg``      trv_regs ``g_port[2].u_port.err_hdr_reg``  trv_ord, trv_obreq, trv_regs
+343.7       36     trv_ord ``g_port[0].u_rx.u_epoch.cnt_reg``  trv_tlrx ``u_pbuf.next_reg``               trv_ord, trv_tlrx
+351.6       43     trv_obreq ``u_rdissue.u_park.cmd_reg``      trv_regs ``cfg_rsp_data``                  trv_obreq, trv_regs
+599.8       34     trv_ord ``g_port[1].u_rx.cpl_rel_reg``      trv_ctn ``cause_reg``                      trv_ord, trv_obreq, trv_ctn
+==========  =====  ==========================================  =========================================  ============================
+
+The trigger to transmit stop chain of every port passes, as the following
+table shows. The path runs from the ``trig_malformed`` register of
+trv_tlrx through ``stop_now`` and ``tx_stop`` of trv_ctn into the transmit
+queue of trv_ord. The worst path through ``tx_stop`` from any trigger
+starts at the trigger enables in trv_regs and has the same slack within
+1 ps.
+
+====  ==========  =====
+Port  Slack (ps)  Depth
+====  ==========  =====
+0     1114.0      26
+1     1106.3      26
+2     1106.3      26
+3     1106.2      26
+====  ==========  =====
+
+The worst paths at the block's own ports, which carry the delays of
+section 2, are given in the following table.
+
+==========  =====  ================================  ===================================  =============================
+Slack (ps)  Depth  Start                             End                                  Units on the way
+==========  =====  ================================  ===================================  =============================
+-862.3      57     trv_obreq ``u_wr.u_park.id_reg``  ``s_axi_awready``                    trv_obreq
+-776.8      53     trv_obreq ``u_wr.u_park.id_reg``  ``s_axi_arready``                    trv_obreq
+-768.0      39     ``rst_n``                         ``s_axi_wready``                     trv_obreq, trv_ord, trv_obreq
+62.9        36     ``txfc_npd_limit``                trv_ord ``u_tx.u_queue.c_used_reg``  trv_fc, trv_ord
+==========  =====  ================================  ===================================  =============================
+
+6 Paths that miss 425 MHz
 =========================
 
-The hierarchical ``trv_top`` run did not finish. Slang gives every instance
-its own module, so ABC maps each per-port instance separately, and after 90
-minutes on the shared machine 65 modules had been mapped (trv_dmar, trv_dmaw,
-trv_fc and trv_obreq), with most of trv_ord, trv_regs and trv_tlrx still to
-come. The paths that cross units are therefore not yet timed. A
-hierarchical run of trv_ord at the newer commit was stopped unfinished for
-the same reason. Floorplan, placement and routing were not run, so no figure
-includes wire delay, buffering or a clock tree.
+The paths below miss 425 MHz at WC in the block. Each needs a register at
+the boundary named, and the change belongs to the unit's designer.
 
+trv_obreq, ``s_axi_awready`` and ``s_axi_arready`` (-862.3 ps)
+  The address channel ready is computed from ``u_wr.u_park.id_reg``
+  through the ID search of the write park and the ID order table
+  (``u_wr.u_order``), 57 cells to the block output. A register slice on
+  the AW and AR channels of trv_obreq, so that the ready comes from a
+  register, takes the search off the port.
+
+trv_obreq, ``u_wr.u_park.id_reg`` to ``u_wr.u_order.count_reg`` (-380.1 ps)
+  The same ID search ends at the per-ID counters of the order table, 61
+  cells inside trv_obreq. The park and the order table are kept apart in
+  synthesis, so the figure carries no optimization across their boundary.
+  Registering the park's result before the order table is updated removes
+  the path.
+
+trv_obreq and trv_ord, ``rst_n`` to ``s_axi_wready`` (-768.0 ps)
+  The W channel ready of trv_obreq is gated with ``rst_n`` and depends
+  in the same cycle on a signal that leaves trv_obreq for trv_ord and
+  returns from it, 39 cells in all with the 700 ps input delay of
+  ``rst_n``. Of the ready's two causes, the round trip through trv_ord is
+  the one to cut, by a register on the trv_obreq side of that boundary.
+
+7 What was run
+==============
+
+The area of section 4 and the timing of section 5 come from one
+``make synth`` on main commit 30a57e4, with the units run two at a time
+on the shared machine. The largest run, trv_ord, took 48 minutes and less
+than 1 GB. Linking the block took 4 minutes, and timing it 12 minutes with
+6.5 GB. Main later changed trv_dmaw, trv_fc, trv_regs, trv_tlrx and the wiring of trv_top, and those runs were repeated on main commit 1d24174 (section 4 notes their figures), while the block timing of that commit had not finished when this document was written.
+
+Floorplan, placement and routing were not run, so no figure includes wire
+delay, buffering, resizing or a clock tree. Hierarchical synthesis maps
+each kept sub-module on its own, so a path that crosses a sub-module
+boundary is not optimized across it, and its slack is pessimistic against
+a flat mapping. A path between units is found among the 200 worst
+endpoints of each unit, so a path between units that is hidden at its
+endpoint behind a worse path inside the unit is not listed.
