@@ -359,11 +359,13 @@ The paths below miss 425 MHz at WC in the block. Each needs a register at
 the boundary named, and the change belongs to the unit's designer.
 
 trv_obreq, ``s_axi_awready`` and ``s_axi_arready`` (-862.3 ps)
-  The address channel ready is computed from ``u_wr.u_park.id_reg``
-  through the ID search of the write park and the ID order table
-  (``u_wr.u_order``), 57 cells to the block output. A register slice on
-  the AW and AR channels of trv_obreq, so that the ready comes from a
-  register, takes the search off the port.
+  The address channel ready is computed from the ID search of the write
+  park (``u_wr.u_park``), through the tag table of a port
+  (``g_port[n].u_tags``), the state of the write path and the AW decoder,
+  57 cells to the block output. About 250 ps of it are buffers that ABC
+  put on one net of fanout 50 in the park. A register slice on the AW and
+  AR channels of trv_obreq, so that the ready comes from a register, takes
+  the search off the port.
 
 trv_obreq, ``u_wr.u_park.id_reg`` to ``u_wr.u_order.count_reg`` (-380.1 ps)
   The same ID search ends at the per-ID counters of the order table, 61
