@@ -125,7 +125,9 @@ the 64-word and 32-word arrays in less area.
 ======
 
 The figures of this section were printed by ``make synth`` on the RTL of
-main commit 30a57e4. Areas are in square micrometres from the WC Liberty
+main commit 1d24174. The netlists of trv_ord, trv_obreq, trv_dmar and trv_ctn were
+made at main commit 30a57e4, and their RTL and the shared modules are the
+same at both commits. Areas are in square micrometres from the WC Liberty
 files, and include the register file macros. Flip-flop cells are the
 sequential cells of the library, logic cells are all other standard cells,
 and the tie cells that the flow adds per module are counted as logic. The
@@ -133,8 +135,8 @@ time is the wall time of the synthesis step on the shared build machine,
 which was loaded well beyond its eight cores.
 
 The runs are listed in the following table. The block holds trv_fc and
-trv_ctn four times each, from one netlist, so it has 1,128,394 cells and
-211,696 square micrometres, of which 66,576 are in 242 macros.
+trv_ctn four times each, from one netlist, so it has 1,100,575 cells and
+208,384 square micrometres, of which 66,576 are in 242 macros.
 
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
 Run             Cells   Area     FF cells  FF area  Logic cells  Logic area  Macros  Macro area  Minutes
@@ -142,15 +144,15 @@ Run             Cells   Area     FF cells  FF area  Logic cells  Logic area  Mac
 trv_ord         400748  76227.9  56597     20643.3  344063       31380.0     88      24204.5     48.3
 trv_obreq       240326  41514.8  30554     11156.8  209732       19358.0     40      11000.0     37.8
 trv_dmar        269108  57154.1  36720     13384.4  232306       21197.8     82      22571.9     17.3
-trv_dmaw        75379   10015.0  12667     4619.3   62712        5395.7      0       0.0         4.8
-trv_regs        24090   3243.9   3658      1333.3   20432        1910.6      0       0.0         1.7
-trv_tlrx_port0  27716   5630.8   2617      953.9    25091        2476.9      8       2200.0      2.3
-trv_tlrx_port1  27770   5625.2   2617      953.9    25145        2471.3      8       2200.0      5.6
-trv_tlrx_port2  27994   5649.6   2617      953.9    25369        2495.7      8       2200.0      4.3
-trv_tlrx_port3  27671   5623.6   2617      953.9    25046        2469.7      8       2200.0      3.5
-trv_fc          1810    238.4    181       66.0     1629         172.5       0       0.0         0.4
+trv_dmaw        54317   7395.7   9337      3403.3   44980        3992.4      0       0.0         3.1
+trv_regs        22978   3134.3   3658      1333.3   19320        1801.0      0       0.0         1.5
+trv_tlrx_port0  25766   5395.9   2617      953.9    23141        2242.0      8       2200.0      3.9
+trv_tlrx_port1  25706   5385.7   2617      953.9    23081        2231.8      8       2200.0      3.4
+trv_tlrx_port2  25801   5395.7   2617      953.9    23176        2241.8      8       2200.0      4.2
+trv_tlrx_port3  25793   5400.1   2617      953.9    23168        2246.2      8       2200.0      4.3
+trv_fc          2420    330.4    286       104.2    2134         226.1       0       0.0         0.2
 trv_ctn         87      14.3     21        7.7      66           6.7         0       0.0         0.3
-trv_top         4       0.5      0         0.0      4            0.5         0       0.0         0.5
+trv_top         4       0.5      0         0.0      4            0.5         0       0.0         0.1
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
 
 Each unit that has sub-modules is broken down in one of the tables below,
@@ -240,23 +242,22 @@ trv_obreq                    1       trv_obreq          240326  11156.8  19358.0
 ===========================  ======  =================  ======  =======  ==========  ======  =======  =========
 
 The sub-modules of trv_dmaw are given in the following table. The write
-tracking table (512 words of 7 bits) is below the macro limit and stays in
-flip-flops.
+tracking table (``trv_dmaw_track``) is in flip-flops.
 
-===============  ======  ===============  =====  =======  ==========  ======  =======  =========
-Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area     Share (%)
-===============  ======  ===============  =====  =======  ==========  ======  =======  =========
-trv_dmaw         1       trv_dmaw         75379  4619.3   5395.7      0       10015.0  100.0
-. (own logic)    1                        345    0.4      33.0        0       33.3     0.3
-. u_master0      1       trv_dmaw_master  37511  2309.5   2683.8      0       4993.3   49.9
-. . (own logic)  1                        8583   365.6    660.9       0       1026.5   10.3
-. . u_beatq      1       trv_fifo         8765   633.9    599.5       0       1233.3   12.3
-. . u_track      1       trv_ram_1r1w     20163  1310.0   1423.4      0       2733.4   27.3
-. u_master1      1       trv_dmaw_master  37523  2309.5   2678.9      0       4988.4   49.8
-. . (own logic)  1                        8595   365.6    656.0       0       1021.6   10.2
-. . u_beatq      1       trv_fifo         8765   633.9    599.5       0       1233.3   12.3
-. . u_track      1       trv_ram_1r1w     20163  1310.0   1423.4      0       2733.4   27.3
-===============  ======  ===============  =====  =======  ==========  ======  =======  =========
+===============  ======  ===============  =====  =======  ==========  ======  ======  =========
+Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area    Share (%)
+===============  ======  ===============  =====  =======  ==========  ======  ======  =========
+trv_dmaw         1       trv_dmaw         54317  3403.3   3992.4      0       7395.7  100.0
+. (own logic)    1                        345    0.4      33.0        0       33.3    0.5
+. u_master0      1       trv_dmaw_master  26967  1701.5   1984.7      0       3686.2  49.8
+. . (own logic)  1                        8006   333.5    606.2       0       939.8   12.7
+. . u_beatq      1       trv_fifo         8765   633.9    601.2       0       1235.1  16.7
+. . u_track      1       trv_dmaw_track   10196  734.1    777.2       0       1511.3  20.4
+. u_master1      1       trv_dmaw_master  27005  1701.5   1974.7      0       3676.2  49.7
+. . (own logic)  1                        8009   333.5    607.0       0       940.5   12.7
+. . u_beatq      1       trv_fifo         8765   633.9    601.2       0       1235.1  16.7
+. . u_track      1       trv_dmaw_track   10231  734.1    766.5       0       1500.6  20.3
+===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 
 The sub-modules of trv_tlrx on port 0 are given in the following table. The
 other ports differ by less than 1 % in cells.
@@ -264,12 +265,12 @@ other ports differ by less than 1 % in cells.
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area    Share (%)
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
-trv_tlrx         1       trv_tlrx         27716  953.9    2476.9      8       5630.8  100.0
-. (own logic)    1                        11518  515.4    1013.3      0       1528.7  27.1
-. u_decode       1       trv_tlrx_decode  4847   101.3    468.3       0       569.6   10.1
-. u_pbuf         1       trv_tlrx_pbuf    11351  337.2    995.3       8       3532.5  62.7
-. . (own logic)  1                        11342  337.2    995.3       0       1332.5  23.7
-. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  39.1
+trv_tlrx         1       trv_tlrx         25766  953.9    2242.0      8       5395.9  100.0
+. (own logic)    1                        11684  515.4    961.3       0       1476.7  27.4
+. u_decode       1       trv_tlrx_decode  4822   101.3    468.7       0       570.0   10.6
+. u_pbuf         1       trv_tlrx_pbuf    9260   337.2    812.0       8       3349.2  62.1
+. . (own logic)  1                        9251   337.2    812.0       0       1149.2  21.3
+. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  40.8
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 
 The sub-modules of trv_regs are given in the following table.
@@ -277,16 +278,17 @@ The sub-modules of trv_regs are given in the following table.
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
 Instance            Copies  Module         Cells  FF area  Logic area  Macros  Area    Share (%)
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
-trv_regs            1       trv_regs       24090  1333.3   1910.6      0       3243.9  100.0
-. (own logic)       1                      1132   51.8     85.9        0       137.7   4.2
-. g_port[*].u_port  4       trv_regs_port  5739   320.4    456.2       0       776.6   95.8
+trv_regs            1       trv_regs       22978  1333.3   1801.0      0       3134.3  100.0
+. (own logic)       1                      1132   51.8     85.9        0       137.7   4.4
+. g_port[*].u_port  4       trv_regs_port  5461   320.4    428.8       0       749.2   95.6
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
 
 5 Block timing
 ==============
 
 The figures of this section were printed by ``make synth`` on the RTL of
-main commit 30a57e4 (section 4 gives the runs). OpenSTA linked all
+main commit 30a57e4, before the changes to trv_dmaw, trv_fc, trv_regs and
+trv_tlrx that section 4 includes. OpenSTA linked all
 1,128,394 cells of the unit netlists under ``trv_top`` and timed them at WC
 for setup and BC for hold. Slacks are in ps at 425 MHz, and the depth
 counts the cells on the path. The block misses 425 MHz at WC by 862.3 ps.
@@ -384,11 +386,14 @@ trv_obreq and trv_ord, ``rst_n`` to ``s_axi_wready`` (-768.0 ps)
 7 What was run
 ==============
 
-The area of section 4 and the timing of section 5 come from one
-``make synth`` on main commit 30a57e4, with the units run two at a time
-on the shared machine. The largest run, trv_ord, took 48 minutes and less
-than 1 GB. Linking the block took 4 minutes, and timing it 12 minutes with
-6.5 GB. Main later changed trv_dmaw, trv_fc, trv_regs, trv_tlrx and the wiring of trv_top, and those runs were repeated on main commit 1d24174 (section 4 notes their figures), while the block timing of that commit had not finished when this document was written.
+The timing of section 5 comes from one ``make synth`` on main commit
+30a57e4, with the units run two at a time on the shared machine. The
+largest run, trv_ord, took 48 minutes and less than 1 GB. Linking the
+block took 4 minutes, and timing it 12 minutes with 6.5 GB. Main then
+changed trv_dmaw, trv_fc, trv_regs, trv_tlrx and the wiring of trv_top.
+After merging main commit 1d24174 those runs were repeated, and section 4
+gives their figures. The block timing of that commit had not finished when
+this document was written.
 
 Floorplan, placement and routing were not run, so no figure includes wire
 delay, buffering, resizing or a clock tree. Hierarchical synthesis maps
