@@ -83,7 +83,7 @@ high fanout nets are still unbuffered, some single gates show large slews.
 The figures are therefore optimistic in wire delay and pessimistic in
 fanout. Hold before clock tree synthesis includes the 50 ps uncertainty and
 the 50 ps hold time of the register file macros, and negative hold slack on
-a register wired straight to a macro or register is repaired by the flow's
+a register wired straight to a macro or register is left to the flow's
 hold fixing after clock tree synthesis.
 
 3 Memories
@@ -293,7 +293,8 @@ trv_tlrx that section 4 includes. OpenSTA linked all
 for setup and BC for hold. Slacks are in ps at 425 MHz, and the depth
 counts the cells on the path. The block misses 425 MHz at WC by 862.3 ps.
 The worst hold slack at BC is -52.0 ps, on a register wired straight to a
-macro input, which the hold fixing after clock tree synthesis repairs.
+macro input. Such paths are left to the hold fixing after clock tree
+synthesis, which was not run, so no hold figure here is a sign-off figure.
 
 The worst setup path into each unit is given in the following table, with
 the units it passes through (port stands for a port of the block). The four
@@ -314,8 +315,11 @@ trv_dmar   753.8          -42.5         5      ``u_freelist.fresh_reg`` to reord
 trv_dmaw   888.3          0.2           18     ``m_axi1_bid`` to ``u_track.rd_data``                    port, trv_dmaw
 =========  =============  ============  =====  =======================================================  =============================
 
-A path between units is one that passes through two units or more. The
-worst of them are given in the following table. Every path between units that starts at a register inside the block meets 425 MHz at WC (0 of 1,082 among the 200 worst endpoints of each unit fail). The one that misses starts at ``rst_n`` and is listed with the block ports below.
+A path between units is one that passes through two units or more. The worst
+of them are given in the following table. Every path between units that
+starts at a register inside the block meets 425 MHz at WC (0 of 1,082 among
+the 200 worst endpoints of each unit fail). The one that misses starts at
+``rst_n`` and is listed with the block ports below.
 
 ==========  =====  ==========================================  =========================================  ============================
 Slack (ps)  Depth  Start                                       End                                        Units on the way
@@ -380,8 +384,8 @@ trv_obreq and trv_ord, ``rst_n`` to ``s_axi_wready`` (-768.0 ps)
   The W channel ready of trv_obreq is gated with ``rst_n`` and depends
   in the same cycle on a signal that leaves trv_obreq for trv_ord and
   returns from it, 39 cells in all with the 700 ps input delay of
-  ``rst_n``. Of the ready's two causes, the round trip through trv_ord is
-  the one to cut, by a register on the trv_obreq side of that boundary.
+  ``rst_n``. The round trip through trv_ord is cut by a register on the
+  trv_obreq side of that boundary.
 
 7 What was run
 ==============
