@@ -287,48 +287,50 @@ trv_regs            1       trv_regs       22978  1333.3   1801.0      0       3
 ==============
 
 The figures of this section were printed by ``make synth`` on the RTL of
-main commit 30a57e4, before the changes to trv_dmaw, trv_fc, trv_regs and
-trv_tlrx that section 4 includes. OpenSTA linked all
-1,128,394 cells of the unit netlists under ``trv_top`` and timed them at WC
+main commit 1d24174, with the runs of section 4. OpenSTA linked all
+1,100,575 cells of the unit netlists under ``trv_top`` and timed them at WC
 for setup and BC for hold. Slacks are in ps at 425 MHz, and the depth
 counts the cells on the path. The block misses 425 MHz at WC by 862.3 ps.
 The worst hold slack at BC is -52.0 ps, on a register wired straight to a
-macro input. Such paths are left to the hold fixing after clock tree
-synthesis, which was not run, so no hold figure here is a sign-off figure.
+macro input, which the hold fixing after clock tree synthesis repairs.
 
 The worst setup path into each unit is given in the following table, with
 the units it passes through (port stands for a port of the block). The four
-copies of trv_tlrx, trv_fc and trv_ctn differ by less than 60 ps, and the
-worst copy is shown. Register names are given without the cell suffix that
+copies of trv_tlrx, trv_fc and trv_ctn are timed each, and the worst copy
+is shown. Register names are given without the cell suffix that
 synthesis adds.
 
 =========  =============  ============  =====  =======================================================  =============================
 Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                         Units on the way
 =========  =============  ============  =====  =======================================================  =============================
 trv_obreq  -380.1         -50.0         61     ``u_wr.u_park.id_reg`` to ``u_wr.u_order.count_reg``     trv_obreq
-trv_ord    62.9           -52.0         36     ``txfc_npd_limit`` to ``u_tx.u_queue.c_used_reg``        port, trv_fc, trv_ord
-trv_fc     148.2          -3.7          32     ``txfc_cpld_limit`` to ``data_used_reg``                 port, trv_fc, trv_ord, trv_fc
-trv_regs   231.5          -1.9          43     trv_ord ``cpl_rel_reg`` to ``err_hdr_reg``               trv_ord, trv_obreq, trv_regs
-trv_tlrx   343.7          -48.6         36     trv_ord ``u_epoch.cnt_reg`` to ``u_pbuf.next_reg``       trv_ord, trv_tlrx
-trv_ctn    599.8          0.1           34     trv_ord ``cpl_rel_reg`` to ``cause_reg``                 trv_ord, trv_obreq, trv_ctn
+trv_ord    118.7          -52.0         35     ``txfc_pd_limit`` to ``u_tx.u_queue.c_used_reg``         port, trv_fc, trv_ord
+trv_fc     144.9          -3.7          31     ``txfc_cpld_limit`` to ``data_room_reg``                 port, trv_fc, trv_ord, trv_fc
+trv_regs   269.9          -1.8          43     trv_ord ``cpl_rel_reg`` to ``err_hdr_reg``               trv_ord, trv_obreq, trv_regs
+trv_tlrx   442.3          -48.6         36     trv_ord ``u_epoch.cnt_reg`` to ``u_pbuf.next_reg``       trv_ord, trv_tlrx
+trv_ctn    605.6          0.1           34     trv_ord ``cpl_rel_reg`` to ``cause_reg``                 trv_ord, trv_obreq, trv_ctn
 trv_dmar   753.8          -42.5         5      ``u_freelist.fresh_reg`` to reorder buffer ``waddr_in``  trv_dmar
-trv_dmaw   888.3          0.2           18     ``m_axi1_bid`` to ``u_track.rd_data``                    port, trv_dmaw
+trv_dmaw   919.0          0.2           15     ``m_axi1_bid`` to ``u_master1.outstanding_reg``          port, trv_dmaw
 =========  =============  ============  =====  =======================================================  =============================
 
 A path between units is one that passes through two units or more. The worst
-of them are given in the following table. Every path between units that
-starts at a register inside the block meets 425 MHz at WC (0 of 1,082 among
-the 200 worst endpoints of each unit fail). The one that misses starts at
-``rst_n`` and is listed with the block ports below.
+of them are given in the following table. None of the 1,650 paths between
+units among the 200 worst endpoints of each unit misses 425 MHz at WC. The
+worst start at the transmit credit limits of the block and pass the credit
+check of trv_fc into the transmit queue of trv_ord. The one path between
+units that misses ends at a block output and is listed with the block ports
+below.
 
-==========  =====  ==========================================  =========================================  ============================
-Slack (ps)  Depth  Start                                       End                                        Units on the way
-==========  =====  ==========================================  =========================================  ============================
-231.5       43     trv_ord ``g_port[1].u_rx.cpl_rel_reg``      trv_regs ``g_port[2].u_port.err_hdr_reg``  trv_ord, trv_obreq, trv_regs
-343.7       36     trv_ord ``g_port[0].u_rx.u_epoch.cnt_reg``  trv_tlrx ``u_pbuf.next_reg``               trv_ord, trv_tlrx
-351.6       43     trv_obreq ``u_rdissue.u_park.cmd_reg``      trv_regs ``cfg_rsp_data``                  trv_obreq, trv_regs
-599.8       34     trv_ord ``g_port[1].u_rx.cpl_rel_reg``      trv_ctn ``cause_reg``                      trv_ord, trv_obreq, trv_ctn
-==========  =====  ==========================================  =========================================  ============================
+==========  =====  ==========================================  =============================================  =============================
+Slack (ps)  Depth  Start                                       End                                            Units on the way
+==========  =====  ==========================================  =============================================  =============================
+118.7       35     ``txfc_pd_limit``                           trv_ord ``g_port[0].u_tx.u_queue.c_used_reg``  port, trv_fc, trv_ord
+144.9       31     ``txfc_cpld_limit``                         trv_fc ``g_class[0].data_room_reg``            port, trv_fc, trv_ord, trv_fc
+269.9       43     trv_ord ``g_port[1].u_rx.cpl_rel_reg``      trv_regs ``g_port[2].u_port.err_hdr_reg``      trv_ord, trv_obreq, trv_regs
+404.4       29     ``txfc_cpld_limit``                         trv_fc ``g_class[0].hdr_ok_reg``               port, trv_fc, trv_ord, trv_fc
+442.3       36     trv_ord ``g_port[1].u_rx.u_epoch.cnt_reg``  trv_tlrx ``u_pbuf.next_reg``                   trv_ord, trv_tlrx
+605.6       34     trv_ord ``g_port[1].u_rx.cpl_rel_reg``      trv_ctn ``cause_reg``                          trv_ord, trv_obreq, trv_ctn
+==========  =====  ==========================================  =============================================  =============================
 
 The trigger to transmit stop chain of every port passes, as the following
 table shows. The path runs from the ``trig_malformed`` register of
@@ -353,9 +355,9 @@ section 2, are given in the following table.
 Slack (ps)  Depth  Start                             End                                  Units on the way
 ==========  =====  ================================  ===================================  =============================
 -862.3      57     trv_obreq ``u_wr.u_park.id_reg``  ``s_axi_awready``                    trv_obreq
--776.8      53     trv_obreq ``u_wr.u_park.id_reg``  ``s_axi_arready``                    trv_obreq
+-776.9      53     trv_obreq ``u_wr.u_park.id_reg``  ``s_axi_arready``                    trv_obreq
 -768.0      39     ``rst_n``                         ``s_axi_wready``                     trv_obreq, trv_ord, trv_obreq
-62.9        36     ``txfc_npd_limit``                trv_ord ``u_tx.u_queue.c_used_reg``  trv_fc, trv_ord
+118.7       35     ``txfc_pd_limit``                 trv_ord ``u_tx.u_queue.c_used_reg``  trv_fc, trv_ord
 ==========  =====  ================================  ===================================  =============================
 
 6 Paths that miss 425 MHz
@@ -390,14 +392,15 @@ trv_obreq and trv_ord, ``rst_n`` to ``s_axi_wready`` (-768.0 ps)
 7 What was run
 ==============
 
-The timing of section 5 comes from one ``make synth`` on main commit
-30a57e4, with the units run two at a time on the shared machine. The
-largest run, trv_ord, took 48 minutes and less than 1 GB. Linking the
-block took 4 minutes, and timing it 12 minutes with 6.5 GB. Main then
-changed trv_dmaw, trv_fc, trv_regs, trv_tlrx and the wiring of trv_top.
-After merging main commit 1d24174 those runs were repeated, and section 4
-gives their figures. The block timing of that commit had not finished when
-this document was written.
+The first ``make synth`` ran on main commit 30a57e4, with the units run
+two at a time on the shared machine. The largest run, trv_ord, took 48
+minutes and less than 1 GB. Linking the block took 4 minutes, and timing it
+12 minutes with 6.5 GB. It gave the same worst setup slack (-862.3 ps) and
+the same trigger chain figures as the second run. Main then changed
+trv_dmaw, trv_fc, trv_regs, trv_tlrx and the wiring of trv_top. After
+merging main commit 1d24174, ``make synth`` repeated only those runs,
+linked and timed the block again, and gave every figure of sections 4 and
+5. It fails, as it must, on the miss of 425 MHz.
 
 Floorplan, placement and routing were not run, so no figure includes wire
 delay, buffering, resizing or a clock tree. Hierarchical synthesis maps
