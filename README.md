@@ -153,5 +153,5 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Root port header accesses and locally answered writes whose ID has responses owed elsewhere wait at the head of their address channel | The side queues do not hold these kinds. |
 | The long run that checks the credit totals with dropped posted TLPs is not written | Design review finding 3 is covered by `main_mix` and `np_malformed_credits` only. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | A 12-deep ordering run did not finish in the time budget, and the tag proof did not close by induction in 15 minutes. A write without RO let go behind a barrier write to its own destination is first released at step 11, so the proofs show only that it is never released early. The ordering harness drives only MRd and UR non-posted kinds, not the drop kind of a malformed request. |
-| The block misses 425 MHz at WC by 862 ps before placement (`make synth`, main 1d24174) | The AW and AR ready outputs of trv_obreq come from the write park's ID search through the ID order table (57 cells, -862 ps), the same search ends inside trv_obreq at -380 ps, and `s_axi_wready` makes a round trip through trv_ord (-768 ps), the one path between units that misses. trv_ord, trv_dmar, trv_obreq and trv_dmaw are above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
+| The block misses 425 MHz at WC by 862 ps before placement (`make synth`, main 1d24174) | The AW and AR ready outputs of trv_obreq come from the write park's ID search through a port's tag table and the AW decoder (57 cells, -862 ps), the same search ends inside trv_obreq at -380 ps, and `s_axi_wready` makes a round trip through trv_ord (-768 ps), the one path between units that misses. trv_ord, trv_dmar, trv_obreq and trv_dmaw are above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
 | Coverage is not measured | The coverage target joins CI with the closure work. |
