@@ -5,7 +5,6 @@
 set block_dir   $::env(TRV_BLOCK_DIR)
 set path_count  12
 set path_search 200
-set detail_count 12
 
 # ----------------------------------------------------------------------------
 # Design
