@@ -386,8 +386,10 @@ trv_obreq and trv_ord, ``rst_n`` to ``s_axi_wready`` (-768.0 ps)
   The W channel ready of trv_obreq is gated with ``rst_n`` and depends
   in the same cycle on a signal that leaves trv_obreq for trv_ord and
   returns from it, 39 cells in all with the 700 ps input delay of
-  ``rst_n``. The round trip through trv_ord is cut by a register on the
-  trv_obreq side of that boundary.
+  ``rst_n``. Timed on the trv_obreq netlist alone with the same
+  constraints, ``s_axi_wready`` meets 425 MHz with 465 ps, so the miss
+  comes from the round trip through trv_ord, which a register on the
+  trv_obreq side of that boundary cuts.
 
 7 What was run
 ==============
