@@ -64,9 +64,9 @@ its generated C++ is 24 % larger, and the coverage script takes 4 s.
 
 Outside CI, `make test-seed2` runs every top-level test once more on a second
 seed of random initial state, `make model` runs the Murphi models,
-`make mutants` runs the whole table, `make synth` runs synthesis and
-timing unit by unit, and `make area` counts the generic cells of one unit
-per submodule (`AREA_UNIT`, trv_ord by default).
+`make mutants` runs the whole table, `make synth` synthesizes the units
+and times the linked block, and `make area` counts the generic cells of one
+unit per submodule (`AREA_UNIT`, trv_ord by default).
 
 ## Features
 
@@ -151,10 +151,17 @@ minutes.
 (M02 and M15) are waived as equivalent, with their reasons in
 `dv/mutants/waived.txt`.
 
-`make synth` synthesizes the design unit by unit at full size from one
-configuration and one SDC, because the flattened block did not map within
-an hour. Every unit meets 425 MHz setup at the slow corner before placement.
-`doc/synthesis.rst` gives cells, slack and the worst paths per unit.
+`make synth` gives the full-size figure of the block bottom-up. Each unit
+is synthesized once at full size for ASAP7 with its sub-modules kept
+(trv_tlrx once per port), `trv_top` is synthesized with its units as black
+boxes, the unit netlists are linked under it, and OpenSTA times the linked
+block of 1,100,575 cells at WC for setup and BC for hold, with a maximum
+and a minimum delay on every port. Paths between units are timed through
+the top's own wiring. On main commit 1d24174 the block misses 425 MHz at WC
+by 862 ps, on paths inside trv_obreq and at its AXI ready outputs, while
+every path between units into a unit register meets it and the
+trigger to transmit stop chain has 1.1 ns of slack. `doc/synthesis.rst`
+gives the area per unit and sub-module, the slacks and the worst paths.
 
 ## Known issues
 
@@ -170,6 +177,6 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | The long run that checks the credit totals with dropped posted TLPs is not written | Design review finding 3 is covered by `main_mix` and `np_malformed_credits` only. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
 | `make formal` came within 94 s of its 600 s limit per proof | Under a load average of about 20 from other work, model preparation of the seven ordering tasks took 4 to 5 minutes each instead of about one. |
-| Synthesis of the hierarchical `trv_top` did not finish in 90 minutes, and trv_ord's figures predate its transmit-queue split | Paths between units are not timed. trv_ord and trv_dmar are far above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
+| The block misses 425 MHz at WC by 862 ps before placement (`make synth`, main 1d24174) | The AW and AR ready outputs of trv_obreq come from the write park's ID search through a port's tag table and the AW decoder (57 cells, -862 ps), the same search ends inside trv_obreq at -380 ps, and `s_axi_wready` makes a round trip through trv_ord (-768 ps), the one path between units that misses. trv_ord, trv_dmar, trv_obreq and trv_dmaw are above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
 | `make coverage` fails | The failing tests of the known-issues list leave no coverage data, and a run without data fails the target. |
 | `cov_trigger_containing` seed 5 fails | The `a_return` assertion of the trv_fc checker expects the credits returned in the last cycle of the link one cycle later, after `link_up` has fallen, where trv_fc now holds the increments at zero as the Interface Specification requires. |
