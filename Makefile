@@ -137,6 +137,7 @@ elab:
 # ----------------------------------------------------------------------------
 # Synthesis and timing (outside CI)
 # ----------------------------------------------------------------------------
+FLOW_HOME   ?= /opt/orfs/flow
 SYN_BUILD   := $(abspath $(BUILD))/syn
 SYN_RESULTS := $(SYN_BUILD)/results/asap7
 SYN_JOBS    ?= 1
