@@ -170,7 +170,8 @@ def main():
         print(f"FAIL   {run_name} left no coverage data (crashed, failed or not run)")
     for run_name in skipped:
         print(f"SKIP   {run_name} left no coverage data, listed as a known failure")
-    print(f"coverage: {len(data_files)} of {len(data_files) + len(missing)} runs merged, {dropped} "
+    print(f"coverage: {len(data_files)} of {len(data_files) + len(missing) + len(skipped)} runs merged, "
+          f"{len(skipped)} known failures skipped, {dropped} "
           f"points on {sum(len(lines) for lines in excluded.values())} excluded lines of rtl/")
     for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
         _, hit, total = figures[kind]
