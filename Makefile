@@ -31,7 +31,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 coverage elab model formal synth area pnr clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 coverage elab model formal synth area clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 

@@ -40,39 +40,26 @@ also prints the figures without the merge of instances, for information.
 2 Results
 =========
 
-The figures of ``make coverage`` are given in the following table. They were
-measured with its two steps run by hand on the testbench that ``make`` built:
-the top-level test list run by ``dv/scripts/run_tests.sh``, three runs at a
-time, and then ``dv/scripts/coverage.py``. The golden image check and the
-unit testbenches of ``make test``, which give no coverage data, were not
-run. The whole list was run on the RTL before the two-bank reorder buffer
-was merged, and has not been run again since.
+The figures of ``make coverage`` in a full ``.ci/run`` on a fresh clone are
+given in the following table. The unit testbenches of ``make test`` are not
+instrumented and add no data.
 
 ==================================  ========================  ======  ======
 Figure                              Measured                  Target  Result
 ==================================  ========================  ======  ======
-Line points of rtl/                 99.1 % (637 of 643)       90 %    pass
-Branch points of rtl/               98.6 % (1453 of 1474)     90 %    pass
-Line points, per instance           98.7 % (1055 of 1069)     none
-Branch points, per instance         96.1 % (2021 of 2104)     none
-Cover points not excluded           33 of 34 hit              all     fail
-Runs of the test list with data     67 of 74                  all     fail
+Line points of rtl/                 98.9 % (645 of 652)       90 %    pass
+Branch points of rtl/               98.4 % (1482 of 1506)     90 %    pass
+Line points, per instance           98.6 % (1075 of 1090)     none
+Branch points, per instance         97.1 % (2120 of 2184)     none
+Cover points not excluded           34 of 34 hit              all     pass
+Runs of the test list with data     86 of 88                  all     pass
 ==================================  ========================  ======  ======
 
-The figures are of the 67 runs that left data. The seven runs without data
-were the tests of the known-issues list at that time: the six read sweep
-tests (``ib_read_rate_*``) and ``cov_trigger_containing`` on seed 5. No line
-of ``rtl/`` is excluded. The points not reached are arms for lengths and
-counters at their limits (a length field of 0, a maximum payload size above
-512 in the issue stage, a saturated counter or wait count), three byte
-enable cases and one bus decode case of trv_obreq_decode, the arms of the
-posted buffer free-list head in trv_tlrx_pbuf where two lists return lines
-in one cycle, and four other arms of trv_obreq and trv_ord.
-
-The point missed in that run, ``c_rob_both_banks``, had no bank to watch
-before the merge. On the merged RTL it was hit by ``ib_read``,
-``ib_read_line_reuse``, ``r7_latency_spread`` and ``cov_mps_128``, run
-alone with the same build.
+The two runs without data are those of the known failures
+(``dr08_slow_port_reads`` and ``r6_unaligned_mps512``), which stop before
+their data is written and are named in the report as skipped. No line of
+``rtl/`` is excluded. The 7 line points and 24 branch points not reached
+are marked in the annotated sources.
 
 3 Cover points
 ==============

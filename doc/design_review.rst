@@ -99,11 +99,15 @@ The findings of the first review are given in the following table.
    * - 8
      - A slow port takes most reorder slots.
      - medium
-     - At most 32 slots and 256 lines of one master per port.
+     - At most 18 slots and 144 lines of one master per port, as review
+       case R5 sets them.
      - ``dr08_slow_port_reads``: port 3 takes completions at a tenth of the
-       link rate and shares master 1 with port 1. Ports 0 to 2 keep 97 to
-       100 % of the link rate, and port 3 peaks at 32 reads and 256 lines of
-       master 1.
+       link rate and shares master 1 with port 1, and port 3 stays within
+       its share. The test fails and is a known issue: each port of it
+       reads from one master only, so the share of 18 reads caps ports 0
+       to 2 at 63 % of the link rate, where a 400-cycle latency needs about
+       25 reads in flight. ``r5_half_rate_port`` covers the finding with
+       reads spread over both masters (ports 1 to 3 at 97 to 100 %).
    * - 9
      - Timed-out tags leak while the timeout trigger is disabled.
      - medium

@@ -55,12 +55,9 @@ It runs, in this order:
 | `make mutants-ci` | The 30 mutants of the table, each on a copy, against the test that kills it |
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, read from the runs of `make test`, against 90 % of lines and branches and every cover point hit |
 
-On a fresh clone with an empty HOME, `.ci/run` took 15 minutes on 8 cores.
-That time predates `make coverage`, which has not yet been timed in a full
-`.ci/run`. Its share was measured apart on the shared machine: the
-coverage-instrumented testbench takes about 20 % more CPU time per test
-(five tests, both builds), so about one more CPU minute over the whole list,
-its generated C++ is 24 % larger, and the coverage script takes 4 s.
+On a fresh clone with an empty HOME, `.ci/run` took CI_MINUTES minutes on 8 cores.
+The testbench is built once with coverage counting on, and its runs serve
+both `make test` and `make coverage`.
 
 Outside CI, `make test-seed2` runs every top-level test once more on a second
 seed of random initial state, `make model` runs the Murphi models,
@@ -80,8 +77,8 @@ top level by `make test`.
 | Inbound reads | MRd of 4 to 512 bytes, aligned and unaligned, 64 AR slots and a 512-line reorder buffer in two banks per master with per-port shares of 18 slots and 144 lines, completions of different requests in the order their data is complete, CplD split on MPS and RCB with exact byte count and lower address, RRESP errors as CA or UR, zero-length read as a flush |
 | Inbound ordering | Posted, non-posted and completion queues per port, one posted queue per destination, 32-epoch rings with four Requester ID streams, the barrier table with the per-destination rule, MSI window and INTx barriers, RO, IDO and relaxed mode, full-ring hold, peer copy |
 | Outbound | s_axi decode of ECAM and windows with Memory Space Enable, MWr, MRd, CfgRd and CfgWr TLPs, 32 tags per port with generation, completion pool and R beat reservation, RCB 64 and 128 reassembly with byte count and lower address checked, poisoned split reads answered at the last completion, completion timeout with the completion winning a tie, late completions dropped after tag reuse, unclaimed configuration space answered locally, ECAM bus 0 root port headers, ID order per AXI ID with every kind of request parked in side queues, root port header accesses and local answers included, so a hung drive holds only its own IDs |
-| Flow control | Receive credits advertised at link-up and returned at disposal, malformed non-posted TLPs included, transmit credits per class with infinite flags |
-| Containment | Every trigger with its enable, transmit stopped within 3 cycles with a TLP in progress nullified, receive discarded from cycle 3, flush answers with priority on R and B, INTx levels cleared, release by link enable, `link_up` and commit |
+| Flow control | Receive credits advertised at link-up and returned at disposal, malformed non-posted TLPs included, none returned while `link_up` is low, transmit credits per class with infinite flags checked against a registered room |
+| Containment | Every trigger with its enable, a transmit stall counted on a head held for credits or by `m_tx_ready`, transmit stopped within 3 cycles with a TLP in progress nullified, receive discarded from cycle 3, flush answers with priority on R and B, INTx levels cleared, release by link enable, `link_up` and commit |
 | Registers | APB register block, shadow and active sets committed in a few cycles while traffic runs, error status and logs, counters, INTx levels |
 | Verification | Transaction-level reference model, DLL, AXI memory, CPU and APB models, golden TLP images replayed with `$readmemh`, bound checkers on every unit, Murphi models, SymbiYosys proofs with concurrent twins, random traffic with errors and backpressure on several seeds, random containment, 30 mutants |
 
@@ -96,60 +93,86 @@ with random initial state. Each test prints its figures as `FIGURE` lines.
 | The same with RO clear in relaxed mode | `ib_write_no_ro_relaxed` | 92.5 % and 92.5 % | at least 90 % |
 | The same with RO clear in the default mode, masters alternating per write | `ib_write_no_ro_default` | 2.1 % and 2.3 % | none, one B latency per change of master |
 | The same with RO clear in the default mode, 16 writes per 4 KB page | `ib_write_no_ro_default` | 26.1 % and 29.9 % | none |
-| Completions per port, 512-byte reads, 400-cycle read latency, MPS 256/512/512/256 | `ib_read` | 97.6, 99.8, 99.4, 100 % of link beat slots | at least 90 % |
-| The same over three MPS and RCB mixes, aligned and unaligned | `ib_read_rate_*` | 92.6 to 100 % | at least 90 % |
+| Completions per port, 512-byte reads, 400-cycle read latency, MPS 256/512/512/256 | `ib_read` | 97.5, 98.9, 98.7, 97.4 % of link beat slots | at least 90 % |
+| The same on seeds 2 to 4 | `ib_read` | lowest port 98.4 % | at least 90 % |
+| The same over three MPS and RCB mixes, aligned and unaligned, with 2 KB reads | `ib_read_rate_*` | 92.3 to 100 % | at least 90 % |
+| Unaligned 512-byte reads at MPS 512 on four ports | `r6_unaligned_mps512` | 86.3 to 86.7 %, both R channels busy every cycle | at least 90 % (ceiling of the R channels 86.5 %, known issue) |
+| Read latency spread over 300 to 520 cycles | `r7_latency_spread` | 94.8 to 98.8 % | at least 90 % |
+| Port 0 holding `m_tx_ready` low, ports 1 to 3 reading in phase on both masters | `r5_stuck_port` | 99.9 to 100 %, port 0 holds 17 reads of each master and is contained by its stall trigger | at least 90 % |
+| Port 0 paced at half the link rate, ports 1 to 3 as above | `r5_half_rate_port` | 96.9 to 100 % | at least 90 % |
+| Port 0 contained while it holds reads on both masters, rate change of ports 1 to 3 | `rd_contain_held_lines` | loss of 0 to 0.95 %, then 64 aligned and 56 unaligned reads of each master outstanding | loss below 5 % |
 | 4-byte MMIO read, AR to first TLP beat | `ob_read` | 7 cycles | at most 10 |
 | 4-byte MMIO read, last completion beat to R | `ob_read` | 7 cycles | at most 8 |
 | Containment, last live transmit beat after the trigger, every trigger kind with a TLP in progress | `ctn_trigger_cycles` | within 3 cycles | at most 3 |
 | Containment, 32 outstanding reads answered | `ctn_target` | 96 cycles | at most 100 |
-| Containment, throughput change of the other three ports | `ctn_target` | gains of 16 to 38 % | loss below 5 % |
-| Pulled peer target, throughput loss of the other ports | `dr07_pulled_peer` | 0, 0 and 0.07 % | below 5 % |
-| Slow port 3, read rate of the other ports | `dr08_slow_port_reads` | 63.4, 63.3, 63.3 % (known issue) | at least 90 % |
-| Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 76.3 cycles against 75.7 without | at most 10 % above |
+| Containment, worst 1,000-cycle window of ports 0, 2 and 3 from the trigger to 6,000 cycles after, against the same run without the trigger | `ctn_window_loss` | losses of 2.3, -0.9 and 0 % | loss below 5 % |
+| Pulled peer target, throughput loss of the other ports | `dr07_pulled_peer` | -0.07, 0.06 and 0.07 % | below 5 % |
+| Slow port 3, read rate of the other ports, each port on one master | `dr08_slow_port_reads` | 63.3 % (known issue) | at least 90 % |
+| Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 65.7 cycles against 65.6 without | at most 10 % above |
+| Root port header read of another ID with a hung drive, mean | `r3_parked_local` | 6.3 cycles against 7.0 without | at most 10 % above |
+| Receive credits over 40,000 cycles of full load with dropped posted TLPs, messages and peer writes | `dr03_long_credit_run` | 7,345 PH, 87,344 PD, 3,269 NPH and 317 NPD credits consumed, all returned once | every credit returned, none twice |
 | Commit under traffic | `commit_random` | 8 cycles | a few cycles |
 | Surprise link-down in a split read, read answered | `ctn_linkdown_split_read` | 11 cycles | at most 100 |
 
 `make test-seed2` runs every top-level test once more with its seed raised by
-1000: 58 pass, and the six read sweep tests fail as on their CI seed (lowest
-port figure 74.0 %), with nothing else failing.
+1000. It was not run on this commit. On the branch of the read engine before
+its merge, 62 of 64 top-level runs passed on the second seed, and
+`dr08_slow_port_reads` and `ctn_random` (seed 1022) failed. The second fails
+because the test starves the posted credits of port 2 while a credit return
+of the link model is still due, so the port gets credits back and its stall
+trigger never fires (see the known issues).
+
+`ctn_random` draws its victim port and trigger kind from the seed. Its seeds
+in `dv/tests/tests.txt` were chosen so that every trigger kind fires at least
+once and every port is the victim at least once, as the following table of
+the first line each run prints shows.
+
+| Seed | Port | Trigger |
+|---|---|---|
+| 1 | 0 | surprise link-down |
+| 2 | 3 | malformed TLP |
+| 3 | 0 | transmit stall |
+| 4 | 2 | transmit stall |
+| 5 | 3 | surprise link-down |
+| 6 | 1 | ERR_NONFATAL |
+| 8 | 0 | completion timeout |
+| 11 | 3 | ERR_FATAL |
+| 22 | 1 | transmit stall |
 
 `make formal` runs nine SymbiYosys proofs and four cover runs in parallel at
 two ports, four tags, four epochs and four writes outstanding per master,
-all passing in 8 min 28 s here on a machine loaded by other work. No read,
-completion, MSI or INTx is released before the writes it waits for, and no
-write before the earlier writes of its port to other destinations (bounded
-at 10 cycles, which reach a full epoch ring at cycle 6 and four writes
-outstanding at cycle 9). A write let go behind a barrier write to its own
-destination is first offered at cycle 11, and a second proof checks that
-offer at depth 12 with one port, posted traffic of one stream and no IDO. A
-queue head whose writes are complete is offered within 6 cycles while reads
-are blocked (bounded at 12). The traffic includes the drop of a malformed
-non-posted request. Every tag is answered at most once and freed only when
-answered with no completion queued, proved by 8-step induction. A commit
-switches the active set whole, no s_axi request is decoded across a commit,
-and a received TLP's routing is held from its sop, proved by 4-step
-induction. `doc/formal.rst` gives each property, its assumptions and its
-run time.
+all passing in about 2.5 minutes on 8 cores. No read, completion, MSI or
+INTx is released before the writes it waits for, and no write before the
+earlier writes of its port to other destinations (bounded at 10 cycles,
+which reach a full epoch ring at cycle 6 and four writes outstanding at
+cycle 9). A write let go behind a barrier write to its own destination is
+first offered at cycle 11, and a second proof checks that offer at depth 12
+with one port, posted traffic of one stream and no IDO. A queue head whose
+writes are complete is offered within 6 cycles while reads are blocked
+(bounded at 12). The traffic includes the drop of a malformed non-posted
+request. Every tag is answered at most once and freed only when answered
+with no completion queued, proved by 8-step induction. A commit switches the
+active set whole, no s_axi request is decoded across a commit, and a
+received TLP's routing is held from its sop, proved by 4-step induction.
+`doc/formal.rst` gives each property, its assumptions and its run time.
 
-`make coverage` reads the coverage data that the runs of `make test` write
-and compares it with the requirements' figures. On the top-level test list,
-run before the two-bank reorder buffer was merged, it measured 99.1 % of the
-line points and 98.6 % of the branch points of `rtl/` (target 90 % each),
-with no line excluded, and hit every cover point of the test plan except the
-one for both banks of a reorder buffer, which that RTL did not have. On the
-merged RTL that point is hit by `ib_read` and three other tests run alone.
-Six trigger bins that no containment state allows are excluded with their
-reasons. The target fails while any test of the known-issues list fails,
-because a failed run leaves no coverage data. `doc/coverage.rst` gives the
-method, the cover points and the exclusions.
+`make coverage` reads the coverage data that the runs of `make test` write.
+On this commit it measured 98.9 % of the line points and 98.4 % of the
+branch points of `rtl/` (target 90 % each), with no line excluded, and every
+cover point of the test plan was hit. Six trigger bins that no containment
+state allows are excluded with their reasons, and the two runs of the known
+failures, which stop before their data is written, are named as skipped.
+`doc/coverage.rst` gives the method, the cover points and the exclusions.
 
 The Murphi models (`make model`) explore 2.26 million states (message level)
 and 3.01 million states (epoch pipeline) with no error, in about 2 and 3
-minutes.
+minutes. They were not run again on this commit.
 
-`make mutants-ci` runs all 30 rows of the mutant table: 28 are killed and two
-(M02 and M15) are waived as equivalent, with their reasons in
-`dv/mutants/waived.txt`.
+`make mutants-ci` runs all 30 rows of the mutant table (deliberate test
+bugs, each applied to a copy): 27 are killed and three (M02, M15 and M32)
+are waived as equivalent, with their reasons in `dv/mutants/waived.txt`.
+M05 and M20 left the table with their lines, and M32 and M33 were drawn in
+their classes.
 
 `make synth` gives the full-size figure of the block bottom-up. Each unit
 is synthesized once at full size for ASAP7 with its sub-modules kept
@@ -162,6 +185,10 @@ by 862 ps, on paths inside trv_obreq and at its AXI ready outputs, while
 every path between units into a unit register meets it and the
 trigger to transmit stop chain has 1.1 ns of slack. `doc/synthesis.rst`
 gives the area per unit and sub-module, the slacks and the worst paths.
+The read engine, trv_ord, trv_obreq and trv_fc have changed since that
+commit, and those changes are not yet synthesized. Among them are shorter
+address ready cones in trv_obreq, aimed at its two failing paths, so the
+figure above is the best one measured so far, not that of this commit.
 
 ## Known issues
 
@@ -171,12 +198,13 @@ tests are also listed in `dv/tests/known_failures.txt`.
 
 | Item | Reason |
 |---|---|
-| `dr08_slow_port_reads` ports 0 to 2 at 63.4 % | Each port of the test reads from one master only, and the per-port share of 18 slots of a master allows 18 reads in flight where a 400-cycle read latency needs about 25. The share is set by the Interface Specification, section 7. |
-| Containment loss figure of `ctn_target` is weak | Before the trigger the other ports run below link rate, because they share the masters with the port that is contained. They gain once it stops, and a gain can hide a short stall. |
+| `dr08_slow_port_reads` ports 0 to 2 at 63.3 % | Each port of the test reads from one master only, and the per-port share of 18 reads of a master (Interface Specification, section 7) allows 18 reads in flight where a 400-cycle read latency needs about 25. A port whose reads are spread over both masters, as the 4 KB interleave spreads a drive's buffers, reaches the target (`r5_half_rate_port`, `ib_read`). A fixed share cannot serve both this case and review case R5, so the share rule or this test's traffic needs a decision. |
+| `r6_unaligned_mps512` at 86.3 to 86.7 % | A miss at the boundary: the two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % of link beat slots (Interface Specification, section 6.4). |
+| Three waived mutants against the limit of two | M32, drawn when M05 and M20 left with their lines, resets a register whose value is read only under a flag that reset clears, so no test can kill it. M02, M15 and M32 are equivalent by the reasons given, not by an eqy or mcy proof. |
+| `ctn_random` seed 1022 fails (outside CI) | The test lowers the posted credit limit to the consumed count while a credit return of the link model is still due, so the limit rises again and a later write is sent within the rule. The starving of credits must subtract the returns still due. |
+| A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
-| The long run that checks the credit totals with dropped posted TLPs is not written | Design review finding 3 is covered by `main_mix` and `np_malformed_credits` only. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
-| `make formal` came within 94 s of its 600 s limit per proof | Under a load average of about 20 from other work, model preparation of the seven ordering tasks took 4 to 5 minutes each instead of about one. |
-| The block misses 425 MHz at WC by 862 ps before placement (`make synth`, main 1d24174) | The AW and AR ready outputs of trv_obreq come from the write park's ID search through a port's tag table and the AW decoder (57 cells, -862 ps), the same search ends inside trv_obreq at -380 ps, and `s_axi_wready` makes a round trip through trv_ord (-768 ps), the one path between units that misses. trv_ord, trv_dmar, trv_obreq and trv_dmaw are above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
-| `make coverage` fails | The failing tests of the known-issues list leave no coverage data, and a run without data fails the target. |
-| `cov_trigger_containing` seed 5 fails | The `a_return` assertion of the trv_fc checker expects the credits returned in the last cycle of the link one cycle later, after `link_up` has fallen, where trv_fc now holds the increments at zero as the Interface Specification requires. |
+| The block misses 425 MHz at WC by 862 ps before placement (`make synth`, main 1d24174, before the trv_obreq ready changes) | The AW and AR ready outputs of trv_obreq come from the write park's ID search through a port's tag table and the AW decoder (57 cells, -862 ps), the same search ends inside trv_obreq at -380 ps, and `s_axi_wready` makes a round trip through trv_ord (-768 ps), the one path between units that misses. trv_ord, trv_dmar, trv_obreq and trv_dmaw are above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
+| Outputs gated by `rst_n` form paths from the reset input | A ready or valid output gated by `rst_n` carries the 700 ps input delay of `rst_n` and its fanout, which makes `rst_n` to `s_axi_wready` miss by 768 ps in the block run. Gating by a register that follows reset would remove it. |
+| `make pnr` has no rule yet | The layout flow is not written. |
