@@ -328,6 +328,19 @@ class trv_dll_model;
       tb_error($sformatf("port %0d sent class %0d beyond its data credit limit", port, tlp_class));
   endfunction
 
+  // Limits of one class at the used counts once the returns still due have
+  // arrived, so the returns do not reopen the class
+  function void starve(int tlp_class);
+    txfc_hdr_limit[tlp_class] = 8'(tx_hdr_used[tlp_class]);
+    txfc_data_limit[tlp_class] = 12'(tx_data_used[tlp_class]);
+    foreach (return_class[i]) begin
+      if (return_class[i] == tlp_class) begin
+        txfc_hdr_limit[tlp_class] -= 8'd1;
+        txfc_data_limit[tlp_class] -= 12'(return_data[i]);
+      end
+    end
+  endfunction
+
   function void step_tx();
     if (tx_tokens < tx_rate_den + tx_rate_num) tx_tokens += tx_rate_num;
 

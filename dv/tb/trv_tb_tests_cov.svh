@@ -203,10 +203,8 @@ class trv_tests_cov;
       int waited;
 
       set_triggers(32'(1 << ctn.TRIG_TXSTALL));
-      env.dll[1].txfc_hdr_limit[CLASS_P] = 8'(env.dll[1].tx_hdr_used[CLASS_P]);
-      env.dll[1].txfc_data_limit[CLASS_P] = 12'(env.dll[1].tx_data_used[CLASS_P]);
-      env.dll[1].txfc_hdr_limit[CLASS_NP] = 8'(env.dll[1].tx_hdr_used[CLASS_NP]);
-      env.dll[1].txfc_data_limit[CLASS_NP] = 12'(env.dll[1].tx_data_used[CLASS_NP]);
+      env.dll[1].starve(CLASS_P);
+      env.dll[1].starve(CLASS_NP);
       env.dll[1].txfc_inf = 6'b110000;
       write = trv_cpu_req::make_write(8'h0A, 48'(mem_window(1)) + 48'h3_1000 + 48'(gap) * 48'h100,
                                       ctn.pattern(90 + gap, 64));

@@ -454,8 +454,7 @@ class trv_tests_ctn;
 
   // Zero posted credits left at the link partner
   function void starve_posted(int port);
-    env.dll[port].txfc_hdr_limit[CLASS_P] = 8'(env.dll[port].tx_hdr_used[CLASS_P]);
-    env.dll[port].txfc_data_limit[CLASS_P] = 12'(env.dll[port].tx_data_used[CLASS_P]);
+    env.dll[port].starve(CLASS_P);
     env.dll[port].txfc_inf = 6'b111100;
   endfunction
 
