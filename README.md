@@ -59,68 +59,8 @@ On a fresh clone with an empty HOME, `.ci/run` took CI_MINUTES minutes on 8 core
 The testbench is built once with coverage counting on, and its runs serve
 both `make test` and `make coverage`.
 
-Outside CI, `make test-seed2` runs every top-level test once more on a second
-seed of random initial state, `make model` runs the Murphi models,
-`make mutants` runs the whole table, `make synth` synthesizes the units
-and times the linked block, and `make area` counts the generic cells of one
-unit per submodule (`AREA_UNIT`, trv_ord by default).
-
-## Features
-
-The features in the following table are in the RTL and are exercised at the
-top level by `make test`.
-
-| Area | Works |
-|---|---|
-| Inbound checks and routing | Fmt/Type, length against beats, MPS, 4 KB crossing, byte enables with the zero-length read legal, Requester ID bus range, poisoned data, prefixed and TD TLPs malformed, every route of the routing table, peer-to-peer writes, UR for unsupported requests, error, INTx and PM_PME messages, Bus Master Enable |
-| Inbound writes | MWr from all four ports to both masters, payload stored in address lanes, AWID = port, AWUSER = Requester ID, exact WSTRB, 128 writes outstanding per master, B into the epoch counters |
-| Inbound reads | MRd of 4 to 512 bytes, aligned and unaligned, 64 AR slots and a 512-line reorder buffer in two banks per master with per-port shares of 18 slots and 144 lines, completions of different requests in the order their data is complete, CplD split on MPS and RCB with exact byte count and lower address, RRESP errors as CA or UR, zero-length read as a flush |
-| Inbound ordering | Posted, non-posted and completion queues per port, one posted queue per destination, 32-epoch rings with four Requester ID streams, the barrier table with the per-destination rule, MSI window and INTx barriers, RO, IDO and relaxed mode, full-ring hold, peer copy |
-| Outbound | s_axi decode of ECAM and windows with Memory Space Enable, MWr, MRd, CfgRd and CfgWr TLPs, 32 tags per port with generation, completion pool and R beat reservation, RCB 64 and 128 reassembly with byte count and lower address checked, poisoned split reads answered at the last completion, completion timeout with the completion winning a tie, late completions dropped after tag reuse, unclaimed configuration space answered locally, ECAM bus 0 root port headers, ID order per AXI ID with every kind of request parked in side queues, root port header accesses and local answers included, so a hung drive holds only its own IDs |
-| Flow control | Receive credits advertised at link-up and returned at disposal, malformed non-posted TLPs included, none returned while `link_up` is low, transmit credits per class with infinite flags checked against a registered room |
-| Containment | Every trigger with its enable, a transmit stall counted on a head held for credits or by `m_tx_ready`, transmit stopped within 3 cycles with a TLP in progress nullified, receive discarded from cycle 3, flush answers with priority on R and B, INTx levels cleared, release by link enable, `link_up` and commit |
-| Registers | APB register block, shadow and active sets committed in a few cycles while traffic runs, error status and logs, counters, INTx levels |
-| Verification | Transaction-level reference model, DLL, AXI memory, CPU and APB models, golden TLP images replayed with `$readmemh`, bound checkers on every unit, Murphi models, SymbiYosys proofs with concurrent twins, random traffic with errors and backpressure on several seeds, random containment, 30 mutants |
-
-## Measured results
-
-The figures in the following table were measured by `make test` on seed 1
-with random initial state. Each test prints its figures as `FIGURE` lines.
-
-| Figure | Test | Measured | Target |
-|---|---|---|---|
-| W channel busy, master 0 and master 1, 256-byte writes from four ports, 300-cycle B latency, RO set | `ib_write` | 92.5 % and 92.5 % | at least 90 % |
-| The same with RO clear in relaxed mode | `ib_write_no_ro_relaxed` | 92.5 % and 92.5 % | at least 90 % |
-| The same with RO clear in the default mode, masters alternating per write | `ib_write_no_ro_default` | 2.1 % and 2.3 % | none, one B latency per change of master |
-| The same with RO clear in the default mode, 16 writes per 4 KB page | `ib_write_no_ro_default` | 26.1 % and 29.9 % | none |
-| Completions per port, 512-byte reads, 400-cycle read latency, MPS 256/512/512/256 | `ib_read` | 97.5, 98.9, 98.7, 97.4 % of link beat slots | at least 90 % |
-| The same on seeds 2 to 4 | `ib_read` | lowest port 98.4 % | at least 90 % |
-| The same over three MPS and RCB mixes, aligned and unaligned, with 2 KB reads | `ib_read_rate_*` | 92.3 to 100 % | at least 90 % |
-| Unaligned 512-byte reads at MPS 512 on four ports | `r6_unaligned_mps512` | 86.3 to 86.7 %, both R channels busy every cycle | at least 90 % (ceiling of the R channels 86.5 %, known issue) |
-| Read latency spread over 300 to 520 cycles | `r7_latency_spread` | 94.8 to 98.8 % | at least 90 % |
-| Port 0 holding `m_tx_ready` low, ports 1 to 3 reading in phase on both masters | `r5_stuck_port` | 99.9 to 100 %, port 0 holds 17 reads of each master and is contained by its stall trigger | at least 90 % |
-| Port 0 paced at half the link rate, ports 1 to 3 as above | `r5_half_rate_port` | 96.9 to 100 % | at least 90 % |
-| Port 0 contained while it holds reads on both masters, rate change of ports 1 to 3 | `rd_contain_held_lines` | loss of 0 to 0.95 %, then 64 aligned and 56 unaligned reads of each master outstanding | loss below 5 % |
-| 4-byte MMIO read, AR to first TLP beat | `ob_read` | 7 cycles | at most 10 |
-| 4-byte MMIO read, last completion beat to R | `ob_read` | 7 cycles | at most 8 |
-| Containment, last live transmit beat after the trigger, every trigger kind with a TLP in progress | `ctn_trigger_cycles` | within 3 cycles | at most 3 |
-| Containment, 32 outstanding reads answered | `ctn_target` | 96 cycles | at most 100 |
-| Containment, worst 1,000-cycle window of ports 0, 2 and 3 from the trigger to 6,000 cycles after, against the same run without the trigger | `ctn_window_loss` | losses of 2.3, -0.9 and 0 % | loss below 5 % |
-| Pulled peer target, throughput loss of the other ports | `dr07_pulled_peer` | -0.07, 0.06 and 0.07 % | below 5 % |
-| Slow port 3, read rate of the other ports, each port on one master | `dr08_slow_port_reads` | 63.3 % (known issue) | at least 90 % |
-| Doorbell TLP latency with a hung drive, mean | `r3_hung_port_ids` | 65.7 cycles against 65.6 without | at most 10 % above |
-| Root port header read of another ID with a hung drive, mean | `r3_parked_local` | 6.3 cycles against 7.0 without | at most 10 % above |
-| Receive credits over 40,000 cycles of full load with dropped posted TLPs, messages and peer writes | `dr03_long_credit_run` | 7,345 PH, 87,344 PD, 3,269 NPH and 317 NPD credits consumed, all returned once | every credit returned, none twice |
-| Commit under traffic | `commit_random` | 8 cycles | a few cycles |
-| Surprise link-down in a split read, read answered | `ctn_linkdown_split_read` | 11 cycles | at most 100 |
-
-`make test-seed2` runs every top-level test once more with its seed raised by
-1000. It was not run on this commit. On the branch of the read engine before
-its merge, 62 of 64 top-level runs passed on the second seed, and
-`dr08_slow_port_reads` and `ctn_random` (seed 1022) failed. The second fails
-because the test starves the posted credits of port 2 while a credit return
-of the link model is still due, so the port gets credits back and its stall
-trigger never fires (see the known issues).
+Outside CI, `make test-seed2` runs every top-level test once more with its seed raised by
+1000. SEED2_RESULT
 
 `ctn_random` draws its victim port and trigger kind from the seed. Its seeds
 in `dv/tests/tests.txt` were chosen so that every trigger kind fires at least
@@ -201,7 +141,6 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | `dr08_slow_port_reads` ports 0 to 2 at 63.3 % | Each port of the test reads from one master only, and the per-port share of 18 reads of a master (Interface Specification, section 7) allows 18 reads in flight where a 400-cycle read latency needs about 25. A port whose reads are spread over both masters, as the 4 KB interleave spreads a drive's buffers, reaches the target (`r5_half_rate_port`, `ib_read`). A fixed share cannot serve both this case and review case R5, so the share rule or this test's traffic needs a decision. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | A miss at the boundary: the two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % of link beat slots (Interface Specification, section 6.4). |
 | Three waived mutants against the limit of two | M32, drawn when M05 and M20 left with their lines, resets a register whose value is read only under a flag that reset clears, so no test can kill it. M02, M15 and M32 are equivalent by the reasons given, not by an eqy or mcy proof. |
-| `ctn_random` seed 1022 fails (outside CI) | The test lowers the posted credit limit to the consumed count while a credit return of the link model is still due, so the limit rises again and a later write is sent within the rule. The starving of credits must subtract the returns still due. |
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
