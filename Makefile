@@ -55,7 +55,7 @@ UNIT_BINS  := $(BUILD)/unit/trv_ord_tb/Vsim $(BUILD)/unit/trv_ord_tb_e4/Vsim $(B
               $(BUILD)/unit/trv_obreq_tb/Vsim
 UNIT_CHK   := dv/checkers/trv_fifo_chk.sv dv/checkers/trv_fifo_bind.sv \
               dv/checkers/trv_ram_1r1w_chk.sv dv/checkers/trv_ram_1r1w_bind.sv
-BLOCKS     := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v
+BLOCKS     := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v rtl/trv_first_set.v
 
 ORD_SRC    := $(BLOCKS) rtl/trv_ord_epoch.v rtl/trv_ord_tx_queue.v rtl/trv_ord_tx.v rtl/trv_ord_peer.v \
               rtl/trv_ord_rx.v rtl/trv_ord.v dv/checkers/trv_ord_chk.sv dv/checkers/trv_ord_tx_chk.sv \
@@ -148,7 +148,7 @@ SYN_RUNS    ?= trv_ord trv_obreq trv_dmar trv_dmaw trv_regs $(SYN_PORTS:%=trv_tl
 # A unit run depends on the unit's own files and the shared ones, so that a
 # change in one unit leaves the netlists of the others standing
 SYN_RTL     := $(shell sed -n 's|^\$${TRV_RTL}|rtl|p' $(RTL_F))
-SYN_SHARED  := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v $(wildcard rtl/*.vh)
+SYN_SHARED  := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v rtl/trv_first_set.v $(wildcard rtl/*.vh)
 syn_unit     = $(if $(filter trv_tlrx_port%,$1),trv_tlrx,$1)
 syn_sources  = $(if $(filter trv_top,$1),$(SYN_RTL) $(RTL_F),$(filter rtl/$(call syn_unit,$1).v rtl/$(call syn_unit,$1)_%,$(SYN_RTL)))
 SYN_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -254,35 +254,27 @@ module trv_dmar_cpl #(
 
   // Oldest ready entry, counted from the head. The entry being planned is
   // left out, because it is still valid in the cycle its last completion
-  // launches. The lowest set bit is found by a binary tree, one level per
-  // index bit.
-  wire [            2*ENTRIES-2:0] any;
-  wire [(2*ENTRIES-1)*ENTRY_W-1:0] index;
+  // launches.
+  wire any_ready;
 
-  genvar node;
-  generate
-    for (node = 0; node < ENTRIES; node = node + 1) begin : g_leaf
-      localparam [ENTRY_W-1:0] POSITION = node;
-      assign any[ENTRIES-1+node] = rotated[node];
-      assign index[(ENTRIES-1+node)*ENTRY_W+:ENTRY_W] = POSITION;
-    end
-    for (node = 0; node < ENTRIES - 1; node = node + 1) begin : g_node
-      assign any[node] = any[2*node+1] || any[2*node+2];
-      assign index[node*ENTRY_W+:ENTRY_W] = any[2*node+1] ? index[(2*node+1)*ENTRY_W+:ENTRY_W] :
-          index[(2*node+2)*ENTRY_W+:ENTRY_W];
-    end
-  endgenerate
+  trv_first_set #(
+      .WIDTH  (ENTRIES),
+      .INDEX_W(ENTRY_W)
+  ) u_oldest (
+      .bits (rotated),
+      .found(any_ready),
+      .index(offset)
+  );
 
   assign candidate = ready & ~((state_reg != ST_IDLE) ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << cur_reg) :
       {ENTRIES{1'b0}});
   assign rotated = (candidate >> head_index) | (candidate << (RING_SIZE - {1'b0, head_index}));
-  assign offset = index[0+:ENTRY_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_reg <= 1'b0;
     end else begin
-      pick_valid_reg <= any[0] && !((state_reg == ST_IDLE) && pick_valid_reg);
+      pick_valid_reg <= any_ready && !((state_reg == ST_IDLE) && pick_valid_reg);
     end
     pick_reg <= head_index + offset;
   end

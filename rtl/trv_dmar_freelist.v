@@ -47,24 +47,19 @@ module trv_dmar_freelist #(
   // ==========================================================================
   // Lowest free line
   // ==========================================================================
-  // Binary tree over the next state of the map, one level per address bit,
-  // so the search is ADDR_W multiplexers deep.
-  wire [2*DEPTH-2:0] any;
-  wire [(2*DEPTH-1)*ADDR_W-1:0] index;
+  // Searched in the next state of the map, so the head register is loaded
+  // with a line freed or taken in this cycle accounted for
+  wire              any_free;
+  wire [ADDR_W-1:0] lowest_free;
 
-  genvar node;
-  generate
-    for (node = 0; node < DEPTH; node = node + 1) begin : g_leaf
-      localparam [ADDR_W-1:0] LINE = node;
-      assign any[DEPTH-1+node] = free_next[node];
-      assign index[(DEPTH-1+node)*ADDR_W+:ADDR_W] = LINE;
-    end
-    for (node = 0; node < DEPTH - 1; node = node + 1) begin : g_node
-      assign any[node] = any[2*node+1] || any[2*node+2];
-      assign index[node*ADDR_W+:ADDR_W] = any[2*node+1] ? index[(2*node+1)*ADDR_W+:ADDR_W] :
-          index[(2*node+2)*ADDR_W+:ADDR_W];
-    end
-  endgenerate
+  trv_first_set #(
+      .WIDTH  (DEPTH),
+      .INDEX_W(ADDR_W)
+  ) u_lowest (
+      .bits (free_next),
+      .found(any_free),
+      .index(lowest_free)
+  );
 
   // ==========================================================================
   // Registered head
@@ -76,11 +71,11 @@ module trv_dmar_freelist #(
     if (!rst_n) begin
       head_valid_reg <= 1'b0;
     end else begin
-      head_valid_reg <= any[0];
+      head_valid_reg <= any_free;
     end
-    head_line_reg <= index[0+:ADDR_W];
+    head_line_reg <= lowest_free;
     for (copy = 0; copy < COPIES; copy = copy + 1) begin
-      head_copy_reg[copy] <= index[0+:ADDR_W];
+      head_copy_reg[copy] <= lowest_free;
     end
   end
 

@@ -2,6 +2,7 @@
 ${TRV_RTL}/trv_ram_1r1w.v
 ${TRV_RTL}/trv_fifo.v
 ${TRV_RTL}/trv_rr_arb.v
+${TRV_RTL}/trv_first_set.v
 ${TRV_RTL}/trv_tlrx_pbuf.v
 ${TRV_RTL}/trv_tlrx_decode.v
 ${TRV_RTL}/trv_tlrx.v
