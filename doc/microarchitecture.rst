@@ -574,8 +574,11 @@ compare only.
 Each port's transmit side is one trv_ord_tx, which contains the class queues
 (trv_ord_tx_queue) and the scheduler, beat reader and output FIFO. The
 posted and completion queues keep their beats in rings (64 and 32 lines)
-with a descriptor FIFO beside each, and the non-posted queue keeps the four
-DW of each request in flops. Posted writers (trv_obreq and the peer
+with a descriptor FIFO beside each. Every non-posted request is one beat,
+which is kept in one of eight lines above the posted ring in the same RAM,
+and a FIFO beside them holds its credits and its place behind the posted
+TLPs. A request takes the ring write port for its cycle, and a peer beat
+offered in that cycle waits for the next. Posted writers (trv_obreq and the peer
 ports) take the posted ring one TLP at a time. A class is eligible when its
 head TLP is fully buffered and trv_fc raises ``tx_ok`` for it. trv_ord shows
 the head of each class on ``tx_head_valid`` (bit 0 posted, bit 1 non-posted,

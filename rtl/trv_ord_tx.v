@@ -145,7 +145,6 @@ module trv_ord_tx #(
   wire [      P_LINE_W-1:0] p_head_line;
   wire                      p_pop;
   wire                      np_head_valid;
-  wire [     NP_DATA_W-1:0] np_head_data;
   wire [`TRV_LAST_DW_W-1:0] np_head_last_dw;
   wire [               5:0] np_head_pd;
   wire                      np_posted_clear;
@@ -159,6 +158,7 @@ module trv_ord_tx #(
   wire                      c_pop;
   wire                      p_rd_en;
   wire [      P_LINE_W-1:0] p_rd_line;
+  wire                      np_rd_en;
   wire [   `TRV_DATA_W-1:0] p_rd_data;
   wire                      c_rd_en;
   wire [      C_LINE_W-1:0] c_rd_line;
@@ -171,8 +171,7 @@ module trv_ord_tx #(
       .NUM_PORTS(NUM_PORTS),
       .P_LINE_W (P_LINE_W),
       .C_LINE_W (C_LINE_W),
-      .BEATS_W  (BEATS_W),
-      .NP_DATA_W(NP_DATA_W)
+      .BEATS_W  (BEATS_W)
   ) u_queue (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -204,7 +203,6 @@ module trv_ord_tx #(
       .p_head_line    (p_head_line),
       .p_pop          (p_pop),
       .np_head_valid  (np_head_valid),
-      .np_head_data   (np_head_data),
       .np_head_last_dw(np_head_last_dw),
       .np_head_pd     (np_head_pd),
       .np_posted_clear(np_posted_clear),
@@ -218,6 +216,7 @@ module trv_ord_tx #(
       .c_pop          (c_pop),
       .p_rd_en        (p_rd_en),
       .p_rd_line      (p_rd_line),
+      .np_rd_en       (np_rd_en),
       .p_rd_data      (p_rd_data),
       .c_rd_en        (c_rd_en),
       .c_rd_line      (c_rd_line),
@@ -276,13 +275,13 @@ module trv_ord_tx #(
   // ==========================================================================
   // The first beat is read in the cycle the TLP starts, which saves a cycle
   // of MMIO latency. The engine then reads one beat per cycle while the
-  // output FIFO has room.
+  // output FIFO has room. A non-posted request is its one ring beat, of
+  // which only the first four DW are sent.
   reg  [               1:0] eng_src_reg;
   reg  [      P_LINE_W-1:0] eng_line_reg;
   reg  [       BEATS_W-1:0] eng_left_reg;
   reg  [       BEATS_W-1:0] eng_beats_reg;
   reg  [`TRV_LAST_DW_W-1:0] eng_last_dw_reg;
-  reg  [     NP_DATA_W-1:0] np_data_reg;
   reg  [               1:0] stage_src_reg;
   reg                       stage_sop_reg;
   reg                       stage_eop_reg;
@@ -342,6 +341,7 @@ module trv_ord_tx #(
 
   assign p_rd_en       = read_beat && (read_src == SRC_P);
   assign p_rd_line     = read_line;
+  assign np_rd_en      = read_beat && (read_src == SRC_NP);
   assign c_rd_en       = read_beat && (read_src == SRC_CPL);
   assign c_rd_line     = read_line[C_LINE_W-1:0];
 
@@ -365,9 +365,6 @@ module trv_ord_tx #(
       eng_beats_reg   <= start_beats;
       eng_last_dw_reg <= start_last_dw;
     end
-    if (start && class_grant[1]) begin
-      np_data_reg <= np_head_data;
-    end
     if (read_beat) begin
       eng_left_reg <= read_left - 1'b1;
       if (read_src == SRC_CPL) begin
@@ -385,7 +382,7 @@ module trv_ord_tx #(
   always @(*) begin
     case (stage_src_reg)
       SRC_CPL: stage_data = c_rd_data;
-      SRC_NP:  stage_data = {{(`TRV_DATA_W - NP_DATA_W) {1'b0}}, np_data_reg};
+      SRC_NP:  stage_data = {{(`TRV_DATA_W - NP_DATA_W) {1'b0}}, p_rd_data[NP_DATA_W-1:0]};
       default: stage_data = p_rd_data;
     endcase
   end

@@ -8,8 +8,7 @@ module trv_ord_tx_queue #(
     parameter NUM_PORTS = 4,
     parameter P_LINE_W  = 6,
     parameter C_LINE_W  = 5,
-    parameter BEATS_W   = 4,
-    parameter NP_DATA_W = 128
+    parameter BEATS_W   = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,7 +50,6 @@ module trv_ord_tx_queue #(
 
     // Non-posted head
     output wire                      np_head_valid,
-    output wire [     NP_DATA_W-1:0] np_head_data,
     output wire [`TRV_LAST_DW_W-1:0] np_head_last_dw,
     output wire [               5:0] np_head_pd,
     output wire                      np_posted_clear,
@@ -69,6 +67,7 @@ module trv_ord_tx_queue #(
     // Ring reads and line release
     input  wire                   p_rd_en,
     input  wire [   P_LINE_W-1:0] p_rd_line,
+    input  wire                   np_rd_en,
     output wire [`TRV_DATA_W-1:0] p_rd_data,
     input  wire                   c_rd_en,
     input  wire [   C_LINE_W-1:0] c_rd_line,
@@ -85,13 +84,16 @@ module trv_ord_tx_queue #(
   localparam P_LINES = `TRV_TXP_LINES;
   localparam C_LINES = `TRV_TXC_LINES;
   localparam NP_DEPTH = 8;
+  localparam NP_SLOT_W = 3;
+  localparam RING_LINES = P_LINES + NP_DEPTH;
+  localparam RING_W = P_LINE_W + 1;
   localparam SEQ_W = 8;
   localparam WRITERS = NUM_PORTS + 1;
   localparam WRITER_TXR = NUM_PORTS;
 
   localparam P_DESC_W = BEATS_W + `TRV_LAST_DW_W + 6;
   localparam C_DESC_W = BEATS_W + `TRV_LAST_DW_W + 6 + 1 + SEQ_W;
-  localparam NP_DESC_W = NP_DATA_W + `TRV_LAST_DW_W + 6 + SEQ_W;
+  localparam NP_DESC_W = `TRV_LAST_DW_W + 6 + SEQ_W;
 
   // ==========================================================================
   // Data credits
@@ -144,12 +146,16 @@ module trv_ord_tx_queue #(
       .grant  (writer_grant)
   );
 
+  // A non-posted request takes the ring write port for its one beat, so the
+  // peer beat of that cycle waits and the write data is the request's.
+  wire np_write;
+
   integer w;
   always @(*) begin
     pw_data    = txr_data;
     pw_last_dw = txr_last_dw;
     for (w = 0; w < NUM_PORTS; w = w + 1) begin
-      if (writer_select[w]) begin
+      if (writer_select[w] && !np_write) begin
         pw_data    = peer_data[w*`TRV_DATA_W+:`TRV_DATA_W];
         pw_last_dw = peer_last_dw[w*`TRV_LAST_DW_W+:`TRV_LAST_DW_W];
       end
@@ -170,11 +176,11 @@ module trv_ord_tx_queue #(
 
   assign p_drop_now = pw_sop ? drop_queued : p_drop_reg;
   assign p_discard = p_drop_now || (pw_eop && drop_queued);
-  assign pw_accept = rst_n && pw_valid && (p_space || p_discard);
+  assign pw_accept = rst_n && pw_valid && (p_space || p_discard) && !np_write;
   assign p_store = pw_accept && !p_discard;
   assign p_rewind = pw_accept && pw_eop && !p_drop_now && drop_queued;
 
-  assign peer_ready = (rst_n && (p_space || p_discard)) ? writer_select[NUM_PORTS-1:0] : {NUM_PORTS{1'b0}};
+  assign peer_ready = (rst_n && (p_space || p_discard) && !np_write) ? writer_select[NUM_PORTS-1:0] : {NUM_PORTS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -214,17 +220,34 @@ module trv_ord_tx_queue #(
   assign p_beats_now = pw_sop ? {{(BEATS_W - 1) {1'b0}}, 1'b1} : p_beats_reg + 1'b1;
   assign p_push      = pw_accept && pw_eop && !p_discard;
 
+  // Non-posted requests are kept in the ring lines above the posted ones
+  wire                 ring_wr_en;
+  wire [   RING_W-1:0] ring_wr_addr;
+  wire                 ring_rd_en;
+  wire [   RING_W-1:0] ring_rd_addr;
+  reg  [NP_SLOT_W-1:0] np_slot_wr_reg;
+  reg  [NP_SLOT_W-1:0] np_slot_rd_reg;
+  wire [   RING_W-1:0] np_wr_line;
+  wire [   RING_W-1:0] np_rd_line;
+
+  assign np_wr_line   = P_LINES[RING_W-1:0] + {{(RING_W - NP_SLOT_W) {1'b0}}, np_slot_wr_reg};
+  assign np_rd_line   = P_LINES[RING_W-1:0] + {{(RING_W - NP_SLOT_W) {1'b0}}, np_slot_rd_reg};
+  assign ring_wr_en   = p_store || np_write;
+  assign ring_wr_addr = np_write ? np_wr_line : {1'b0, p_wr_ptr_reg};
+  assign ring_rd_en   = p_rd_en || np_rd_en;
+  assign ring_rd_addr = np_rd_en ? np_rd_line : {1'b0, p_rd_line};
+
   trv_ram_1r1w #(
-      .DEPTH (P_LINES),
+      .DEPTH (RING_LINES),
       .WIDTH (`TRV_DATA_W),
-      .ADDR_W(P_LINE_W)
+      .ADDR_W(RING_W)
   ) u_p_ram (
       .clk    (clk),
-      .wr_en  (p_store),
-      .wr_addr(p_wr_ptr_reg),
+      .wr_en  (ring_wr_en),
+      .wr_addr(ring_wr_addr),
       .wr_data(pw_data),
-      .rd_en  (p_rd_en),
-      .rd_addr(p_rd_line),
+      .rd_en  (ring_rd_en),
+      .rd_addr(ring_rd_addr),
       .rd_data(p_rd_data)
   );
 
@@ -348,8 +371,9 @@ module trv_ord_tx_queue #(
   // ==========================================================================
   // Non-posted store
   // ==========================================================================
-  // Every non-posted TLP that trv_obreq builds (MRd, CfgRd, CfgWr) fits in
-  // the first four DW of one beat, so only those DW are kept in flops.
+  // Every non-posted TLP that trv_obreq builds (MRd, CfgRd, CfgWr) is one
+  // beat. The beat goes to its ring slot and the FIFO keeps the rest, in the
+  // same order, so the FIFO head names the slot at np_slot_rd_reg.
   wire                 np_accept;
   wire                 np_push;
   wire                 np_in_ready;
@@ -359,6 +383,7 @@ module trv_ord_tx_queue #(
 
   assign np_accept = rst_n && txr_valid && txr_np && (np_in_ready || drop_queued);
   assign np_push   = np_accept && txr_sop && !drop_queued;
+  assign np_write  = np_push;
 
   trv_fifo #(
       .WIDTH  (NP_DESC_W),
@@ -370,19 +395,28 @@ module trv_ord_tx_queue #(
       .rst_n(rst_n),
       .in_valid(np_push),
       .in_ready(np_in_ready),
-      .in_data({
-        txr_data[NP_DATA_W-1:0],
-        txr_last_dw,
-        data_credits(txr_data[30], txr_data[7:0]),
-        p_enq_seq_reg
-      }),
+      .in_data({txr_last_dw, data_credits(txr_data[30], txr_data[7:0]), p_enq_seq_reg}),
       .out_valid(np_head_valid),
       .out_ready(np_pop),
       .out_data(np_head),
       .count(np_count)
   );
 
-  assign {np_head_data, np_head_last_dw, np_head_pd, np_head_seq} = np_head;
+  assign {np_head_last_dw, np_head_pd, np_head_seq} = np_head;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      np_slot_wr_reg <= {NP_SLOT_W{1'b0}};
+      np_slot_rd_reg <= {NP_SLOT_W{1'b0}};
+    end else begin
+      if (np_push) begin
+        np_slot_wr_reg <= np_slot_wr_reg + 1'b1;
+      end
+      if (np_pop) begin
+        np_slot_rd_reg <= np_slot_rd_reg + 1'b1;
+      end
+    end
+  end
 
   assign txr_ready = rst_n && (txr_np ? (np_in_ready || drop_queued)
                                      : (writer_select[WRITER_TXR] && (p_space || p_discard)));
