@@ -207,6 +207,13 @@ nearest busy epoch of every stream it waits on. Those distances are found
 once per port from ``old`` and the nonzero epoch counts and are shared by
 the six queues.
 
+The completion queue keeps the fields of its entries in a RAM of 64 words,
+twice its depth, so that the RAM wrapper places them in a macro. Only the
+lower 32 words are used. The RAM reads the entry that will be the head in
+the next cycle in every cycle, and an entry written in the cycle in which
+it becomes the head is shown from a copy of the last word written, so a
+completion can still leave in the cycle after its enqueue.
+
 A DROP entry is not a barrier and is never shown on ``np``. It leaves the
 queue by itself once it reaches the output register. Its data credits are
 counted from LEN and DATA, because a malformed TLP can claim more than the

@@ -507,10 +507,13 @@ module trv_ord_rx (
   reg  [   CPL_PTR_W:0] cpl_wr_reg;
   reg  [   CPL_PTR_W:0] cpl_rel_reg;
   reg  [   CPL_PTR_W:0] cpl_rd_reg;
-  reg  [    META_W-1:0] cpl_meta_reg    [0:CPL_DEPTH-1];
-  reg  [     CPL_W-1:0] cpl_word_reg    [0:CPL_DEPTH-1];
+  reg  [    META_W-1:0] cpl_meta_reg     [0:CPL_DEPTH-1];
   wire [     CPL_W-1:0] cpl_in_word;
   wire [     CPL_W-1:0] cpl_out_word;
+  wire [     CPL_W-1:0] cpl_ram_word;
+  wire [ CPL_PTR_W-1:0] cpl_head_next;
+  reg  [     CPL_W-1:0] cpl_new_word_reg;
+  reg                   cpl_head_new_reg;
   reg  [`TRV_IBD_W-1:0] cpl_out_desc;
   wire                  cpl_push;
   wire                  cpl_check_valid;
@@ -547,7 +550,6 @@ module trv_ord_rx (
   always @(posedge clk) begin
     if (cpl_push) begin
       cpl_meta_reg[cpl_wr_reg[CPL_PTR_W-1:0]] <= enq_meta;
-      cpl_word_reg[cpl_wr_reg[CPL_PTR_W-1:0]] <= cpl_in_word;
     end
   end
 
@@ -569,7 +571,42 @@ module trv_ord_rx (
     ibd[`TRV_IBD_DATA]
   };
 
-  assign cpl_out_word = cpl_word_reg[cpl_rd_reg[CPL_PTR_W-1:0]];
+  // The RAM reads the entry that is the head in the next cycle, every cycle.
+  // An entry written in the cycle it becomes the head is not in the RAM
+  // output yet, so it is shown from a copy of the last word written.
+  assign cpl_head_next = cpl_rd_reg[CPL_PTR_W-1:0] + {{(CPL_PTR_W - 1) {1'b0}}, cpl_take};
+
+  // Twice the queue depth, so that the wrapper places the words in a macro
+  // instead of 2,336 flip-flops. The upper half is never addressed.
+  trv_ram_1r1w #(
+      .DEPTH (2 * CPL_DEPTH),
+      .WIDTH (CPL_W),
+      .ADDR_W(CPL_PTR_W + 1)
+  ) u_cpl_ram (
+      .clk    (clk),
+      .wr_en  (cpl_push),
+      .wr_addr({1'b0, cpl_wr_reg[CPL_PTR_W-1:0]}),
+      .wr_data(cpl_in_word),
+      .rd_en  (1'b1),
+      .rd_addr({1'b0, cpl_head_next}),
+      .rd_data(cpl_ram_word)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_head_new_reg <= 1'b0;
+    end else begin
+      cpl_head_new_reg <= cpl_push && (cpl_wr_reg[CPL_PTR_W-1:0] == cpl_head_next);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpl_push) begin
+      cpl_new_word_reg <= cpl_in_word;
+    end
+  end
+
+  assign cpl_out_word = cpl_head_new_reg ? cpl_new_word_reg : cpl_ram_word;
 
   always @(*) begin
     cpl_out_desc = {`TRV_IBD_W{1'b0}};
