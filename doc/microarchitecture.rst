@@ -582,13 +582,21 @@ Each port's transmit side is one trv_ord_tx, which contains the class queues
 (trv_ord_tx_queue) and the scheduler, beat reader and output FIFO. The
 posted and completion queues keep their beats in rings (64 and 32 lines)
 with a descriptor FIFO beside each. Every non-posted request is one beat,
-which is kept in one of eight lines above the posted ring in the same RAM,
-and a FIFO beside them holds its credits and its place behind the posted
-TLPs. A request takes the ring write port for its cycle, and a peer beat
-offered in that cycle waits for the next. Posted writers (trv_obreq and the peer
-ports) take the posted ring one TLP at a time. A class is eligible when its
-head TLP is fully buffered and trv_fc raises ``tx_ok`` for it. trv_ord shows
-the head of each class on ``tx_head_valid`` (bit 0 posted, bit 1 non-posted,
+which is kept in one of eight slots, and a FIFO beside them holds its
+credits and its place behind the posted TLPs. Posted writers (trv_obreq and
+the peer ports) take the posted ring one TLP at a time.
+
+The two rings and the non-posted slots share one RAM of 128 lines, at lines
+0 to 63 (posted), 64 to 71 (non-posted) and 96 to 127 (completion). The
+beat reader reads one class at a time, so only writes can meet. A
+non-posted request takes the write port from a posted beat of the same
+cycle, which waits for the next. When the posted side (a posted beat or a
+non-posted request) and a completion beat both want to write, the side
+that lost the previous meeting goes first, so each gets at least every
+other cycle.
+
+A class is eligible when its head TLP is fully buffered and trv_fc raises
+``tx_ok`` for it. trv_ord shows the head of each class on ``tx_head_valid`` (bit 0 posted, bit 1 non-posted,
 bit 2 completion) and its data credits on ``tx_need_*``, and consumes
 credits with ``tx_consume_valid`` in the cycle a TLP is started (one header
 credit and ``tx_consume_data`` data credits of ``tx_consume_class``).

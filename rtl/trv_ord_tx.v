@@ -159,10 +159,9 @@ module trv_ord_tx #(
   wire                      p_rd_en;
   wire [      P_LINE_W-1:0] p_rd_line;
   wire                      np_rd_en;
-  wire [   `TRV_DATA_W-1:0] p_rd_data;
   wire                      c_rd_en;
   wire [      C_LINE_W-1:0] c_rd_line;
-  wire [   `TRV_DATA_W-1:0] c_rd_data;
+  wire [   `TRV_DATA_W-1:0] ring_rd_data;
   wire [        P_LINE_W:0] p_release_lines;
   wire [        C_LINE_W:0] c_release_lines;
   wire                      queue_idle;
@@ -217,10 +216,9 @@ module trv_ord_tx #(
       .p_rd_en        (p_rd_en),
       .p_rd_line      (p_rd_line),
       .np_rd_en       (np_rd_en),
-      .p_rd_data      (p_rd_data),
       .c_rd_en        (c_rd_en),
       .c_rd_line      (c_rd_line),
-      .c_rd_data      (c_rd_data),
+      .ring_rd_data   (ring_rd_data),
       .p_release_lines(p_release_lines),
       .c_release_lines(c_release_lines),
       .idle           (queue_idle)
@@ -380,11 +378,11 @@ module trv_ord_tx #(
   end
 
   always @(*) begin
-    case (stage_src_reg)
-      SRC_CPL: stage_data = c_rd_data;
-      SRC_NP:  stage_data = {{(`TRV_DATA_W - NP_DATA_W) {1'b0}}, p_rd_data[NP_DATA_W-1:0]};
-      default: stage_data = p_rd_data;
-    endcase
+    if (stage_src_reg == SRC_NP) begin
+      stage_data = {{(`TRV_DATA_W - NP_DATA_W) {1'b0}}, ring_rd_data[NP_DATA_W-1:0]};
+    end else begin
+      stage_data = ring_rd_data;
+    end
   end
 
   // Lines of the finished or cut TLP go back to its ring

@@ -68,10 +68,9 @@ module trv_ord_tx_queue #(
     input  wire                   p_rd_en,
     input  wire [   P_LINE_W-1:0] p_rd_line,
     input  wire                   np_rd_en,
-    output wire [`TRV_DATA_W-1:0] p_rd_data,
     input  wire                   c_rd_en,
     input  wire [   C_LINE_W-1:0] c_rd_line,
-    output wire [`TRV_DATA_W-1:0] c_rd_data,
+    output wire [`TRV_DATA_W-1:0] ring_rd_data,
     input  wire [     P_LINE_W:0] p_release_lines,
     input  wire [     C_LINE_W:0] c_release_lines,
 
@@ -85,8 +84,10 @@ module trv_ord_tx_queue #(
   localparam C_LINES = `TRV_TXC_LINES;
   localparam NP_DEPTH = 8;
   localparam NP_SLOT_W = 3;
-  localparam RING_LINES = P_LINES + NP_DEPTH;
   localparam RING_W = P_LINE_W + 1;
+  localparam RING_LINES = 1 << RING_W;
+  localparam NP_BASE = P_LINES;
+  localparam C_BASE = RING_LINES - C_LINES;
   localparam SEQ_W = 8;
   localparam WRITERS = NUM_PORTS + 1;
   localparam WRITER_TXR = NUM_PORTS;
@@ -149,6 +150,7 @@ module trv_ord_tx_queue #(
   // A non-posted request takes the ring write port for its one beat, so the
   // peer beat of that cycle waits and the write data is the request's.
   wire np_write;
+  wire p_side_blocked;
 
   integer w;
   always @(*) begin
@@ -176,11 +178,12 @@ module trv_ord_tx_queue #(
 
   assign p_drop_now = pw_sop ? drop_queued : p_drop_reg;
   assign p_discard = p_drop_now || (pw_eop && drop_queued);
-  assign pw_accept = rst_n && pw_valid && (p_space || p_discard) && !np_write;
+  assign pw_accept = rst_n && pw_valid && (p_discard || (p_space && !p_side_blocked)) && !np_write;
   assign p_store = pw_accept && !p_discard;
   assign p_rewind = pw_accept && pw_eop && !p_drop_now && drop_queued;
 
-  assign peer_ready = (rst_n && (p_space || p_discard) && !np_write) ? writer_select[NUM_PORTS-1:0] : {NUM_PORTS{1'b0}};
+  assign peer_ready = (rst_n && (p_discard || (p_space && !p_side_blocked)) && !np_write) ?
+      writer_select[NUM_PORTS-1:0] : {NUM_PORTS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -219,37 +222,6 @@ module trv_ord_tx_queue #(
   assign p_pd_now    = pw_sop ? data_credits(pw_data[30], pw_data[7:0]) : p_pd_reg;
   assign p_beats_now = pw_sop ? {{(BEATS_W - 1) {1'b0}}, 1'b1} : p_beats_reg + 1'b1;
   assign p_push      = pw_accept && pw_eop && !p_discard;
-
-  // Non-posted requests are kept in the ring lines above the posted ones
-  wire                 ring_wr_en;
-  wire [   RING_W-1:0] ring_wr_addr;
-  wire                 ring_rd_en;
-  wire [   RING_W-1:0] ring_rd_addr;
-  reg  [NP_SLOT_W-1:0] np_slot_wr_reg;
-  reg  [NP_SLOT_W-1:0] np_slot_rd_reg;
-  wire [   RING_W-1:0] np_wr_line;
-  wire [   RING_W-1:0] np_rd_line;
-
-  assign np_wr_line   = P_LINES[RING_W-1:0] + {{(RING_W - NP_SLOT_W) {1'b0}}, np_slot_wr_reg};
-  assign np_rd_line   = P_LINES[RING_W-1:0] + {{(RING_W - NP_SLOT_W) {1'b0}}, np_slot_rd_reg};
-  assign ring_wr_en   = p_store || np_write;
-  assign ring_wr_addr = np_write ? np_wr_line : {1'b0, p_wr_ptr_reg};
-  assign ring_rd_en   = p_rd_en || np_rd_en;
-  assign ring_rd_addr = np_rd_en ? np_rd_line : {1'b0, p_rd_line};
-
-  trv_ram_1r1w #(
-      .DEPTH (RING_LINES),
-      .WIDTH (`TRV_DATA_W),
-      .ADDR_W(RING_W)
-  ) u_p_ram (
-      .clk    (clk),
-      .wr_en  (ring_wr_en),
-      .wr_addr(ring_wr_addr),
-      .wr_data(pw_data),
-      .rd_en  (ring_rd_en),
-      .rd_addr(ring_rd_addr),
-      .rd_data(p_rd_data)
-  );
 
   trv_fifo #(
       .WIDTH  (P_DESC_W),
@@ -305,10 +277,11 @@ module trv_ord_tx_queue #(
   wire                c_discard;
   wire                c_store;
   wire                c_rewind;
+  wire                c_blocked;
 
   assign c_drop_now  = txc_sop ? drop_queued : c_drop_reg;
   assign c_discard   = c_drop_now || (txc_eop && drop_queued);
-  assign txc_ready   = rst_n && ((c_used_reg != C_LINES) || c_discard);
+  assign txc_ready   = rst_n && (c_discard || ((c_used_reg != C_LINES) && !c_blocked));
   assign c_accept    = txc_valid && txc_ready;
   assign c_store     = c_accept && !c_discard;
   assign c_rewind    = c_accept && txc_eop && !c_drop_now && drop_queued;
@@ -316,20 +289,6 @@ module trv_ord_tx_queue #(
   assign c_pd_now    = txc_sop ? data_credits(txc_data[30], txc_data[7:0]) : c_pd_reg;
   assign c_ro_now    = txc_sop ? txc_ro : c_ro_reg;
   assign c_beats_now = txc_sop ? {{(BEATS_W - 1) {1'b0}}, 1'b1} : c_beats_reg + 1'b1;
-
-  trv_ram_1r1w #(
-      .DEPTH (C_LINES),
-      .WIDTH (`TRV_DATA_W),
-      .ADDR_W(C_LINE_W)
-  ) u_c_ram (
-      .clk    (clk),
-      .wr_en  (c_store),
-      .wr_addr(c_wr_ptr_reg),
-      .wr_data(txc_data),
-      .rd_en  (c_rd_en),
-      .rd_addr(c_rd_line),
-      .rd_data(c_rd_data)
-  );
 
   trv_fifo #(
       .WIDTH  (C_DESC_W),
@@ -380,10 +339,12 @@ module trv_ord_tx_queue #(
   wire [NP_DESC_W-1:0] np_head;
   wire [    SEQ_W-1:0] np_head_seq;
   wire [          3:0] np_count;
+  reg  [NP_SLOT_W-1:0] np_slot_wr_reg;
+  reg  [NP_SLOT_W-1:0] np_slot_rd_reg;
 
-  assign np_accept = rst_n && txr_valid && txr_np && (np_in_ready || drop_queued);
-  assign np_push   = np_accept && txr_sop && !drop_queued;
-  assign np_write  = np_push;
+  assign np_accept = rst_n && txr_valid && txr_np && (drop_queued || (np_in_ready && !p_side_blocked));
+  assign np_push = np_accept && txr_sop && !drop_queued;
+  assign np_write = np_push;
 
   trv_fifo #(
       .WIDTH  (NP_DESC_W),
@@ -418,8 +379,65 @@ module trv_ord_tx_queue #(
     end
   end
 
-  assign txr_ready = rst_n && (txr_np ? (np_in_ready || drop_queued)
-                                     : (writer_select[WRITER_TXR] && (p_space || p_discard)));
+  assign txr_ready = rst_n && (txr_np ? (drop_queued || (np_in_ready && !p_side_blocked))
+                                     : (writer_select[WRITER_TXR] && (p_discard || (p_space && !p_side_blocked))));
+
+  // ==========================================================================
+  // Shared ring
+  // ==========================================================================
+  // Posted lines, non-posted slots and completion lines share one RAM, so
+  // that the transmit side keeps one set of macros. The beat reader takes
+  // one class at a time, and only writes can meet. When the posted side (a
+  // posted beat or a non-posted request) and a completion beat both want to
+  // write, the one that lost the last meeting goes first.
+  wire                   p_side_request;
+  wire                   c_request;
+  wire                   ring_meet;
+  reg                    c_turn_reg;
+  wire                   ring_wr_en;
+  wire [     RING_W-1:0] ring_wr_addr;
+  wire [`TRV_DATA_W-1:0] ring_wr_data;
+  wire                   ring_rd_en;
+  wire [     RING_W-1:0] ring_rd_addr;
+
+  assign p_side_request = rst_n && ((txr_valid && txr_np && txr_sop && np_in_ready && !drop_queued)
+                                    || (pw_valid && p_space && !p_discard));
+  assign c_request = rst_n && txc_valid && (c_used_reg != C_LINES) && !c_discard;
+  assign ring_meet = p_side_request && c_request;
+  assign p_side_blocked = ring_meet && c_turn_reg;
+  assign c_blocked = ring_meet && !c_turn_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_turn_reg <= 1'b0;
+    end else if (ring_meet) begin
+      c_turn_reg <= !c_turn_reg;
+    end
+  end
+
+  assign ring_wr_en = p_store || np_write || c_store;
+  assign ring_wr_addr = c_store ? C_BASE[RING_W-1:0] + {{(RING_W - C_LINE_W) {1'b0}}, c_wr_ptr_reg} :
+      np_write ? NP_BASE[RING_W-1:0] + {{(RING_W - NP_SLOT_W) {1'b0}}, np_slot_wr_reg} :
+      {1'b0, p_wr_ptr_reg};
+  assign ring_wr_data = c_store ? txc_data : pw_data;
+  assign ring_rd_en = p_rd_en || np_rd_en || c_rd_en;
+  assign ring_rd_addr = c_rd_en ? C_BASE[RING_W-1:0] + {{(RING_W - C_LINE_W) {1'b0}}, c_rd_line} :
+      np_rd_en ? NP_BASE[RING_W-1:0] + {{(RING_W - NP_SLOT_W) {1'b0}}, np_slot_rd_reg} :
+      {1'b0, p_rd_line};
+
+  trv_ram_1r1w #(
+      .DEPTH (RING_LINES),
+      .WIDTH (`TRV_DATA_W),
+      .ADDR_W(RING_W)
+  ) u_ring_ram (
+      .clk    (clk),
+      .wr_en  (ring_wr_en),
+      .wr_addr(ring_wr_addr),
+      .wr_data(ring_wr_data),
+      .rd_en  (ring_rd_en),
+      .rd_addr(ring_rd_addr),
+      .rd_data(ring_rd_data)
+  );
 
   // ==========================================================================
   // Posted count before each non-posted TLP and completion
