@@ -652,37 +652,43 @@ Most of trv_ord is the per-port epoch counters (128 counters of 9 bits, each
 with four update terms), the flip-flop queues of trv_ord_rx and the 512-bit
 datapath of the transmit side. The cells of trv_ord are given in the
 following table, summed over the four copies of each submodule, for the RTL
-of main commit 30a57e4 and for this RTL. They were counted by ``make area``,
+of main commit dfb7d62, after the completion words and the non-posted
+request beats moved into RAMs (commit 86c7a77), and for this RTL, in which
+the transmit rings also share one RAM. They were counted by ``make area``,
 which runs the Yosys generic synthesis with the hierarchy kept and no
 technology mapping, so a cell is a generic gate or flip-flop and each
 register file macro counts as one cell. The counts rank the submodules but
 are not ASAP7 cells, which ``make synth`` reports (Torrevieja-RC Synthesis,
-section 4). The RTL changes behind the figures are the shared release
-search of trv_ord_rx (section 4.3), the four-DW non-posted store, the
-three-entry output FIFO and the request skid buffers (section 5.2).
+section 4).
 
-================================  ========  ========  ========  ==========  ==========
-Submodule                         Copies    Cells     Cells     Flip-flops  Flip-flops
-                                            30a57e4   now       30a57e4     now
-================================  ========  ========  ========  ==========  ==========
-trv_ord_rx, own logic             4         81766     75994     19484       19484
-trv_ord_epoch                     4         42688     42644     4792        4792
-trv_ord_peer with its FIFO        4         25711     25799     6940        6940
-trv_ord_tx, own logic             4         10156     12792     1148        2716
-Transmit output FIFO              4         14652     10472     8324        6248
-trv_ord_tx_queue, own logic       4         10960     10964     324         324
-Non-posted FIFO                   4         16696     9016      8820        4724
-Posted descriptor FIFO            4         11336     11322     3684        3684
-Completion descriptor FIFO        4         9480      9480      3028        3028
-Arbiters, RAM wrappers, top       1 to 4    1967      1967      53          53
-Total                                       225412    210450    56597       51993
-================================  ========  ========  ========  ==========  ==========
+================================  ======  =======  =======  =======  ==========  ==========  ==========
+Submodule                         Copies  Cells    Cells    Cells    Flip-flops  Flip-flops  Flip-flops
+                                          dfb7d62  86c7a77  now      dfb7d62     86c7a77     now
+================================  ======  =======  =======  =======  ==========  ==========  ==========
+trv_ord_rx, own logic             4       75994    48186    48186    19484       10416       10416
+trv_ord_epoch                     4       42644    42592    42592    4792        4792        4792
+trv_ord_peer with its FIFO        4       25799    25799    25799    6940        6940        6940
+trv_ord_tx, own logic             4       12792    10236    6650     2716        2204        2204
+Transmit output FIFO              4       10472    10472    10472    6248        6248        6248
+trv_ord_tx_queue, own logic       4       10964    11112    13300    324         348         352
+Non-posted FIFO                   4       9016     1336     1336     4724        628         628
+Posted descriptor FIFO            4       11322    11344    11322    3684        3684        3684
+Completion descriptor FIFO        4       9480     9480     9480     3028        3028        3028
+Arbiters, RAM wrappers, top       1 to 4  1967     1975     1943     53          53          53
+Total                                     210450   172532   171080   51993       38341       38345
+================================  ======  =======  =======  =======  ==========  ==========  ==========
 
-The small changes in the epoch counters, the peer copy and the posted
+Moving the completion words into a RAM (section 4.3) removes 9,068
+flip-flops from trv_ord_rx, net of the copy of the last word written, and
+the multiplexers that read them. The non-posted request beats (section 5.2)
+remove 4,096 flip-flops from the non-posted FIFO and 512 from trv_ord_tx.
+The shared transmit RAM replaces the multiplexer between the two rings in
+trv_ord_tx with one on the write data in trv_ord_tx_queue. The register
+file macros of trv_ord go from 88 to 96 with the completion words (two per
+port) and then to 64 with the shared transmit RAM (eight per port instead
+of sixteen). The small changes in the epoch counters and the posted
 descriptor FIFO come from the mapping alone, because their RTL did not
-change. The skid buffers add 2,080
-flip-flops to trv_ord_tx, and the narrower non-posted store (with its
-staging register) and the shorter output FIFO remove 6,684.
+change.
 
 6 Containment
 =============

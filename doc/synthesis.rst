@@ -134,6 +134,11 @@ and the tie cells that the flow adds per module are counted as logic. The
 time is the wall time of the synthesis step on the shared build machine,
 which was loaded well beyond its eight cores.
 
+The RTL of trv_ord has changed since its netlist was made, and its generic
+cell counts per module from ``make area`` are given in the Torrevieja-RC
+Microarchitecture, section 5.3, so the trv_ord rows below belong to the
+older RTL.
+
 The runs are listed in the following table. The block holds trv_fc and
 trv_ctn four times each, from one netlist, so it has 1,100,575 cells and
 208,384 square micrometres, of which 66,576 are in 242 macros.
