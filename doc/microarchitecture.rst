@@ -590,10 +590,11 @@ The two rings and the non-posted slots share one RAM of 128 lines, at lines
 0 to 63 (posted), 64 to 71 (non-posted) and 96 to 127 (completion). The
 beat reader reads one class at a time, so only writes can meet. A
 non-posted request takes the write port from a posted beat of the same
-cycle, which waits for the next. When the posted side (a posted beat or a
-non-posted request) and a completion beat both want to write, the side
-that lost the previous meeting goes first, so each gets at least every
-other cycle.
+cycle, which waits for the next. A completion beat goes before the posted
+side (a posted beat or a non-posted request), and the posted side that it
+held back has the write port in the next cycle, so under contention each
+gets at least every other cycle. That turn is a flip-flop, so that
+``txc_ready`` does not depend on the posted writer arbitration.
 
 A class is eligible when its head TLP is fully buffered and trv_fc raises
 ``tx_ok`` for it. trv_ord shows the head of each class on ``tx_head_valid`` (bit 0 posted, bit 1 non-posted,

@@ -387,13 +387,13 @@ module trv_ord_tx_queue #(
   // ==========================================================================
   // Posted lines, non-posted slots and completion lines share one RAM, so
   // that the transmit side keeps one set of macros. The beat reader takes
-  // one class at a time, and only writes can meet. When the posted side (a
-  // posted beat or a non-posted request) and a completion beat both want to
-  // write, the one that lost the last meeting goes first.
+  // one class at a time, and only writes can meet. A completion beat goes
+  // first, and the posted side (a posted beat or a non-posted request) that
+  // it held back has the write port in the next cycle. That turn is a flop,
+  // so that txc_ready does not wait on the posted writer arbitration.
   wire                   p_side_request;
   wire                   c_request;
-  wire                   ring_meet;
-  reg                    c_turn_reg;
+  reg                    p_side_turn_reg;
   wire                   ring_wr_en;
   wire [     RING_W-1:0] ring_wr_addr;
   wire [`TRV_DATA_W-1:0] ring_wr_data;
@@ -403,15 +403,14 @@ module trv_ord_tx_queue #(
   assign p_side_request = rst_n && ((txr_valid && txr_np && txr_sop && np_in_ready && !drop_queued)
                                     || (pw_valid && p_space && !p_discard));
   assign c_request = rst_n && txc_valid && (c_used_reg != C_LINES) && !c_discard;
-  assign ring_meet = p_side_request && c_request;
-  assign p_side_blocked = ring_meet && c_turn_reg;
-  assign c_blocked = ring_meet && !c_turn_reg;
+  assign p_side_blocked = c_request && !p_side_turn_reg;
+  assign c_blocked = p_side_turn_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      c_turn_reg <= 1'b0;
-    end else if (ring_meet) begin
-      c_turn_reg <= !c_turn_reg;
+      p_side_turn_reg <= 1'b0;
+    end else begin
+      p_side_turn_reg <= p_side_request && p_side_blocked;
     end
   end
 
