@@ -671,12 +671,12 @@ trv_ord_epoch                     4       42644    42592    42592    4792       
 trv_ord_peer with its FIFO        4       25799    25799    25799    6940        6940        6940
 trv_ord_tx, own logic             4       12792    10236    6650     2716        2204        2204
 Transmit output FIFO              4       10472    10472    10472    6248        6248        6248
-trv_ord_tx_queue, own logic       4       10964    11112    13300    324         348         352
+trv_ord_tx_queue, own logic       4       10964    11112    13308    324         348         352
 Non-posted FIFO                   4       9016     1336     1336     4724        628         628
-Posted descriptor FIFO            4       11322    11344    11322    3684        3684        3684
+Posted descriptor FIFO            4       11322    11344    11344    3684        3684        3684
 Completion descriptor FIFO        4       9480     9480     9480     3028        3028        3028
 Arbiters, RAM wrappers, top       1 to 4  1967     1975     1943     53          53          53
-Total                                     210450   172532   171080   51993       38341       38345
+Total                                     210450   172532   171110   51993       38341       38345
 ================================  ======  =======  =======  =======  ==========  ==========  ==========
 
 Moving the completion words into a RAM (section 4.3) removes 9,068
