@@ -597,10 +597,11 @@ gets at least every other cycle. That turn is a flip-flop, so that
 ``txc_ready`` does not depend on the posted writer arbitration.
 
 A class is eligible when its head TLP is fully buffered and trv_fc raises
-``tx_ok`` for it. trv_ord shows the head of each class on ``tx_head_valid`` (bit 0 posted, bit 1 non-posted,
-bit 2 completion) and its data credits on ``tx_need_*``, and consumes
-credits with ``tx_consume_valid`` in the cycle a TLP is started (one header
-credit and ``tx_consume_data`` data credits of ``tx_consume_class``).
+``tx_ok`` for it. trv_ord shows the head of each class on ``tx_head_valid``
+(bit 0 posted, bit 1 non-posted, bit 2 completion) and its data credits on
+``tx_need_*``, and consumes credits with ``tx_consume_valid`` in the cycle a
+TLP is started (one header credit and ``tx_consume_data`` data credits of
+``tx_consume_class``).
 
 The shared ``txr`` stream enters each port through a one-entry skid buffer.
 ``txr_ready`` is the empty flag of the addressed port's buffer, a flip-flop,
