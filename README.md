@@ -121,17 +121,15 @@ their classes.
 is synthesized once at full size for ASAP7 with its sub-modules kept
 (trv_tlrx once per port), `trv_top` is synthesized with its units as black
 boxes, the unit netlists are linked under it, and OpenSTA times the linked
-block of 1,100,575 cells at WC for setup and BC for hold, with a maximum
-and a minimum delay on every port. Paths between units are timed through
-the top's own wiring. On main commit 1d24174 the block misses 425 MHz at WC
-by 862 ps, on paths inside trv_obreq and at its AXI ready outputs, while
-every path between units into a unit register meets it and the
-trigger to transmit stop chain has 1.1 ns of slack. `doc/synthesis.rst`
-gives the area per unit and sub-module, the slacks and the worst paths.
-The read engine, trv_ord, trv_obreq and trv_fc have changed since that
-commit, and those changes are not yet synthesized. Among them are shorter
-address ready cones in trv_obreq, aimed at its two failing paths, so the
-figure above is the best one measured so far, not that of this commit.
+block at WC for setup and BC for hold, with a maximum and a minimum delay on
+every port. Paths between units are timed through the top's own wiring. On
+main commit dfb7d62 the block has 994,341 cells and 195,381 square
+micrometres (69,310 in 252 register file macros), and misses 425 MHz at WC
+by 54.5 ps, on the two address channel ready outputs of trv_obreq. Every
+path that ends at a register meets it, among them every path between units,
+and the trigger to transmit stop chain has 1.09 ns of slack.
+`doc/synthesis.rst` gives the area per unit and sub-module, the slacks and
+the worst paths.
 
 ## Known issues
 
@@ -147,6 +145,5 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
-| The block misses 425 MHz at WC by 862 ps before placement (`make synth`, main 1d24174, before the trv_obreq ready changes) | The AW and AR ready outputs of trv_obreq come from the write park's ID search through a port's tag table and the AW decoder (57 cells, -862 ps), the same search ends inside trv_obreq at -380 ps, and `s_axi_wready` makes a round trip through trv_ord (-768 ps), the one path between units that misses. trv_ord, trv_dmar, trv_obreq and trv_dmaw are above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
-| Outputs gated by `rst_n` form paths from the reset input | A ready or valid output gated by `rst_n` carries the 700 ps input delay of `rst_n` and its fanout, which makes `rst_n` to `s_axi_wready` miss by 768 ps in the block run. Gating by a register that follows reset would remove it. |
+| The block misses 425 MHz at WC by 54.5 ps before placement (`make synth`, main dfb7d62) | `s_axi_awready` (-54.5 ps) and `s_axi_arready` (-10.3 ps) depend in the same cycle on the stage 2 length register of trv_obreq's read address decoder, 38 cells to the output. Every path that ends at a register meets 425 MHz. |
 | `make pnr` has no rule yet | The layout flow is not written. |
