@@ -331,8 +331,8 @@ module trv_ord_tx_queue #(
   // Non-posted store
   // ==========================================================================
   // Every non-posted TLP that trv_obreq builds (MRd, CfgRd, CfgWr) is one
-  // beat. The beat goes to its ring slot and the FIFO keeps the rest, in the
-  // same order, so the FIFO head names the slot at np_slot_rd_reg.
+  // beat. The beat goes to a ring slot and the FIFO keeps the rest in the
+  // same order, so the beat of the FIFO head is at np_slot_rd_reg.
   wire                 np_accept;
   wire                 np_push;
   wire                 np_in_ready;
