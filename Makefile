@@ -31,7 +31,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 coverage elab model formal synth area clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 coverage elab model formal synth area unit-sta clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
@@ -175,6 +175,19 @@ $(SYN_BUILD)/timing.txt: $(SYN_BUILD)/block.v syn/sta.tcl
 synth:
 	-$(MAKE) -k -j$(SYN_JOBS) $(SYN_BUILD)/timing.txt
 	python3 syn/report.py $(SYN_BUILD) $(SYN_RUNS)
+
+# Setup timing of one unit netlist alone, with the block's port delays on the
+# unit's own ports
+STA_RUN     ?= trv_obreq
+STA_NETLIST ?= $(SYN_RESULTS)/$(STA_RUN)/base/1_2_yosys.v
+
+unit-sta:
+	mkdir -p $(SYN_BUILD)
+	$(SYN_FLOW) TRV_RUN=$(STA_RUN) run RUN_SCRIPT=$(CURDIR)/syn/unit_sta.tcl RUN_LOG_NAME_STEM=unit_sta \
+	  OPENROAD_EXE=$$(command -v sta) TRV_NETLIST=$(abspath $(STA_NETLIST)) \
+	  TRV_UNIT_REPORT=$(SYN_BUILD)/$(STA_RUN).sta.txt > $(SYN_BUILD)/$(STA_RUN).sta.log 2>&1
+	@grep -q '^end$$' $(SYN_BUILD)/$(STA_RUN).sta.txt
+	@sed -n '1,2p' $(SYN_BUILD)/$(STA_RUN).sta.txt
 
 # Generic gate and flip-flop counts of one unit per module, in a few minutes
 AREA_UNIT ?= trv_ord
