@@ -213,8 +213,6 @@ module trv_obreq #(
   wire [              2:0] aw_held;
   wire                     ar_held_full;
   wire                     aw_held_full;
-  wire                     ar_held_over;
-  wire                     aw_held_over;
   wire                     ar_queued_valid;
   wire [`TRV_OB_CMD_W-1:0] ar_queued;
   wire [              1:0] ar_queued_count;
@@ -238,18 +236,16 @@ module trv_obreq #(
     end
   end
 
-  // The counts come from flops, and the take of this cycle enters the ready
-  // through the last gate only, to keep the issue logic short on the path
+  // The address ready comes from the held counts alone and never waits for
+  // the issue side's take of the cycle, whose admission checks are far too
+  // deep to reach a port. A stream is therefore taken at two requests in
+  // three cycles.
   assign ar_held = {1'b0, ar_queued_count} + {2'b00, ar_stage1_reg} + {2'b00, ar_decoded_valid};
   assign aw_held = {1'b0, aw_queued_count} + {2'b00, aw_stage1_reg} + {2'b00, aw_decoded_valid};
   assign ar_held_full = (ar_held >= 3'd2);
   assign aw_held_full = (aw_held >= 3'd2);
-  assign ar_held_over = (ar_held >= 3'd3);
-  assign aw_held_over = (aw_held >= 3'd3);
-  assign ar_hold = commit_pending || ar_held_over ||
-      (ar_held_full && !(ar_cmd_valid && ar_cmd_ready));
-  assign aw_hold = commit_pending || aw_held_over ||
-      (aw_held_full && !(aw_cmd_valid && aw_cmd_ready));
+  assign ar_hold = commit_pending || ar_held_full;
+  assign aw_hold = commit_pending || aw_held_full;
 
   // The head of a queue goes first, a decoded request bypasses an empty one
   assign ar_cmd_valid = ar_queued_valid || ar_decoded_valid;
