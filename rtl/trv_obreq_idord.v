@@ -9,18 +9,20 @@ module trv_obreq_idord (
     input wire clk,
     input wire rst_n,
 
-    // Bucket state for the admission checks
-    output wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy,
-    output wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest,
+    // Bucket state of the decoded request
+    input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
+    output wire                        check_busy,
+    output wire [  `TRV_OB_DEST_W-1:0] check_dest,
 
     // Request admitted
-    input wire                         add_valid,
+    input wire                        add_valid,
     input wire [`TRV_OB_BUCKET_W-1:0] add_bucket,
     input wire [  `TRV_OB_DEST_W-1:0] add_dest,
 
-    // Last response beat accepted
-    input wire                         remove_valid,
-    input wire [`TRV_OB_BUCKET_W-1:0] remove_bucket
+    // Last response beat accepted, and whether it was the last one owed
+    input  wire                        remove_valid,
+    input  wire [`TRV_OB_BUCKET_W-1:0] remove_bucket,
+    output wire                        remove_last
 );
 
   // One bucket per AXI ID, so an ID held behind a port that does not answer
@@ -53,12 +55,19 @@ module trv_obreq_idord (
     end
   end
 
-  genvar index;
-  generate
-    for (index = 0; index < BUCKETS; index = index + 1) begin : g_out
-      assign bucket_busy[index] = (count_reg[index] != 8'd0);
-      assign bucket_dest[index*`TRV_OB_DEST_W+:`TRV_OB_DEST_W] = dest_reg[index];
+  // The side queue keeps its own copy of the state of each held bucket, so
+  // one lookup serves the channel
+  reg     [BUCKETS-1:0] busy;
+  integer               index;
+
+  always @* begin
+    for (index = 0; index < BUCKETS; index = index + 1) begin
+      busy[index] = (count_reg[index] != 8'd0);
     end
-  endgenerate
+  end
+
+  assign check_busy  = busy[check_bucket];
+  assign check_dest  = dest_reg[check_bucket];
+  assign remove_last = remove_valid && (count_reg[remove_bucket] == 8'd1);
 
 endmodule

@@ -70,8 +70,9 @@ module trv_obreq_rdissue #(
   // ==========================================================================
   localparam [`TRV_OB_DEST_W-1:0] DEST_LOCAL = NUM_PORTS[`TRV_OB_DEST_W-1:0];
 
-  wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy;
-  wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest;
+  wire                                        check_busy;
+  wire [                  `TRV_OB_DEST_W-1:0] check_dest;
+  wire                                        remove_last;
   wire                                        park_valid;
   wire                                        park_turn;
   wire [                   `TRV_OB_CMD_W-1:0] park_cmd;
@@ -135,8 +136,7 @@ module trv_obreq_rdissue #(
       ((new_kind == `TRV_OB_KIND_MEM) || (new_kind == `TRV_OB_KIND_CFG0) ||
        (new_kind == `TRV_OB_KIND_CFG1));
   assign new_dest = new_to_tag ? {1'b0, new_port} : DEST_LOCAL;
-  assign new_order_ok = !bucket_parked && (!bucket_busy[new_bucket] ||
-      (bucket_dest[new_bucket*`TRV_OB_DEST_W+:`TRV_OB_DEST_W] == new_dest));
+  assign new_order_ok = !bucket_parked && (!check_busy || (check_dest == new_dest));
   assign dest = to_tag ? {1'b0, port} : DEST_LOCAL;
 
   // A read that would overtake an earlier one of its ID is parked
@@ -146,13 +146,15 @@ module trv_obreq_rdissue #(
   trv_obreq_idord u_order (
       .clk          (clk),
       .rst_n        (rst_n),
-      .bucket_busy  (bucket_busy),
-      .bucket_dest  (bucket_dest),
+      .check_bucket (new_bucket),
+      .check_busy   (check_busy),
+      .check_dest   (check_dest),
       .add_valid    (fire),
       .add_bucket   (id[`TRV_OB_BUCKET_W-1:0]),
       .add_dest     (dest),
       .remove_valid (r_done),
-      .remove_bucket(r_done_bucket)
+      .remove_bucket(r_done_bucket),
+      .remove_last  (remove_last)
   );
 
   trv_obreq_rdpark #(
@@ -160,12 +162,17 @@ module trv_obreq_rdissue #(
   ) u_park (
       .clk         (clk),
       .rst_n       (rst_n),
-      .port_running(port_running),
-      .bucket_busy (bucket_busy),
-      .bucket_dest (bucket_dest),
+      .port_running (port_running),
+      .add_valid    (fire),
+      .add_bucket   (id[`TRV_OB_BUCKET_W-1:0]),
+      .add_dest     (dest),
+      .remove_last  (remove_last),
+      .remove_bucket(r_done_bucket),
       .push_valid  (park_push),
       .push_ready  (park_ready),
       .push_cmd    (cmd),
+      .push_busy   (check_busy),
+      .push_dest   (check_dest),
       .check_bucket(new_bucket),
       .check_parked(bucket_parked),
       .keep        (use_park && cfg_valid && !cfg_ready),

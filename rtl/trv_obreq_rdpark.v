@@ -12,14 +12,19 @@ module trv_obreq_rdpark #(
     input wire                 rst_n,
     input wire [NUM_PORTS-1:0] port_running,
 
-    // Bucket state of the channel
-    input wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy,
-    input wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest,
+    // Updates of the order table
+    input wire                        add_valid,
+    input wire [`TRV_OB_BUCKET_W-1:0] add_bucket,
+    input wire [  `TRV_OB_DEST_W-1:0] add_dest,
+    input wire                        remove_last,
+    input wire [`TRV_OB_BUCKET_W-1:0] remove_bucket,
 
-    // Read that has to wait
-    input  wire                     push_valid,
-    output wire                     push_ready,
-    input  wire [`TRV_OB_CMD_W-1:0] push_cmd,
+    // Read that has to wait, with the state of its bucket
+    input  wire                      push_valid,
+    output wire                      push_ready,
+    input  wire [ `TRV_OB_CMD_W-1:0] push_cmd,
+    input  wire                      push_busy,
+    input  wire [`TRV_OB_DEST_W-1:0] push_dest,
 
     // Parked reads of one bucket
     input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
@@ -44,6 +49,10 @@ module trv_obreq_rdpark #(
   reg     [        DEPTH-1:0] valid_reg;
   reg     [`TRV_OB_CMD_W-1:0] cmd_reg        [0:DEPTH-1];
   reg     [      COUNT_W-1:0] count_reg;
+
+  // Copy of the order table's state of each entry's bucket
+  reg     [        DEPTH-1:0] busy_reg;
+  reg     [       DEST_W-1:0] bucket_dest_reg[0:DEPTH-1];
 
   // ==========================================================================
   // Entries free to go
@@ -85,8 +94,7 @@ module trv_obreq_rdpark #(
         end
       end
       entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
-          (!bucket_busy[entry_bucket[entry]] ||
-           (bucket_dest[entry_bucket[entry]*DEST_W+:DEST_W] == entry_dest[entry]));
+          (!busy_reg[entry] || (bucket_dest_reg[entry] == entry_dest[entry]));
     end
 
     pick_found = 1'b0;
@@ -127,6 +135,33 @@ module trv_obreq_rdpark #(
   assign push_ready = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
 
   // ==========================================================================
+  // Bucket state updates
+  // ==========================================================================
+  // An entry's bucket takes no new request while the entry waits, except
+  // from the side queue itself, so the copies follow the table exactly.
+  reg  [DEPTH-1:0] busy_next;
+  reg  [ DEST_W-1:0] dest_next[0:DEPTH-1];
+  wire [BUCKET_W-1:0] push_bucket;
+  wire               push_added;
+  wire               push_busy_next;
+  wire [ DEST_W-1:0] push_dest_next;
+
+  always @* begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      busy_next[entry] = (add_valid && (add_bucket == entry_bucket[entry])) ||
+          (busy_reg[entry] && !(remove_last && (remove_bucket == entry_bucket[entry])));
+      dest_next[entry] = (add_valid && (add_bucket == entry_bucket[entry])) ?
+          add_dest : bucket_dest_reg[entry];
+    end
+  end
+
+  assign push_bucket    = push_cmd[BUCKET_W-1:0];
+  assign push_added     = add_valid && (add_bucket == push_bucket);
+  assign push_busy_next = push_added ||
+      (push_busy && !(remove_last && (remove_bucket == push_bucket)));
+  assign push_dest_next = push_added ? add_dest : push_dest;
+
+  // ==========================================================================
   // Storage, oldest first
   // ==========================================================================
   wire [COUNT_W-1:0] push_slot;
@@ -140,13 +175,23 @@ module trv_obreq_rdpark #(
     if (!rst_n) begin
       valid_reg <= {DEPTH{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
+      busy_reg  <= {DEPTH{1'b0}};
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        bucket_dest_reg[entry] <= {DEST_W{1'b0}};
+      end
     end else begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        busy_reg[entry]        <= busy_next[entry];
+        bucket_dest_reg[entry] <= dest_next[entry];
         if (pop && (entry >= pick)) begin
           valid_reg[entry] <= (entry + 1 < DEPTH) ? valid_reg[(entry+1)%DEPTH] : 1'b0;
+          busy_reg[entry] <= busy_next[(entry+1)%DEPTH];
+          bucket_dest_reg[entry] <= dest_next[(entry+1)%DEPTH];
         end
         if (push && (entry[COUNT_W-1:0] == push_slot)) begin
-          valid_reg[entry] <= 1'b1;
+          valid_reg[entry]       <= 1'b1;
+          busy_reg[entry]        <= push_busy_next;
+          bucket_dest_reg[entry] <= push_dest_next;
         end
       end
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};

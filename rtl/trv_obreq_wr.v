@@ -139,10 +139,14 @@ module trv_obreq_wr #(
   // ==========================================================================
   // Order check
   // ==========================================================================
-  wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy;
-  wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest;
+  wire                                        check_busy;
+  wire [                `TRV_OB_DEST_W-1:0] check_dest;
   wire [              `TRV_OB_BUCKET_W-1:0] bucket;
   wire [                `TRV_OB_DEST_W-1:0] dest;
+  wire                                        add_valid;
+  wire [              `TRV_OB_BUCKET_W-1:0] add_bucket;
+  wire [                `TRV_OB_DEST_W-1:0] add_dest;
+  wire                                        remove_last;
   wire                                        bucket_parked;
   wire                                        run_merge;
   wire                                        park_space;
@@ -151,8 +155,7 @@ module trv_obreq_wr #(
 
   assign bucket   = id[`TRV_OB_BUCKET_W-1:0];
   assign dest     = is_mem ? DEST_POSTED : to_port ? {1'b0, port} : DEST_LOCAL;
-  assign order_ok = !bucket_parked &&
-      (!bucket_busy[bucket] || (bucket_dest[bucket*`TRV_OB_DEST_W+:`TRV_OB_DEST_W] == dest));
+  assign order_ok = !bucket_parked && (!check_busy || (check_dest == dest));
   assign idle     = (state_reg == STATE_IDLE);
 
   // ==========================================================================
@@ -176,6 +179,8 @@ module trv_obreq_wr #(
   wire [`TRV_S_ID_W-1:0] credit_id;
   wire                   run_push;
   wire                   cfg_push;
+  reg                    held_busy_reg;
+  reg  [`TRV_OB_DEST_W-1:0] held_dest_reg;
 
   assign side_running = (side_kind == `TRV_OB_PARK_KIND_PORT) &&
       port_running[side_port[PORT_W-1:0]];
@@ -186,8 +191,13 @@ module trv_obreq_wr #(
       .clk           (clk),
       .rst_n         (rst_n),
       .port_running  (port_running),
-      .bucket_busy   (bucket_busy),
-      .bucket_dest   (bucket_dest),
+      .add_valid     (add_valid),
+      .add_bucket    (add_bucket),
+      .add_dest      (add_dest),
+      .remove_last   (remove_last),
+      .remove_bucket (b_done_bucket),
+      .push_busy     (run_push ? check_busy : held_busy_reg),
+      .push_dest     (run_push ? check_dest : held_dest_reg),
       .check_id      (id),
       .check_parked  (bucket_parked),
       .check_merge   (run_merge),
@@ -268,17 +278,46 @@ module trv_obreq_wr #(
     end
   end
 
+  assign add_valid  = direct_fire || side_fire || side_local || side_regs;
+  assign add_bucket = side_turn ? side_id[`TRV_OB_BUCKET_W-1:0] : bucket;
+  assign add_dest   = side_turn ? (side_running ? {1'b0, side_port} : DEST_LOCAL) : dest;
+
   trv_obreq_idord u_order (
       .clk          (clk),
       .rst_n        (rst_n),
-      .bucket_busy  (bucket_busy),
-      .bucket_dest  (bucket_dest),
-      .add_valid    (direct_fire || side_fire || side_local || side_regs),
-      .add_bucket   (side_turn ? side_id[`TRV_OB_BUCKET_W-1:0] : bucket),
-      .add_dest     (side_turn ? (side_running ? {1'b0, side_port} : DEST_LOCAL) : dest),
+      .check_bucket (bucket),
+      .check_busy   (check_busy),
+      .check_dest   (check_dest),
+      .add_valid    (add_valid),
+      .add_bucket   (add_bucket),
+      .add_dest     (add_dest),
       .remove_valid (b_done),
-      .remove_bucket(b_done_bucket)
+      .remove_bucket(b_done_bucket),
+      .remove_last  (remove_last)
   );
+
+  // State of the bucket of a write that takes its W beats before it parks,
+  // kept like the side queue's own entries
+  wire [`TRV_OB_BUCKET_W-1:0] held_bucket;
+  wire                      held_source_busy;
+  wire [`TRV_OB_DEST_W-1:0] held_source_dest;
+  wire                      held_added;
+
+  assign held_bucket      = fire ? bucket : id_reg[`TRV_OB_BUCKET_W-1:0];
+  assign held_source_busy = fire ? check_busy : held_busy_reg;
+  assign held_source_dest = fire ? check_dest : held_dest_reg;
+  assign held_added       = add_valid && (add_bucket == held_bucket);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_busy_reg <= 1'b0;
+      held_dest_reg <= {`TRV_OB_DEST_W{1'b0}};
+    end else begin
+      held_busy_reg <= held_added ||
+          (held_source_busy && !(remove_last && (b_done_bucket == held_bucket)));
+      held_dest_reg <= held_added ? add_dest : held_source_dest;
+    end
+  end
 
   // ==========================================================================
   // Posted write answers

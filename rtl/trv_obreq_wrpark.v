@@ -12,9 +12,16 @@ module trv_obreq_wrpark #(
     input wire                 rst_n,
     input wire [NUM_PORTS-1:0] port_running,
 
-    // Bucket state of the channel
-    input wire [                 `TRV_OB_BUCKETS-1:0] bucket_busy,
-    input wire [`TRV_OB_BUCKETS*`TRV_OB_DEST_W-1:0] bucket_dest,
+    // Updates of the order table
+    input wire                        add_valid,
+    input wire [`TRV_OB_BUCKET_W-1:0] add_bucket,
+    input wire [  `TRV_OB_DEST_W-1:0] add_dest,
+    input wire                        remove_last,
+    input wire [`TRV_OB_BUCKET_W-1:0] remove_bucket,
+
+    // State of the pushed write's bucket
+    input wire                      push_busy,
+    input wire [`TRV_OB_DEST_W-1:0] push_dest,
 
     // Checks of the decoded write
     input  wire [`TRV_S_ID_W-1:0] check_id,
@@ -78,6 +85,10 @@ module trv_obreq_wrpark #(
   reg     [      RUN_W-1:0] ready_reg    [0:DEPTH-1];
   reg     [    COUNT_W-1:0] count_reg;
 
+  // Copy of the order table's state of each entry's bucket
+  reg     [      DEPTH-1:0] busy_reg;
+  reg     [     DEST_W-1:0] bucket_dest_reg [0:DEPTH-1];
+
   // Request fields
   reg     [`TRV_OB_PARK_KIND_W-1:0] kind_reg     [0:DEPTH-1];
   reg     [                    1:0] resp_reg     [0:DEPTH-1];
@@ -135,11 +146,10 @@ module trv_obreq_wrpark #(
       end
       if (run_reg[entry]) begin
         entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
-            !bucket_busy[entry_bucket[entry]] && (ready_reg[entry] != {RUN_W{1'b0}});
+            !busy_reg[entry] && (ready_reg[entry] != {RUN_W{1'b0}});
       end else begin
         entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
-            (!bucket_busy[entry_bucket[entry]] ||
-             (bucket_dest[entry_bucket[entry]*DEST_W+:DEST_W] == entry_dest[entry]));
+            (!busy_reg[entry] || (bucket_dest_reg[entry] == entry_dest[entry]));
       end
     end
 
@@ -205,18 +215,30 @@ module trv_obreq_wrpark #(
   // ==========================================================================
   reg     [  DEPTH-1:0] valid_next;
   reg     [  DEPTH-1:0] run_next;
+  reg     [  DEPTH-1:0] busy_next;
+  reg     [ DEST_W-1:0] dest_next    [0:DEPTH-1];
+  reg                   added;
   reg     [  RUN_W-1:0] pending_next [0:DEPTH-1];
   reg     [  RUN_W-1:0] ready_next   [0:DEPTH-1];
   reg                   merge;
   reg                   append;
   reg     [COUNT_W-1:0] slot;
+  wire    [BUCKET_W-1:0] push_bucket;
+
+  assign push_bucket = run_push ? run_id[BUCKET_W-1:0] : cfg_push_id[BUCKET_W-1:0];
 
   always @* begin
+    // An entry's bucket takes no new request while the entry waits, except
+    // from the side queue itself, so the copies follow the table exactly
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      added               = add_valid && (add_bucket == entry_bucket[entry]);
       valid_next[entry]   = valid_reg[entry];
       run_next[entry]     = run_reg[entry];
       pending_next[entry] = pending_reg[entry];
       ready_next[entry]   = ready_reg[entry];
+      busy_next[entry]    = added ||
+          (busy_reg[entry] && !(remove_last && (remove_bucket == entry_bucket[entry])));
+      dest_next[entry]    = added ? add_dest : bucket_dest_reg[entry];
     end
 
     // Counts first, then the removal that closes the gap
@@ -243,6 +265,8 @@ module trv_obreq_wrpark #(
           run_next[entry]     = run_next[(entry+1)%DEPTH];
           pending_next[entry] = pending_next[(entry+1)%DEPTH];
           ready_next[entry]   = ready_next[(entry+1)%DEPTH];
+          busy_next[entry]    = busy_next[(entry+1)%DEPTH];
+          dest_next[entry]    = dest_next[(entry+1)%DEPTH];
         end else if (entry >= pick) begin
           valid_next[entry] = 1'b0;
         end
@@ -251,6 +275,7 @@ module trv_obreq_wrpark #(
 
     append = (run_push && !check_merge) || cfg_push;
     slot   = count_reg - {{(COUNT_W - 1) {1'b0}}, remove};
+    added  = add_valid && (add_bucket == push_bucket);
     if (append) begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         if (entry[COUNT_W-1:0] == slot) begin
@@ -258,6 +283,9 @@ module trv_obreq_wrpark #(
           run_next[entry]     = run_push;
           pending_next[entry] = {{(RUN_W - 1) {1'b0}}, run_push};
           ready_next[entry]   = {RUN_W{1'b0}};
+          busy_next[entry]    = added ||
+              (push_busy && !(remove_last && (remove_bucket == push_bucket)));
+          dest_next[entry]    = added ? add_dest : push_dest;
         end
       end
     end
@@ -267,23 +295,27 @@ module trv_obreq_wrpark #(
     if (!rst_n) begin
       valid_reg <= {DEPTH{1'b0}};
       run_reg   <= {DEPTH{1'b0}};
+      busy_reg  <= {DEPTH{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
       turn_reg  <= 1'b0;
       pick_reg  <= {INDEX_W{1'b0}};
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        pending_reg[entry] <= {RUN_W{1'b0}};
-        ready_reg[entry]   <= {RUN_W{1'b0}};
+        pending_reg[entry]     <= {RUN_W{1'b0}};
+        ready_reg[entry]       <= {RUN_W{1'b0}};
+        bucket_dest_reg[entry] <= {DEST_W{1'b0}};
       end
     end else begin
       valid_reg <= valid_next;
       run_reg   <= run_next;
+      busy_reg  <= busy_next;
       turn_reg  <= pick_found && !remove;
       pick_reg  <= free_pick;
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, append} -
           {{(COUNT_W - 1) {1'b0}}, remove};
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        pending_reg[entry] <= pending_next[entry];
-        ready_reg[entry]   <= ready_next[entry];
+        pending_reg[entry]     <= pending_next[entry];
+        ready_reg[entry]       <= ready_next[entry];
+        bucket_dest_reg[entry] <= dest_next[entry];
       end
     end
   end

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "trv_defs.vh"
+`include "trv_obreq_defs.vh"
 
 // The checker takes every port of its unit through .*, so some go unused.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -399,6 +400,46 @@ module trv_obreq_chk #(
   a_segment_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_wr.u_segments.out_ready |-> u_wr.u_segments.out_valid);
+
+  // Each side queue entry's copy of its bucket state equals the order table
+  genvar entry;
+  generate
+    for (entry = 0; entry < `TRV_OB_PARK_DEPTH; entry = entry + 1) begin : g_park
+      a_write_park_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_wr.u_park.valid_reg[entry] |->
+                       u_wr.u_park.busy_reg[entry] ==
+                       (u_wr.u_order.count_reg[u_wr.u_park.id_reg[entry][`TRV_OB_BUCKET_W-1:0]] != 8'd0));
+
+      a_write_park_dest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_wr.u_park.valid_reg[entry] && u_wr.u_park.busy_reg[entry] |->
+                       u_wr.u_park.bucket_dest_reg[entry] ==
+                       u_wr.u_order.dest_reg[u_wr.u_park.id_reg[entry][`TRV_OB_BUCKET_W-1:0]]);
+
+      a_read_park_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_rdissue.u_park.valid_reg[entry] |->
+                       u_rdissue.u_park.busy_reg[entry] ==
+                       (u_rdissue.u_order.count_reg[
+      u_rdissue.u_park.cmd_reg[entry][`TRV_OB_BUCKET_W-1:0]] != 8'd0));
+
+      a_read_park_dest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_rdissue.u_park.valid_reg[entry] && u_rdissue.u_park.busy_reg[entry] |->
+                       u_rdissue.u_park.bucket_dest_reg[entry] ==
+                       u_rdissue.u_order.dest_reg[
+      u_rdissue.u_park.cmd_reg[entry][`TRV_OB_BUCKET_W-1:0]]);
+    end
+  endgenerate
+
+  // So does the copy of a write that takes its W beats before it parks
+  a_write_held_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.parked_reg && ((u_wr.state_reg == u_wr.STATE_DRAIN) ||
+                                       (u_wr.state_reg == u_wr.STATE_PARK)) |->
+                   u_wr.held_busy_reg ==
+                   (u_wr.u_order.count_reg[u_wr.id_reg[`TRV_OB_BUCKET_W-1:0]] != 8'd0));
 
   // The write buffer never holds more than its 16 slots
   a_write_buffer :
