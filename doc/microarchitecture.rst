@@ -508,7 +508,12 @@ stage reads ahead of the decoder output when it is not empty. The second
 decode stage never waits, because a request that the issue stage does not
 take moves into the queue. The requests held by the two decode stages and
 the queue together are limited to two, so the address channel is held
-exactly as if the decoder stalled, and the queue always has room. While
+exactly as if the decoder stalled, and the queue always has room. The
+address ready is computed from the held count and ``commit_pending`` only,
+never from the issue stage's take in the same cycle, because the admission
+checks behind that take are too deep to reach a port of the block. A stream
+of requests on one address channel is therefore taken at two in three
+cycles. While
 ``commit_pending`` is high the decoders take nothing new, and ``quiesce_ob``
 rises at most two cycles after ``commit_pending`` even when a read waits
 for a tag or for a completion that trv_tlrx holds back during the commit.
@@ -528,6 +533,17 @@ the decoder's own admission never depend on the side queue's search. A pop
 moves entries, so no turn follows a pop directly. A root port header read
 shown to trv_regs keeps its turn until it is taken, and when it came from
 the side queue, the side queue keeps its pick (``keep``).
+
+The count table of a channel (trv_obreq_idord) is looked up once a cycle,
+for the decoded request. Each side queue entry keeps its own copy of its
+ID's state (owed responses or none, and their destination), taken from that
+lookup when the entry is pushed and updated in every cycle from the table's
+own updates: an admission of the ID sets it, and the response that leaves
+the ID with nothing owed (``remove_last``) clears it. The copy is exact,
+because no request of a parked ID is admitted except from the side queue
+itself. A write that takes its W beats before it parks keeps the same copy
+from its admission until the push. The side queue's check and pick
+therefore start from flops.
 
 Configuration writes and reads share each port's tag table. A configuration
 write claims its port one cycle before it takes a tag there (``wr_claim_reg``),
