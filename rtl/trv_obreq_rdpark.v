@@ -52,7 +52,7 @@ module trv_obreq_rdpark #(
 
   // Copy of the order table's state of each entry's bucket
   reg     [        DEPTH-1:0] busy_reg;
-  reg     [       DEST_W-1:0] bucket_dest_reg[0:DEPTH-1];
+  reg     [       DEST_W-1:0] bucket_dest_reg [0:DEPTH-1];
 
   // ==========================================================================
   // Entries free to go
@@ -139,12 +139,12 @@ module trv_obreq_rdpark #(
   // ==========================================================================
   // An entry's bucket takes no new request while the entry waits, except
   // from the side queue itself, so the copies follow the table exactly.
-  reg  [DEPTH-1:0] busy_next;
-  reg  [ DEST_W-1:0] dest_next[0:DEPTH-1];
+  reg  [   DEPTH-1:0] busy_next;
+  reg  [  DEST_W-1:0] dest_next      [0:DEPTH-1];
   wire [BUCKET_W-1:0] push_bucket;
-  wire               push_added;
-  wire               push_busy_next;
-  wire [ DEST_W-1:0] push_dest_next;
+  wire                push_added;
+  wire                push_busy_next;
+  wire [  DEST_W-1:0] push_dest_next;
 
   always @* begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
@@ -184,8 +184,8 @@ module trv_obreq_rdpark #(
         busy_reg[entry]        <= busy_next[entry];
         bucket_dest_reg[entry] <= dest_next[entry];
         if (pop && (entry >= pick)) begin
-          valid_reg[entry] <= (entry + 1 < DEPTH) ? valid_reg[(entry+1)%DEPTH] : 1'b0;
-          busy_reg[entry] <= busy_next[(entry+1)%DEPTH];
+          valid_reg[entry]       <= (entry + 1 < DEPTH) ? valid_reg[(entry+1)%DEPTH] : 1'b0;
+          busy_reg[entry]        <= busy_next[(entry+1)%DEPTH];
           bucket_dest_reg[entry] <= dest_next[(entry+1)%DEPTH];
         end
         if (push && (entry[COUNT_W-1:0] == push_slot)) begin

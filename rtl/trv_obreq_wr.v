@@ -179,7 +179,7 @@ module trv_obreq_wr #(
   wire [`TRV_S_ID_W-1:0] credit_id;
   wire                   run_push;
   wire                   cfg_push;
-  reg                    held_busy_reg;
+  reg                       held_busy_reg;
   reg  [`TRV_OB_DEST_W-1:0] held_dest_reg;
 
   assign side_running = (side_kind == `TRV_OB_PARK_KIND_PORT) &&
@@ -299,9 +299,9 @@ module trv_obreq_wr #(
   // State of the bucket of a write that takes its W beats before it parks,
   // kept like the side queue's own entries
   wire [`TRV_OB_BUCKET_W-1:0] held_bucket;
-  wire                      held_source_busy;
-  wire [`TRV_OB_DEST_W-1:0] held_source_dest;
-  wire                      held_added;
+  wire                        held_source_busy;
+  wire [  `TRV_OB_DEST_W-1:0] held_source_dest;
+  wire                        held_added;
 
   assign held_bucket      = fire ? bucket : id_reg[`TRV_OB_BUCKET_W-1:0];
   assign held_source_busy = fire ? check_busy : held_busy_reg;

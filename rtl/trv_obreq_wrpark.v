@@ -213,16 +213,16 @@ module trv_obreq_wrpark #(
   // ==========================================================================
   // Update
   // ==========================================================================
-  reg     [  DEPTH-1:0] valid_next;
-  reg     [  DEPTH-1:0] run_next;
-  reg     [  DEPTH-1:0] busy_next;
-  reg     [ DEST_W-1:0] dest_next    [0:DEPTH-1];
-  reg                   added;
-  reg     [  RUN_W-1:0] pending_next [0:DEPTH-1];
-  reg     [  RUN_W-1:0] ready_next   [0:DEPTH-1];
-  reg                   merge;
-  reg                   append;
-  reg     [COUNT_W-1:0] slot;
+  reg     [   DEPTH-1:0] valid_next;
+  reg     [   DEPTH-1:0] run_next;
+  reg     [   DEPTH-1:0] busy_next;
+  reg     [  DEST_W-1:0] dest_next    [0:DEPTH-1];
+  reg                    added;
+  reg     [   RUN_W-1:0] pending_next [0:DEPTH-1];
+  reg     [   RUN_W-1:0] ready_next   [0:DEPTH-1];
+  reg                    merge;
+  reg                    append;
+  reg     [ COUNT_W-1:0] slot;
   wire    [BUCKET_W-1:0] push_bucket;
 
   assign push_bucket = run_push ? run_id[BUCKET_W-1:0] : cfg_push_id[BUCKET_W-1:0];
