@@ -58,9 +58,13 @@
 `define TRV_ROB_BANK_LINE_W 8
 `define TRV_ROB_TABLE_W     10
 `define TRV_ROB_PORT_LINES  144
+`define TRV_ROB_PORT_TOTAL  288
 `define TRV_AR_SLOTS        64
 `define TRV_AR_SLOT_W       6
 `define TRV_AR_PORT_SLOTS   18
+`define TRV_AR_PORT_TOTAL   32
+`define TRV_LINK_WINDOW     256
+`define TRV_LINK_BEATS      128
 `define TRV_CPL_ENTRIES     64
 `define TRV_CPL_ENTRY_W     6
 `ifndef TRV_WR_OUTSTANDING

@@ -176,6 +176,9 @@ module trv_dmar #(
       .ar_len       (ar_len),
       .ar_user      (ar_user),
       .backed_up    (backed_up),
+      .txc_valid    (txc_valid),
+      .txc_ready    (txc_ready),
+      .port_running (port_running),
       .idle         (issue_idle)
   );
 

@@ -57,6 +57,11 @@ module trv_dmar_issue #(
     // Completion stream of the port held by its link
     input wire [NUM_PORTS-1:0] backed_up,
 
+    // Completion streams and run state, for the link rate
+    input wire [NUM_PORTS-1:0] txc_valid,
+    input wire [NUM_PORTS-1:0] txc_ready,
+    input wire [NUM_PORTS-1:0] port_running,
+
     // Nothing of the port accepted and not yet released
     output wire [NUM_PORTS-1:0] idle
 );
@@ -70,104 +75,122 @@ module trv_dmar_issue #(
   localparam AR_W = SLOT_W + `TRV_M_ADDR_W + 8 + `TRV_M_USER_W;
   localparam PORT_SLOTS = `TRV_AR_PORT_SLOTS;
   localparam PORT_LINES = `TRV_ROB_PORT_LINES;
+  localparam TOTAL_SLOTS = `TRV_AR_PORT_TOTAL;
+  localparam TOTAL_LINES = `TRV_ROB_PORT_TOTAL;
+  localparam SHARE_SLOT_W = $clog2(TOTAL_SLOTS + 1);
+  localparam SHARE_LINE_W = $clog2(TOTAL_LINES + 1);
   localparam PARK_LIMIT = 128;
+  localparam LINK_WINDOW = `TRV_LINK_WINDOW;
+  localparam LINK_BEATS = `TRV_LINK_BEATS;
+  localparam LINK_COUNT_W = $clog2(LINK_WINDOW + 1);
 
   localparam KIND_MRD = 2'd0;
   localparam KIND_ZERO = 2'd1;
   localparam KIND_UR = 2'd2;
 
   // Accepted descriptor per port
-  reg  [NUM_PORTS-1:0] hold_valid_reg;
-  reg  [NUM_PORTS-1:0] hold_sized_reg;
-  reg  [NUM_PORTS-1:0] hold_ready_reg;
-  reg  [          1:0] hold_kind_reg     [  0:NUM_PORTS-1];
-  reg  [   PAGE_W-1:0] hold_page_reg     [  0:NUM_PORTS-1];
-  reg  [          9:0] hold_start_reg    [  0:NUM_PORTS-1];
-  reg  [         10:0] hold_end_reg      [  0:NUM_PORTS-1];
-  reg  [         10:0] hold_chunk_end_reg[  0:NUM_PORTS-1];
-  reg  [          1:0] hold_lead_reg     [  0:NUM_PORTS-1];
-  reg  [          1:0] hold_trail_reg    [  0:NUM_PORTS-1];
-  reg  [          1:0] hold_mps_reg      [  0:NUM_PORTS-1];
-  reg                  hold_rcb_reg      [  0:NUM_PORTS-1];
-  reg  [         15:0] hold_rid_reg      [  0:NUM_PORTS-1];
-  reg  [          7:0] hold_tag_reg      [  0:NUM_PORTS-1];
-  reg  [          2:0] hold_tc_reg       [  0:NUM_PORTS-1];
-  reg  [          2:0] hold_attr_reg     [  0:NUM_PORTS-1];
-  reg  [          3:0] hold_chunks_reg   [  0:NUM_PORTS-1];
-  reg  [          6:0] hold_lines_reg    [  0:NUM_PORTS-1];
+  reg  [   NUM_PORTS-1:0] hold_valid_reg;
+  reg  [   NUM_PORTS-1:0] hold_sized_reg;
+  reg  [   NUM_PORTS-1:0] hold_ready_reg;
+  reg  [             1:0] hold_kind_reg     [  0:NUM_PORTS-1];
+  reg  [      PAGE_W-1:0] hold_page_reg     [  0:NUM_PORTS-1];
+  reg  [             9:0] hold_start_reg    [  0:NUM_PORTS-1];
+  reg  [            10:0] hold_end_reg      [  0:NUM_PORTS-1];
+  reg  [            10:0] hold_chunk_end_reg[  0:NUM_PORTS-1];
+  reg  [             1:0] hold_lead_reg     [  0:NUM_PORTS-1];
+  reg  [             1:0] hold_trail_reg    [  0:NUM_PORTS-1];
+  reg  [             1:0] hold_mps_reg      [  0:NUM_PORTS-1];
+  reg                     hold_rcb_reg      [  0:NUM_PORTS-1];
+  reg  [            15:0] hold_rid_reg      [  0:NUM_PORTS-1];
+  reg  [             7:0] hold_tag_reg      [  0:NUM_PORTS-1];
+  reg  [             2:0] hold_tc_reg       [  0:NUM_PORTS-1];
+  reg  [             2:0] hold_attr_reg     [  0:NUM_PORTS-1];
+  reg  [             3:0] hold_chunks_reg   [  0:NUM_PORTS-1];
+  reg  [             6:0] hold_lines_reg    [  0:NUM_PORTS-1];
 
   // Reservations
-  reg  [          6:0] free_slots_reg    [            0:1];
-  reg  [          9:0] free_lines_reg    [            0:1];
-  reg  [          4:0] port_slots_reg    [0:2*NUM_PORTS-1];
-  reg  [          7:0] port_lines_reg    [0:2*NUM_PORTS-1];
-  reg  [    ENTRY_W:0] port_entries_reg  [  0:NUM_PORTS-1];
-  reg  [          8:0] parked_reg        [  0:NUM_PORTS-1];
+  reg  [             6:0] free_slots_reg    [            0:1];
+  reg  [             9:0] free_lines_reg    [            0:1];
+  reg  [SHARE_SLOT_W-1:0] port_slots_reg    [0:2*NUM_PORTS-1];
+  reg  [SHARE_LINE_W-1:0] port_lines_reg    [0:2*NUM_PORTS-1];
+  reg  [SHARE_SLOT_W-1:0] total_slots_reg   [  0:NUM_PORTS-1];
+  reg  [SHARE_LINE_W-1:0] total_lines_reg   [  0:NUM_PORTS-1];
+  reg  [       ENTRY_W:0] port_entries_reg  [  0:NUM_PORTS-1];
+  reg  [             8:0] parked_reg        [  0:NUM_PORTS-1];
+  wire [ 2*NUM_PORTS-1:0] slot_back;
+  wire [ 2*NUM_PORTS-1:0] line_back;
+
+  // Link rate
+  reg  [LINK_COUNT_W-1:0] offered_reg       [  0:NUM_PORTS-1];
+  reg  [LINK_COUNT_W-1:0] taken_reg         [  0:NUM_PORTS-1];
+  reg  [   NUM_PORTS-1:0] link_slow_reg;
 
   // AR engine
-  reg                  engine_valid_reg;
-  reg  [NUM_PORTS-1:0] engine_port_reg;
-  reg  [          1:0] engine_kind_reg;
-  reg                  engine_master_reg;
-  reg  [   PAGE_W-1:0] engine_page_reg;
-  reg  [         10:0] engine_cs_reg;
-  reg  [         10:0] engine_ce_reg;
-  reg  [         10:0] engine_end_reg;
-  reg                  engine_first_reg;
-  reg  [          1:0] engine_lead_reg;
-  reg  [          1:0] engine_trail_reg;
-  reg  [          1:0] engine_mps_reg;
-  reg                  engine_rcb_reg;
-  reg  [         15:0] engine_rid_reg;
-  reg  [          7:0] engine_tag_reg;
-  reg  [          2:0] engine_tc_reg;
-  reg  [          2:0] engine_attr_reg;
+  reg                     engine_valid_reg;
+  reg  [   NUM_PORTS-1:0] engine_port_reg;
+  reg  [             1:0] engine_kind_reg;
+  reg                     engine_master_reg;
+  reg  [      PAGE_W-1:0] engine_page_reg;
+  reg  [            10:0] engine_cs_reg;
+  reg  [            10:0] engine_ce_reg;
+  reg  [            10:0] engine_end_reg;
+  reg                     engine_first_reg;
+  reg  [             1:0] engine_lead_reg;
+  reg  [             1:0] engine_trail_reg;
+  reg  [             1:0] engine_mps_reg;
+  reg                     engine_rcb_reg;
+  reg  [            15:0] engine_rid_reg;
+  reg  [             7:0] engine_tag_reg;
+  reg  [             2:0] engine_tc_reg;
+  reg  [             2:0] engine_attr_reg;
 
-  reg                  run_reg;
-  reg  [NUM_PORTS-1:0] eligible_reg;
-  reg                  cooldown_reg;
-  reg  [NUM_PORTS-1:0] held_reg;
+  reg                     run_reg;
+  reg  [   NUM_PORTS-1:0] eligible_reg;
+  reg                     cooldown_reg;
+  reg  [   NUM_PORTS-1:0] held_reg;
 
-  wire [NUM_PORTS-1:0] eligible;
-  wire [NUM_PORTS-1:0] eager;
-  wire [NUM_PORTS-1:0] request;
-  wire [NUM_PORTS-1:0] grant;
-  wire                 take;
-  wire                 take_mrd;
-  wire                 engine_mrd;
-  wire                 engine_emit;
-  wire                 engine_last;
-  wire                 engine_free;
-  wire [          1:0] ar_push;
-  wire [          1:0] ar_push_ready;
-  wire [          1:0] ar_out_valid;
-  wire [          3:0] ar_count_unused;
-  wire [     AR_W-1:0] ar_entry;
-  wire [     AR_W-1:0] ar_out0;
-  wire [     AR_W-1:0] ar_out1;
-  wire [   SLOT_W-1:0] engine_slot;
-  wire [         10:0] engine_next_ce;
-  wire [          6:0] engine_cs_line;
-  wire [          6:0] engine_last_line;
-  wire [    ENTRY_W:0] take_entries;
+  wire [   NUM_PORTS-1:0] eligible;
+  wire [   NUM_PORTS-1:0] eager;
+  wire [   NUM_PORTS-1:0] request;
+  wire [   NUM_PORTS-1:0] grant;
+  wire                    take;
+  wire                    take_mrd;
+  wire                    engine_mrd;
+  wire                    engine_emit;
+  wire                    engine_last;
+  wire                    engine_free;
+  wire [             1:0] ar_push;
+  wire [             1:0] ar_push_ready;
+  wire [             1:0] ar_out_valid;
+  wire [             3:0] ar_count_unused;
+  wire [        AR_W-1:0] ar_entry;
+  wire [        AR_W-1:0] ar_out0;
+  wire [        AR_W-1:0] ar_out1;
+  wire [      SLOT_W-1:0] engine_slot;
+  wire [            10:0] engine_next_ce;
+  wire [             6:0] engine_cs_line;
+  wire [             6:0] engine_last_line;
+  wire [       ENTRY_W:0] take_entries;
+  wire [SHARE_SLOT_W-1:0] take_slots;
+  wire [SHARE_LINE_W-1:0] take_lines;
 
   // Selected port
-  reg  [          1:0] sel_kind;
-  reg                  sel_master;
-  reg  [   PAGE_W-1:0] sel_page;
-  reg  [          9:0] sel_start;
-  reg  [         10:0] sel_end;
-  reg  [         10:0] sel_chunk_end;
-  reg  [          1:0] sel_lead;
-  reg  [          1:0] sel_trail;
-  reg  [          1:0] sel_mps;
-  reg                  sel_rcb;
-  reg  [         15:0] sel_rid;
-  reg  [          7:0] sel_tag;
-  reg  [          2:0] sel_tc;
-  reg  [          2:0] sel_attr;
-  reg  [          3:0] sel_chunks;
-  reg  [          6:0] sel_lines;
+  reg  [             1:0] sel_kind;
+  reg                     sel_master;
+  reg  [      PAGE_W-1:0] sel_page;
+  reg  [             9:0] sel_start;
+  reg  [            10:0] sel_end;
+  reg  [            10:0] sel_chunk_end;
+  reg  [             1:0] sel_lead;
+  reg  [             1:0] sel_trail;
+  reg  [             1:0] sel_mps;
+  reg                     sel_rcb;
+  reg  [            15:0] sel_rid;
+  reg  [             7:0] sel_tag;
+  reg  [             2:0] sel_tc;
+  reg  [             2:0] sel_attr;
+  reg  [             3:0] sel_chunks;
+  reg  [             6:0] sel_lines;
 
   // ==========================================================================
   // Address helpers
@@ -242,6 +265,13 @@ module trv_dmar_issue #(
       wire [          10:0] rest;
       wire                  master;
       wire [           3:0] entries;
+      wire [SHARE_SLOT_W:0] master_slots;
+      wire [SHARE_LINE_W:0] master_lines;
+      wire [SHARE_SLOT_W:0] total_slots;
+      wire [SHARE_LINE_W:0] total_lines;
+      wire                  other;
+      wire                  one_master;
+      wire                  share_room;
 
       assign desc = np_desc[port*`TRV_IBD_W+:`TRV_IBD_W];
       assign cfg = cfg_all[port*`TRV_CFG_W+:`TRV_CFG_W];
@@ -316,21 +346,42 @@ module trv_dmar_issue #(
       assign master = hold_page_reg[port][0];
       assign entries = (hold_kind_reg[port] == KIND_MRD) ? hold_chunks_reg[port] : 4'd1;
 
+      // Share of the masters after the read
+      assign master_slots = {1'b0, port_slots_reg[port*2+master]} +
+          {{(SHARE_SLOT_W - 3) {1'b0}}, hold_chunks_reg[port]};
+      assign master_lines = {1'b0, port_lines_reg[port*2+master]} +
+          {{(SHARE_LINE_W - 6) {1'b0}}, hold_lines_reg[port]};
+      assign total_slots = {1'b0, total_slots_reg[port]} +
+          {{(SHARE_SLOT_W - 3) {1'b0}}, hold_chunks_reg[port]};
+      assign total_lines = {1'b0, total_lines_reg[port]} +
+          {{(SHARE_LINE_W - 6) {1'b0}}, hold_lines_reg[port]};
+
+      // Every port stays within its total of both masters and its share of
+      // each. Only a port whose link keeps up and which holds nothing on the
+      // other master may take its whole total on one master, so a slow or
+      // stopped drive still leaves the other ports enough of every master.
+      assign other = ~master;
+      assign one_master = !link_slow_reg[port] &&
+          (port_slots_reg[port*2+other] == {SHARE_SLOT_W{1'b0}});
+      assign share_room = (total_slots <= TOTAL_SLOTS) && (total_lines <= TOTAL_LINES) &&
+          (one_master || ((master_slots <= PORT_SLOTS) && (master_lines <= PORT_LINES)));
+
       // A port whose link holds its completions and whose data waits in the
-      // buffer beyond the park limit issues no new read, so a slow port
-      // cannot take the slots and lines that the others need. A port that
-      // waits on memory keeps issuing, because holding it would only open a
-      // gap in its completions one memory latency later.
+      // buffer beyond the park limit issues no new read. A port that waits on
+      // memory keeps issuing, because holding it would only open a gap in its
+      // completions one memory latency later.
       assign eligible[port] = hold_ready_reg[port] && engine_free &&
           (({1'b0, port_entries_reg[port]} + {4'b0000, entries}) <= `TRV_CPL_ENTRIES) &&
           ((hold_kind_reg[port] != KIND_MRD) ||
            ((!backed_up[port] || (parked_reg[port] < PARK_LIMIT)) &&
             ({3'b000, hold_chunks_reg[port]} <= free_slots_reg[master]) &&
-            ({3'b000, hold_lines_reg[port]} <= free_lines_reg[master]) &&
-            (({1'b0, port_slots_reg[port*2+master]} + {2'b00, hold_chunks_reg[port]}) <=
-             PORT_SLOTS) &&
-            (({1'b0, port_lines_reg[port*2+master]} + {2'b00, hold_lines_reg[port]}) <=
-             PORT_LINES)));
+            ({3'b000, hold_lines_reg[port]} <= free_lines_reg[master]) && share_room));
+
+      // Returns of each master to the port, one bank at most
+      assign slot_back[port*2] = free_slot[port] || free_slot[NUM_PORTS+port];
+      assign slot_back[port*2+1] = free_slot[2*NUM_PORTS+port] || free_slot[3*NUM_PORTS+port];
+      assign line_back[port*2] = free_line[port] || free_line[NUM_PORTS+port];
+      assign line_back[port*2+1] = free_line[2*NUM_PORTS+port] || free_line[3*NUM_PORTS+port];
     end
   endgenerate
 
@@ -417,6 +468,8 @@ module trv_dmar_issue #(
 
   assign take_mrd = take && (sel_kind == KIND_MRD);
   assign take_entries = (sel_kind == KIND_MRD) ? {3'b000, sel_chunks} : 7'd1;
+  assign take_slots = {{(SHARE_SLOT_W - 4) {1'b0}}, sel_chunks};
+  assign take_lines = {{(SHARE_LINE_W - 7) {1'b0}}, sel_lines};
 
   // ==========================================================================
   // Reservations
@@ -432,10 +485,12 @@ module trv_dmar_issue #(
         free_lines_reg[m] <= `TRV_ROB_LINES;
       end
       for (p = 0; p < 2 * NUM_PORTS; p = p + 1) begin
-        port_slots_reg[p] <= 5'd0;
-        port_lines_reg[p] <= 8'd0;
+        port_slots_reg[p] <= {SHARE_SLOT_W{1'b0}};
+        port_lines_reg[p] <= {SHARE_LINE_W{1'b0}};
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        total_slots_reg[p]  <= {SHARE_SLOT_W{1'b0}};
+        total_lines_reg[p]  <= {SHARE_LINE_W{1'b0}};
         port_entries_reg[p] <= {(ENTRY_W + 1) {1'b0}};
         parked_reg[p]       <= 9'd0;
       end
@@ -458,17 +513,59 @@ module trv_dmar_issue #(
             {8'd0, arrive_line[NUM_PORTS+p]} - {8'd0, free_line[p]} -
             {8'd0, free_line[NUM_PORTS+p]} - {8'd0, free_line[2*NUM_PORTS+p]} -
             {8'd0, free_line[3*NUM_PORTS+p]};
+        total_slots_reg[p] <= total_slots_reg[p] +
+            ((take_mrd && grant[p]) ? take_slots : {SHARE_SLOT_W{1'b0}}) -
+            {{(SHARE_SLOT_W - 1) {1'b0}}, slot_back[p*2]} -
+            {{(SHARE_SLOT_W - 1) {1'b0}}, slot_back[p*2+1]};
+        total_lines_reg[p] <= total_lines_reg[p] +
+            ((take_mrd && grant[p]) ? take_lines : {SHARE_LINE_W{1'b0}}) -
+            {{(SHARE_LINE_W - 1) {1'b0}}, line_back[p*2]} -
+            {{(SHARE_LINE_W - 1) {1'b0}}, line_back[p*2+1]};
         for (m = 0; m < 2; m = m + 1) begin
           port_slots_reg[p*2+m] <= port_slots_reg[p*2+m] +
-              ((take_mrd && grant[p] && (sel_master == m[0])) ? {1'b0, sel_chunks} : 5'd0) -
-              ((free_slot[(2*m)*NUM_PORTS+p] || free_slot[(2*m+1)*NUM_PORTS+p]) ? 5'd1 : 5'd0);
+              ((take_mrd && grant[p] && (sel_master == m[0])) ? take_slots :
+               {SHARE_SLOT_W{1'b0}}) - {{(SHARE_SLOT_W - 1) {1'b0}}, slot_back[p*2+m]};
           port_lines_reg[p*2+m] <= port_lines_reg[p*2+m] +
-              ((take_mrd && grant[p] && (sel_master == m[0])) ? {1'b0, sel_lines} : 8'd0) -
-              ((free_line[(2*m)*NUM_PORTS+p] || free_line[(2*m+1)*NUM_PORTS+p]) ? 8'd1 : 8'd0);
+              ((take_mrd && grant[p] && (sel_master == m[0])) ? take_lines :
+               {SHARE_LINE_W{1'b0}}) - {{(SHARE_LINE_W - 1) {1'b0}}, line_back[p*2+m]};
         end
       end
     end
   end
+
+  // ==========================================================================
+  // Link rate
+  // ==========================================================================
+  // A port counts as slow from reset and while it is not running, because a
+  // stopped drive looks like a fast one until its first completion. The
+  // transmit queue takes up to 32 beats of a window at once into its staging,
+  // so the threshold sits well above a half-rate link plus that burst.
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_link
+      wire                    window_end;
+      wire [LINK_COUNT_W-1:0] taken_next;
+
+      assign window_end = (offered_reg[port] == (LINK_WINDOW - 1));
+      assign taken_next = taken_reg[port] + {{(LINK_COUNT_W - 1) {1'b0}}, txc_ready[port]};
+
+      always @(posedge clk) begin
+        if (!rst_n || !port_running[port]) begin
+          offered_reg[port]   <= {LINK_COUNT_W{1'b0}};
+          taken_reg[port]     <= {LINK_COUNT_W{1'b0}};
+          link_slow_reg[port] <= 1'b1;
+        end else if (txc_valid[port]) begin
+          if (window_end) begin
+            offered_reg[port]   <= {LINK_COUNT_W{1'b0}};
+            taken_reg[port]     <= {LINK_COUNT_W{1'b0}};
+            link_slow_reg[port] <= (taken_next < LINK_BEATS);
+          end else begin
+            offered_reg[port] <= offered_reg[port] + {{(LINK_COUNT_W - 1) {1'b0}}, 1'b1};
+            taken_reg[port]   <= taken_next;
+          end
+        end
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // AR engine
@@ -615,8 +712,8 @@ module trv_dmar_issue #(
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_idle
       assign idle[port] = !hold_valid_reg[port] &&
           !(engine_valid_reg && engine_port_reg[port]) &&
-          (port_slots_reg[port*2] == 5'd0) && (port_slots_reg[port*2+1] == 5'd0) &&
-          (port_lines_reg[port*2] == 8'd0) && (port_lines_reg[port*2+1] == 8'd0);
+          (total_slots_reg[port] == {SHARE_SLOT_W{1'b0}}) &&
+          (total_lines_reg[port] == {SHARE_LINE_W{1'b0}});
     end
   endgenerate
 

@@ -205,16 +205,70 @@ module trv_dmar_chk #(
       a_idle_quiet :
       assert property (@(posedge clk) disable iff (!rst_n) idle[port] |-> !txc_valid[port]);
 
-      // Share of each master held by the port
+      // Link rate of the port, counted apart from the block
+      int  link_offered;
+      int  link_taken;
+      bit  link_slow;
+      bit  link_trace;
+
+      initial link_trace = $test$plusargs("DMAR_STATS");
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !port_running[port]) begin
+          link_offered <= 0;
+          link_taken   <= 0;
+          link_slow    <= 1'b1;
+        end else if (txc_valid[port]) begin
+          if (link_offered + 1 == `TRV_LINK_WINDOW) begin
+            if (link_trace)
+              $display("DMAR_LINK port %0d beats %0d of %0d", port,
+                       link_taken + int'(txc_ready[port]), `TRV_LINK_WINDOW);
+            link_slow    <= (link_taken + int'(txc_ready[port])) < `TRV_LINK_BEATS;
+            link_offered <= 0;
+            link_taken   <= 0;
+          end else begin
+            link_offered <= link_offered + 1;
+            link_taken   <= link_taken + int'(txc_ready[port]);
+          end
+        end
+      end
+
+      a_link_slow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.link_slow_reg[port] == link_slow);
+
+      // Total of both masters held by the port
       a_port_slots :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (u_issue.port_slots_reg[port*2] <= 5'(`TRV_AR_PORT_SLOTS)) &&
-          (u_issue.port_slots_reg[port*2+1] <= 5'(`TRV_AR_PORT_SLOTS)));
+          (int'(u_issue.total_slots_reg[port]) ==
+           int'(u_issue.port_slots_reg[port*2]) + int'(u_issue.port_slots_reg[port*2+1])) &&
+          (int'(u_issue.total_slots_reg[port]) <= `TRV_AR_PORT_TOTAL));
 
       a_port_lines :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (u_issue.port_lines_reg[port*2] <= 8'(`TRV_ROB_PORT_LINES)) &&
-          (u_issue.port_lines_reg[port*2+1] <= 8'(`TRV_ROB_PORT_LINES)));
+          (int'(u_issue.total_lines_reg[port]) ==
+           int'(u_issue.port_lines_reg[port*2]) + int'(u_issue.port_lines_reg[port*2+1])) &&
+          (int'(u_issue.total_lines_reg[port]) <= `TRV_ROB_PORT_TOTAL));
+
+      // A read beyond the share of a master is eligible only for a port whose
+      // link keeps up and which holds nothing on the other master. The take
+      // follows a cycle later, when the counts can only have fallen.
+      int master_of;
+      assign master_of = int'(u_issue.g_hold[port].master);
+
+      a_master_share :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.eligible[port] && (u_issue.hold_kind_reg[port] == 2'd0) &&
+          (link_slow || (u_issue.port_slots_reg[port*2+1-master_of] != '0)) |->
+          (int'(u_issue.port_slots_reg[port*2+master_of]) +
+           int'(u_issue.hold_chunks_reg[port]) <= `TRV_AR_PORT_SLOTS) &&
+          (int'(u_issue.port_lines_reg[port*2+master_of]) +
+           int'(u_issue.hold_lines_reg[port]) <= `TRV_ROB_PORT_LINES));
+
+      a_take_eligible :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.take && u_issue.grant[port] |->
+          u_issue.eligible_reg[port] && !u_issue.cooldown_reg);
 
       // Entry ring: reserved at take, written by the engine, released at the head
       logic [`TRV_CPL_ENTRY_W:0] ring_used;
@@ -696,9 +750,13 @@ module trv_dmar_chk #(
               longint'(u_issue.port_lines_reg[stat_port*2+1]);
           parked_sum <= parked_sum + longint'(u_issue.parked_reg[stat_port]);
           if (u_issue.hold_ready_reg[stat_port]) begin
-            if (int'(u_issue.port_slots_reg[stat_port*2+master]) + chunks > `TRV_AR_PORT_SLOTS)
+            if ((int'(u_issue.total_slots_reg[stat_port]) + chunks > `TRV_AR_PORT_TOTAL) ||
+                (u_issue.link_slow_reg[stat_port] &&
+                 (int'(u_issue.port_slots_reg[stat_port*2+master]) + chunks > `TRV_AR_PORT_SLOTS)))
               at_slot_cap <= at_slot_cap + 1;
-            if (int'(u_issue.port_lines_reg[stat_port*2+master]) + lines > `TRV_ROB_PORT_LINES)
+            if ((int'(u_issue.total_lines_reg[stat_port]) + lines > `TRV_ROB_PORT_TOTAL) ||
+                (u_issue.link_slow_reg[stat_port] &&
+                 (int'(u_issue.port_lines_reg[stat_port*2+master]) + lines > `TRV_ROB_PORT_LINES)))
               at_line_cap <= at_line_cap + 1;
             if (u_issue.backed_up[stat_port] &&
                 (u_issue.parked_reg[stat_port] >= 9'(u_issue.PARK_LIMIT)))
