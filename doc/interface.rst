@@ -331,10 +331,34 @@ memory writes and need no support beyond the MSI window ordering rule.
 ================
 
 Both masters follow AXI4. The block keeps at most 128 writes and 64 reads
-outstanding per master. At most 18 of the reads of a master and 144 of its
-512 reorder lines belong to one root port, so a port whose drive has stopped
-taking completions leaves 46 reads and 368 lines of each master to the
-other three ports. The block relies on one property of the SoC interconnect:
+outstanding per master. A read holds its reorder lines and its place among
+the reads of its master from its acceptance until its data has left the
+reorder buffer. The limits on what the root ports hold are given in the
+following table.
+
+=================================== ====== ======
+Holder                              Reads  Lines
+=================================== ====== ======
+All ports, one master               64     512
+One port, one master (its share)    18     144
+One port, both masters together     32     288
+=================================== ====== ======
+
+A port whose link keeps up and which holds no read of the other master may
+exceed its share of a master, up to its total. A port's link is slow when
+the port's transmit queue takes fewer than 128 completion beats in a window
+of 256 cycles in which completion data is offered to it. The queue stages up
+to 32 completion beats, so once its staging is full it takes them at the
+rate of the link. A port is also slow from reset, while it is not running,
+and until the end of its first window. A port whose drive is slow or has
+stopped taking completions therefore leaves 46 reads and 368 lines of each
+master to the other three ports, while a port whose reads all go to one
+master can keep 32 of them in flight there. A link that stops after it was
+fast keeps what its port holds, up to 32 reads and 288 lines of one master,
+until its completions leave or the transmit stall trigger contains the port
+(section 11).
+
+The block relies on one property of the SoC interconnect:
 writes with the same AWID on one master are observed in memory in the order
 they were issued (ordered write observation). B responses of one AWID return
 in order, and B responses of different AWIDs and R data of different ARIDs

@@ -270,12 +270,12 @@ trv_dmar_fmt      per port             Header queue and beat formatter
 
 A read is taken by the issue arbiter only when its master has free slots for
 every AR of the read and free lines for every 64-byte block it touches, when
-the port stays within 18 slots and 144 lines of that master, and when the
-port's entry ring has room for one entry per AR. The AR engine then emits one
-AR per cycle, each of at most 512 bytes, and every AR takes the lowest free
-slot. A request without data (UR or a zero-length read) also passes the
-engine, which writes one entry for it and no AR, so the entries of a request
-are always adjacent in the ring.
+the port stays within its share (below), and when the port's entry ring has
+room for one entry per AR. The AR engine then emits one AR per cycle, each
+of at most 512 bytes, and every AR takes the lowest free slot. A request
+without data (UR or a zero-length read) also passes the engine, which writes
+one entry for it and no AR, so the entries of a request are always adjacent
+in the ring.
 
 The reservation counters of each master are listed in the following table.
 Every count is reserved at issue and returned as the data leaves for the
@@ -292,9 +292,76 @@ Port slots          per port  18    At the read of the last line of an AR of the
 Port lines          per port  144   At the read of each line of the port
 =================== ========= ===== ============================================
 
-The port limits keep a port whose drive has stopped taking completions to 18
-slots and 144 lines of each master, so the other three ports keep 46 slots and
-368 lines of each master.
+Each port also keeps a total of its slots and lines on both masters, limited
+to 32 and 288 and returned like the per-master counts. A port whose link is
+fast and which holds no slot of the other master may pass the per-master
+limits up to its total. The figures behind these limits are given in the
+following table, for 512-byte reads at MPS 512 and a 400-cycle read latency.
+
+================================================= ==============================
+Item                                              Figure
+================================================= ==============================
+Slot hold of a port not held by its link          about 443 cycles (18 slots at
+                                                  63.3 % of link beat slots)
+Read interval at 90 % of link beat slots          17.3 cycles (9 link beats)
+Reads in flight needed at 90 %                    about 26
+Port total of slots                               32, four ports fill both
+                                                  masters
+Port total of lines                               288, 32 unaligned reads
+Reads of a master that three ports need in phase  36 to 44
+Left to them beside a slow port at its share      46 slots and 368 lines
+================================================= ==============================
+
+A port whose reads go to both masters reaches the target within 18 slots of
+each, and one whose reads all go to one master needs about 26 there. A plain
+share of 18 slots a master held the ports of ``dr08_slow_port_reads``, which
+read from one master each, at 63.3 % of their link beat slots (seed 1).
+Letting every fast port use its total on either master passed that test but
+took port 0 of ``r7_latency_spread`` to 19 reads outstanding on m_axi0,
+because with a spread latency the reads of one master stay outstanding while
+those of the other complete, so the share of each master is kept while a
+port holds reads on both.
+
+The slow flag of each port follows Interface Specification section 7. Each
+port counts, in windows of 256 cycles with ``txc_valid`` high, the cycles in
+which ``txc_ready`` is high too, and at the end of a window sets its slow
+flag when fewer than 128 were. A Gen5 x4 link held by its ready takes 148
+beats of a window and a link at half that rate 74, to which a window may add
+up to 32 beats that empty staging in the transmit queue takes at once. A
+stopped link takes only the staging. The flag changes only at the end of a
+window, which is its hysteresis. It is set at reset and while the port is
+not running, because a stopped drive cannot be told from a fast one before
+its first completion. The counters and the flag are registers, and the share
+check adds a zero test and two compares per port to the registered
+eligibility, so the issue path keeps its single cycle.
+
+The window and the threshold were chosen from the window counts that the
+checker prints under ``+DMAR_STATS``, in runs of ``r5_half_rate_port`` and
+``dr08_slow_port_reads`` on seed 1 with ``dv/scripts/run_tests.sh``. They
+are given in the following table, window in cycles and threshold in beats.
+
+====== ========= ============================ ==============================
+Window Threshold Beats taken in a window      Outcome
+====== ========= ============================ ==============================
+256    112       half-rate port 113 in its    The half-rate port leaves its
+                 first window and 72 to 81    share for one window
+                 later, other ports 161 to
+                 256
+512    224       fast ports 512 while held to The fast ports of
+                 their share, 315 to 402 held ``dr08_slow_port_reads`` keep
+                 by their links               their share for 57 reads and
+                                              reach 82.7 %
+256    128       half-rate port 72 to 113,    Neither, with ports 0 to 2 of
+                 tenth-rate port 9 to 50,     ``dr08_slow_port_reads`` at
+                 other ports 156 to 256       97.4, 99.9 and 97.3 %
+====== ========= ============================ ==============================
+
+A port that turns slow, or takes a read on the other master, while it holds
+more than its share of a master takes no new read there until it is back
+within the share. What it already holds
+stays until its data leaves, so a drive that stops after its link was fast
+can keep 32 slots of one master until the transmit stall trigger contains
+the port.
 
 The arbiter is round-robin per read within two groups. Ports whose completion
 stream is held by the transmit queue (``backed_up``) are served only when no
@@ -445,17 +512,17 @@ seeds.
 ============= ========= ==== ====== ====== ====== ======
 Settings      Reads     Seed Port 0 Port 1 Port 2 Port 3
 ============= ========= ==== ====== ====== ====== ======
-``ib_read``   aligned   1    97.56  99.77  99.42  100.00
-``ib_read``   aligned   1001 97.56  99.24  99.35  100.00
-Mix 0         aligned   1    99.99  100.00 95.49  97.89
+``ib_read``   aligned   1    100.00 99.63  99.77  100.00
+``ib_read``   aligned   1001 100.00 99.81  99.77  100.00
+Mix 0         aligned   1    99.99  100.00 99.81  99.99
 Mix 1         aligned   1    100.00 100.02 99.99  99.99
-Mix 2         aligned   1    100.02 99.99  100.00 100.00
-Mix 0         unaligned 1    96.95  92.60  94.30  95.16
-Mix 0         unaligned 1001 95.56  92.52  96.41  97.86
-Mix 1         unaligned 1    94.52  99.17  100.02 100.00
-Mix 1         unaligned 1001 93.61  97.86  99.99  97.25
-Mix 2         unaligned 1    95.29  99.98  96.97  95.94
-Mix 2         unaligned 1001 98.44  99.99  96.91  95.56
+Mix 2         aligned   1    99.91  99.99  100.00 100.00
+Mix 0         unaligned 1    96.59  92.27  94.91  94.84
+Mix 0         unaligned 1001 97.87  94.34  95.39  94.84
+Mix 1         unaligned 1    95.86  96.94  100.02 99.01
+Mix 1         unaligned 1001 96.17  100.02 99.99  100.02
+Mix 2         unaligned 1    99.03  99.98  97.02  95.71
+Mix 2         unaligned 1001 94.84  99.99  95.19  93.77
 ============= ========= ==== ====== ====== ====== ======
 
 5 Outbound path
