@@ -99,15 +99,16 @@ The findings of the first review are given in the following table.
    * - 8
      - A slow port takes most reorder slots.
      - medium
-     - At most 18 slots and 144 lines of one master per port, as review
-       case R5 sets them.
+     - At most 18 slots and 144 lines of one master and 32 slots and 288
+       lines of both per port, as review case R5 sets them. A port whose
+       link keeps up and which holds nothing on the other master may use
+       its whole total on one master.
      - ``dr08_slow_port_reads``: port 3 takes completions at a tenth of the
-       link rate and shares master 1 with port 1, and port 3 stays within
-       its share. The test fails and is a known issue: each port of it
-       reads from one master only, so the share of 18 reads caps ports 0
-       to 2 at 63 % of the link rate, where a 400-cycle latency needs about
-       25 reads in flight. ``r5_half_rate_port`` covers the finding with
-       reads spread over both masters (ports 1 to 3 at 97 to 100 %).
+       link rate and shares master 1 with port 1, and stays within 18 reads
+       and 144 lines of it, while ports 0 to 2, each reading from one
+       master only, reach 97.4, 99.9 and 97.3 % of their link beat slots.
+       ``r5_half_rate_port`` covers the finding with reads spread over both
+       masters.
    * - 9
      - Timed-out tags leak while the timeout trigger is disabled.
      - medium
@@ -235,8 +236,13 @@ seed 1.
        ports reading aligned 512-byte blocks at the target need 36 to 44
        reads of a master and fall to 71 to 81 %.
      - high
-     - At most 18 reads and 144 lines of a master per port, and a transmit
-       head held by ``m_tx_ready`` counts toward the transmit stall trigger.
+     - At most 18 reads and 144 lines of a master per port, or the port's
+       total of 32 reads and 288 lines on one master only while its link
+       keeps up and it holds nothing on the other (a port counts as slow
+       from reset until its link is seen to keep up), and a transmit head
+       held by ``m_tx_ready`` counts toward the transmit stall trigger. A
+       drive that stops after its link was fast keeps what its port holds
+       until that trigger contains it.
      - ``r5_stuck_port`` (port 0 holds ``m_tx_ready`` low with reads on both
        masters while ports 1 to 3 read in phase, then its transmit stall
        trigger contains it and its eight held s_axi reads are answered once),

@@ -60,10 +60,14 @@ The testbench is built once with coverage counting on, and its runs serve
 both `make test` and `make coverage`.
 
 Outside CI, `make test-seed2` runs every top-level test once more with its seed raised by
-1000. On this commit 86 of 88 runs pass, and the two failures are those of
-the known issues (`dr08_slow_port_reads` and `r6_unaligned_mps512`), with
-the same figures as on their CI seed. The lowest read rate of the other
-read tests is 93.6 % of link beat slots.
+1000. Before the read share rule of the Interface Specification, section 7,
+took its present form, 86 of 88 runs passed, the two failures being
+`dr08_slow_port_reads` and `r6_unaligned_mps512`. The whole second-seed run
+has not been repeated since. Of it, `ib_read`, the three unaligned
+`ib_read_rate` tests, `dr08_slow_port_reads`, `r5_stuck_port`,
+`r5_half_rate_port` and `r7_latency_spread` were run on seed 1001 with the
+present rule and pass, the lowest read rate among them being 93.8 % of link
+beat slots.
 
 `ctn_random` draws its victim port and trigger kind from the seed. Its seeds
 in `dv/tests/tests.txt` were chosen so that every trigger kind fires at least
@@ -141,7 +145,7 @@ tests are also listed in `dv/tests/known_failures.txt`.
 
 | Item | Reason |
 |---|---|
-| `dr08_slow_port_reads` ports 0 to 2 at 63.3 % | Each port of the test reads from one master only, and the per-port share of 18 reads of a master (Interface Specification, section 7) allows 18 reads in flight where a 400-cycle read latency needs about 25. A port whose reads are spread over both masters, as the 4 KB interleave spreads a drive's buffers, reaches the target (`r5_half_rate_port`, `ib_read`). A fixed share cannot serve both this case and review case R5, so the share rule or this test's traffic needs a decision. |
+| A drive that stops after its link was fast keeps up to 32 reads and 288 lines of one master | A port whose link keeps up and whose reads all go to one master may hold its whole total there (Interface Specification, section 7). If its drive then stops taking completions, what it holds is freed only when the transmit stall trigger contains the port, and the other ports of that master have 32 reads until then. A drive that is slow or stopped from the start keeps to 18 reads and 144 lines of each master. No test stops a port after its link was fast. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | A miss at the boundary: the two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % of link beat slots (Interface Specification, section 6.4). |
 | Three waived mutants against the limit of two | M32, drawn when M05 and M20 left with their lines, resets a register whose value is read only under a flag that reset clears, so no test can kill it. M02, M15 and M32 are equivalent by the reasons given, not by an eqy or mcy proof. |
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
