@@ -94,10 +94,15 @@ Point                           Hit when
 ``c_side_queue_full``           The read side queue of trv_obreq is full
 ``c_rob_both_banks``            Both banks of one master's reorder buffer pass a line to
                                 the completion walkers in the same cycle
+``c_share_above``               A port holds more than its share of one master
+``c_share_slow_full``           A read of a port whose link is slow waits for the port's
+                                share of the masters
 ``c_every_tag_outstanding``     All 32 tags of a port are open at once
 ==============================  ==========================================================
 
-Every point not excluded was hit in the runs above. ``c_commit_old_window``
+Every point not excluded was hit in the runs above. ``c_share_above`` and
+``c_share_slow_full`` were added after those runs, and the run of
+``dr08_slow_port_reads`` on seed 1 hits both. ``c_commit_old_window``
 and ``c_timeout_meets_completion`` were hit once each, by
 ``commit_queued_old_window`` and ``cpl_timeout_race``.
 

@@ -45,6 +45,29 @@ module trv_cov #(
   c_rob_both_banks :
   cover property (@(posedge clk) rst_n && rob_both_banks);
 
+  // Read share of the masters
+  wire [2*NUM_PORTS-1:0] share_above;
+  wire [  NUM_PORTS-1:0] share_slow_full;
+
+  genvar share_port;
+  generate
+    for (share_port = 0; share_port < NUM_PORTS; share_port = share_port + 1) begin : g_share
+      assign share_above[share_port*2] =
+          (u_dmar.u_issue.port_slots_reg[share_port*2] > `TRV_AR_PORT_SLOTS);
+      assign share_above[share_port*2+1] =
+          (u_dmar.u_issue.port_slots_reg[share_port*2+1] > `TRV_AR_PORT_SLOTS);
+      assign share_slow_full[share_port] = u_dmar.u_issue.hold_ready_reg[share_port] &&
+          u_dmar.u_issue.link_slow_reg[share_port] &&
+          !u_dmar.u_issue.g_hold[share_port].share_room;
+    end
+  endgenerate
+
+  c_share_above :
+  cover property (@(posedge clk) rst_n && (share_above != '0));
+
+  c_share_slow_full :
+  cover property (@(posedge clk) rst_n && (share_slow_full != '0));
+
   // ==========================================================================
   // Per-port points
   // ==========================================================================

@@ -751,11 +751,11 @@ module trv_dmar_chk #(
           parked_sum <= parked_sum + longint'(u_issue.parked_reg[stat_port]);
           if (u_issue.hold_ready_reg[stat_port]) begin
             if ((int'(u_issue.total_slots_reg[stat_port]) + chunks > `TRV_AR_PORT_TOTAL) ||
-                (u_issue.link_slow_reg[stat_port] &&
+                (!u_issue.g_hold[stat_port].one_master &&
                  (int'(u_issue.port_slots_reg[stat_port*2+master]) + chunks > `TRV_AR_PORT_SLOTS)))
               at_slot_cap <= at_slot_cap + 1;
             if ((int'(u_issue.total_lines_reg[stat_port]) + lines > `TRV_ROB_PORT_TOTAL) ||
-                (u_issue.link_slow_reg[stat_port] &&
+                (!u_issue.g_hold[stat_port].one_master &&
                  (int'(u_issue.port_lines_reg[stat_port*2+master]) + lines > `TRV_ROB_PORT_LINES)))
               at_line_cap <= at_line_cap + 1;
             if (u_issue.backed_up[stat_port] &&

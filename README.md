@@ -104,11 +104,13 @@ received TLP's routing is held from its sop, proved by 4-step induction.
 `doc/formal.rst` gives each property, its assumptions and its run time.
 
 `make coverage` reads the coverage data that the runs of `make test` write.
-On this commit it measured 98.9 % of the line points and 98.4 % of the
-branch points of `rtl/` (target 90 % each), with no line excluded, and every
-cover point of the test plan was hit. Six trigger bins that no containment
-state allows are excluded with their reasons, and the two runs of the known
-failures, which stop before their data is written, are named as skipped.
+On commit dfb7d62, before the present read share rule, it measured 98.9 % of
+the line points and 98.4 % of the branch points of `rtl/` (target 90 %
+each), with no line excluded, and every cover point of the test plan was
+hit. Six trigger bins that no containment state allows are excluded with
+their reasons, and the two runs of the known failures of that commit, which
+stop before their data is written, were named as skipped. The share rule
+added two cover points, and `make coverage` has not been run since.
 `doc/coverage.rst` gives the method, the cover points and the exclusions.
 
 The Murphi models (`make model`) explore 2.26 million states (message level)
