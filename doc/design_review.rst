@@ -106,7 +106,8 @@ The findings of the first review are given in the following table.
      - ``dr08_slow_port_reads``: port 3 takes completions at a tenth of the
        link rate and shares master 1 with port 1, and stays within 18 reads
        and 144 lines of it, while ports 0 to 2, each reading from one
-       master only, reach 97.4, 99.9 and 97.3 % of their link beat slots.
+       master only, reach 97.4, 99.9 and 97.3 % of their link beat slots
+       (seed 1, as in ``make test``).
        ``r5_half_rate_port`` covers the finding with reads spread over both
        masters.
    * - 9

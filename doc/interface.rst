@@ -344,8 +344,8 @@ One port, one master (its share)    18     144
 One port, both masters together     32     288
 =================================== ====== ======
 
-A port whose link keeps up and which holds no read of the other master may
-exceed its share of a master, up to its total. A port's link is slow when
+A port whose link is not slow and which holds no read of the other master
+may exceed its share of a master, up to its total. A port's link is slow when
 the port's transmit queue takes fewer than 128 completion beats in a window
 of 256 cycles in which completion data is offered to it. The queue stages up
 to 32 completion beats, so once its staging is full it takes them at the
@@ -358,12 +358,12 @@ fast keeps what its port holds, up to 32 reads and 288 lines of one master,
 until its completions leave or the transmit stall trigger contains the port
 (section 11).
 
-The block relies on one property of the SoC interconnect:
-writes with the same AWID on one master are observed in memory in the order
-they were issued (ordered write observation). B responses of one AWID return
-in order, and B responses of different AWIDs and R data of different ARIDs
-may return in any order. Each master must accept W beats before their AW and
-must not make AW wait for W, or W for AW.
+The block relies on one property of the SoC interconnect: writes with the
+same AWID on one master are observed in memory in the order they were
+issued (ordered write observation). B responses of one AWID return in order,
+and B responses of different AWIDs and R data of different ARIDs may return
+in any order. Each master must accept W beats before their AW and must not
+make AW wait for W, or W for AW.
 
 8 Inbound Ordering
 ==================
