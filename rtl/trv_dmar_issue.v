@@ -539,7 +539,7 @@ module trv_dmar_issue #(
   // A port counts as slow from reset and while it is not running, because a
   // stopped drive looks like a fast one until its first completion. The
   // transmit queue takes up to 32 beats of a window at once into its staging,
-  // so the threshold sits well above a half-rate link plus that burst.
+  // so the threshold sits above a half-rate link plus that burst.
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_link
       wire                    window_end;
