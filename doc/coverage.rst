@@ -141,20 +141,20 @@ the line when the file is edited. The script fails when the text is no
 longer found. A cover point is named by its bin. The exclusions are given in
 the following table.
 
-=================================  ==============================================================
-Point or line                      Reason
-=================================  ==============================================================
-``cg_trigger.cp_fatal.contained``  A CONTAINED port discards every received beat before decode
-                                   (rx_discard), so no error message reaches the trigger.
-``cg_trigger.cp_nonfatal.contained``A CONTAINED port discards every received beat before decode
-                                   (rx_discard), so no error message reaches the trigger.
-``cg_trigger.cp_malformed.contained``A CONTAINED port discards every received beat before decode
-                                   (rx_discard), so no TLP is checked.
-``cg_trigger.cp_timeout.contained``The flush answers every tag before the port reaches CONTAINED,
-                                   and requests to a port that is not running are answered
-                                   without a tag, so no timer runs.
-``cg_trigger.cp_timeout.containing``The flush is high in every CONTAINING cycle and masks the
-                                   completion timer.
-``cg_trigger.cp_txstall.contained``The transmit queues of a port that is not running drop every
-                                   TLP at once, so no queue head waits for credits.
-=================================  ==============================================================
+=====================================  ==============================================================
+Point or line                          Reason
+=====================================  ==============================================================
+``cg_trigger.cp_fatal.contained``      A CONTAINED port discards every received beat before decode
+                                       (rx_discard), so no error message reaches the trigger.
+``cg_trigger.cp_nonfatal.contained``   A CONTAINED port discards every received beat before decode
+                                       (rx_discard), so no error message reaches the trigger.
+``cg_trigger.cp_malformed.contained``  A CONTAINED port discards every received beat before decode
+                                       (rx_discard), so no TLP is checked.
+``cg_trigger.cp_timeout.contained``    The flush answers every tag before the port reaches CONTAINED,
+                                       and requests to a port that is not running are answered
+                                       without a tag, so no timer runs.
+``cg_trigger.cp_timeout.containing``   The flush is high in every CONTAINING cycle and masks the
+                                       completion timer.
+``cg_trigger.cp_txstall.contained``    The transmit queues of a port that is not running drop every
+                                       TLP at once, so no queue head waits for credits.
+=====================================  ==============================================================
