@@ -3,20 +3,26 @@
 # ============================================================================
 
 # TRV_RUN names the run and its flow folder. A receive unit is run once per
-# port, because PORT_ID changes its decode logic.
+# port, because PORT_ID changes its decode logic. A run listed in the layout
+# run table takes its module, parameters and defines from its row.
 TRV_RUN                    ?= trv_top
+TRV_ROOT                   ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+TRV_RUN_ROW                := $(shell awk '$$1 == "$(TRV_RUN)"' $(TRV_ROOT)/syn/pnr_runs.txt)
+TRV_RUN_PARAMS              = $(subst =, ,$(subst $(COMMA), ,$(filter-out -,$(word 3,$(TRV_RUN_ROW)))))
+TRV_RUN_DEFINES             = $(addprefix -D,$(subst $(COMMA), ,$(filter-out -,$(word 4,$(TRV_RUN_ROW)))))
 TRV_PORT                    = $(patsubst trv_tlrx_port%,%,$(filter trv_tlrx_port%,$(TRV_RUN)))
-TRV_UNIT                    = $(if $(TRV_PORT),trv_tlrx,$(TRV_RUN))
+TRV_UNIT                    = $(if $(TRV_RUN_ROW),$(word 2,$(TRV_RUN_ROW)),$(if $(TRV_PORT),trv_tlrx,$(TRV_RUN)))
+COMMA                      := ,
 export PLATFORM             = asap7
 export DESIGN_NAME          = $(TRV_UNIT)
 export DESIGN_NICKNAME      = $(TRV_RUN)
-export VERILOG_TOP_PARAMS   = $(if $(TRV_PORT),PORT_ID $(TRV_PORT))
+export VERILOG_TOP_PARAMS   = $(if $(TRV_RUN_ROW),$(TRV_RUN_PARAMS),$(if $(TRV_PORT),PORT_ID $(TRV_PORT)))
 
 # Sources
-export TRV_ROOT            ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+export TRV_ROOT
 export VERILOG_FILES        = $(shell sed -n 's|^\$${TRV_RTL}|$(TRV_ROOT)/rtl|p' $(TRV_ROOT)/rtl/trv_top.f)
 export VERILOG_INCLUDE_DIRS = $(TRV_ROOT)/rtl
-export VERILOG_DEFINES      = -DTRV_ASAP7_MACROS
+export VERILOG_DEFINES      = -DTRV_ASAP7_MACROS $(TRV_RUN_DEFINES)
 export SDC_FILE             = $(TRV_ROOT)/syn/constraint.sdc
 
 # Synthesis
