@@ -31,7 +31,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 coverage elab model formal synth area clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 coverage elab model formal synth area pnr clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
@@ -175,6 +175,35 @@ $(SYN_BUILD)/timing.txt: $(SYN_BUILD)/block.v syn/sta.tcl
 synth:
 	-$(MAKE) -k -j$(SYN_JOBS) $(SYN_BUILD)/timing.txt
 	python3 syn/report.py $(SYN_BUILD) $(SYN_RUNS)
+
+# ----------------------------------------------------------------------------
+# Layout, run by run (outside CI)
+# ----------------------------------------------------------------------------
+PNR_BUILD   := $(abspath $(BUILD))/pnr
+PNR_RESULTS := $(PNR_BUILD)/results/asap7
+PNR_TABLE   := syn/pnr_runs.txt
+PNR_RUNS    ?= $(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_TABLE))
+# A run depends on the files of its unit and the shared ones, so that a
+# change in one unit leaves the layouts of the others standing
+pnr_module   = $(shell awk '$$1 == "$1" { print $$2 }' $(PNR_TABLE))
+pnr_unit     = $(shell echo $(call pnr_module,$1) | cut -d_ -f1-2)
+pnr_sources  = $(filter rtl/$(call pnr_unit,$1).v rtl/$(call pnr_unit,$1)_%,$(SYN_RTL))
+PNR_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               WORK_HOME=$(PNR_BUILD) NUM_CORES=$(JOBS)
+
+# Each run starts from a clean folder, so that no step of older RTL is
+# reused
+$(PNR_RESULTS)/%/base/6_final.gds: $$(call pnr_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc $(PNR_TABLE)
+	rm -rf $(PNR_RESULTS)/$* $(PNR_BUILD)/logs/asap7/$* $(PNR_BUILD)/reports/asap7/$* $(PNR_BUILD)/objects/asap7/$*
+	mkdir -p $(PNR_BUILD)
+	$(PNR_FLOW) TRV_RUN=$* > $(PNR_BUILD)/$*.log 2>&1
+
+# One run at a time, because a run of 40,000 cells takes most of the
+# machine's memory. Every run is tried even when another fails, and the
+# report then fails on what is missing.
+pnr:
+	-$(MAKE) -k -j1 $(PNR_RUNS:%=$(PNR_RESULTS)/%/base/6_final.gds)
+	python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_TABLE) $(PNR_RUNS)
 
 # Generic gate and flip-flop counts of one unit per module, in a few minutes
 AREA_UNIT ?= trv_ord

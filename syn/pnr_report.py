@@ -1,0 +1,246 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : routing and timing table of the layout runs
+# ============================================================================
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+failures = []
+
+
+def fail(run, message):
+    failures.append(f"pnr_report: {run}: {message}")
+
+
+def read_table(path):
+    rows = {}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 5:
+            raise SystemExit(f"pnr_report: {path}: bad row: {line}")
+        run, module, parameters, defines, cells = fields
+        rows[run] = {"module": module, "parameters": parameters, "defines": defines, "cells": cells}
+    return rows
+
+
+def read_text(run, path):
+    if not path.is_file():
+        fail(run, f"missing {path}")
+        return None
+    return path.read_text(errors="replace")
+
+
+def read_metrics(run, path):
+    text = read_text(run, path)
+    if text is None:
+        return {}
+    try:
+        return json.loads(text)
+    except json.JSONDecodeError:
+        fail(run, f"unreadable metrics in {path}")
+        return {}
+
+
+def metric(run, metrics, name, source):
+    if name not in metrics:
+        fail(run, f"no {name} in {source}")
+        return None
+    return float(metrics[name])
+
+
+# ----------------------------------------------------------------------------
+# Figures of one run
+# ----------------------------------------------------------------------------
+
+def synth_cells(run, reports):
+    text = read_text(run, reports / "synth_stat.txt")
+    if text is None:
+        return None
+    hierarchy = text.split("=== design hierarchy ===")
+    match = re.search(r"^\s+(\d+)\s+\S+\s+cells$", hierarchy[-1], re.M)
+    if not match:
+        fail(run, "no cell count in synth_stat.txt")
+        return None
+    return int(match.group(1))
+
+
+def report_section(run, text, title):
+    """Body of one section of the final report, between its ruled title and the next."""
+    pattern = r"^finish " + re.escape(title) + r"\n-+\n(.*?)(?=^=====|\Z)"
+    match = re.search(pattern, text, re.M | re.S)
+    if not match:
+        fail(run, f"no section '{title}' in 6_finish.rpt")
+        return None
+    return match.group(1)
+
+
+def worst_path(run, text, title):
+    """Slack, corner, start and end of the worst path of a report_checks section."""
+    body = report_section(run, text, title)
+    if body is None:
+        return None
+    corner = re.search(r"^Corner: (\S+)", body, re.M)
+    slack = re.search(r"^\s+(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)", body, re.M)
+    start = re.search(r"^Startpoint: (\S+)", body, re.M)
+    end = re.search(r"^Endpoint: (\S+)", body, re.M)
+    if not (corner and slack and start and end):
+        fail(run, f"unparsed path in section '{title}' of 6_finish.rpt")
+        return None
+    return float(slack.group(1)), corner.group(1), start.group(1), end.group(1)
+
+
+def route_figures(run, logs, reports):
+    """Unrouted nets and router DRC violations after detailed routing."""
+    log = read_text(run, logs / "5_2_route.log")
+    drc_report = read_text(run, reports / "5_route_drc.rpt")
+    metrics = read_metrics(run, logs / "5_2_route.json")
+    if log is None or drc_report is None:
+        return None, None
+
+    # The flow stops the step with an error when a net is left unrouted, and
+    # reports the design area only after that check.
+    unrouted = None
+    if "Design has unrouted nets" in log:
+        unrouted = 1
+    elif re.search(r"Number of violations = \d+\.(.|\n)*^Design area ", log, re.M):
+        unrouted = 0
+    else:
+        fail(run, "routing check not found in 5_2_route.log")
+
+    counts = re.findall(r"Number of violations = (\d+)\.", log)
+    drc_metric = metric(run, metrics, "detailedroute__route__drc_errors", "5_2_route.json")
+    markers = len(re.findall(r"^\s*violation type:", drc_report, re.M))
+    if not counts or drc_metric is None:
+        fail(run, "no violation count in 5_2_route.log")
+        return unrouted, None
+    drc = int(counts[-1])
+    if drc != int(drc_metric) or drc != markers:
+        fail(run, f"violation counts disagree: log {drc}, metric {int(drc_metric)}, "
+                  f"5_route_drc.rpt {markers}")
+    return unrouted, drc
+
+
+def run_time(run, logs):
+    """Wall time in minutes and peak memory in GB over the steps of a run."""
+    minutes = 0.0
+    peak = 0.0
+    steps = 0
+    for log in sorted(logs.glob("*.log")):
+        match = re.search(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB",
+                          log.read_text(errors="replace"), re.M)
+        if not match:
+            continue
+        parts = [float(part) for part in match.group(1).split(":")]
+        seconds = 0.0
+        for part in parts:
+            seconds = seconds * 60 + part
+        minutes += seconds / 60
+        peak = max(peak, int(match.group(2)) / 1048576)
+        steps += 1
+    if steps == 0:
+        fail(run, "no step times in the logs")
+    return minutes, peak
+
+
+def read_run(build, run):
+    logs = build / "logs" / "asap7" / run / "base"
+    reports = build / "reports" / "asap7" / run / "base"
+    if not logs.is_dir() or not reports.is_dir():
+        fail(run, "run not found")
+        return None
+    figures = {"synth": synth_cells(run, reports)}
+
+    metrics = read_metrics(run, logs / "6_report.json")
+    figures["cells"] = metric(run, metrics, "finish__design__instance__count", "6_report.json")
+    figures["macros"] = metric(run, metrics, "finish__design__instance__count__macros", "6_report.json")
+    figures["core"] = metric(run, metrics, "finish__design__core__area", "6_report.json")
+    figures["unrouted"], figures["drc"] = route_figures(run, logs, reports)
+
+    final = read_text(run, reports / "6_finish.rpt")
+    figures["setup"] = figures["hold"] = None
+    if final is not None:
+        figures["setup"] = worst_path(run, final, "report_checks -path_delay max")
+        figures["hold"] = worst_path(run, final, "report_checks -path_delay min")
+
+        # Both corners must be loaded, which the power section shows per corner
+        power = report_section(run, final, "report_power")
+        if power is not None:
+            found = re.findall(r"^Corner: (\S+)", power, re.M)
+            for corner in CORNERS:
+                if corner not in found:
+                    fail(run, f"corner {corner} not analysed in 6_finish.rpt")
+    figures["minutes"], figures["peak"] = run_time(run, logs)
+    return figures
+
+
+# ----------------------------------------------------------------------------
+# Checks and table
+# ----------------------------------------------------------------------------
+
+def check(run, figures):
+    if figures["unrouted"]:
+        fail(run, "unrouted nets after detailed routing")
+    if figures["drc"]:
+        fail(run, f"{figures['drc']} router DRC violations")
+    for kind, name in (("setup", "setup"), ("hold", "hold")):
+        path = figures[kind]
+        if path is None:
+            continue
+        slack, corner, start, end = path
+        if corner not in CORNERS:
+            fail(run, f"worst {name} path at unknown corner {corner}")
+        if slack < 0:
+            fail(run, f"{name} slack {slack:.2f} ps at {corner}, {start} to {end}")
+
+
+def show(value, form):
+    return "?" if value is None else form.format(value)
+
+
+def main():
+    if len(sys.argv) < 4:
+        raise SystemExit("usage: pnr_report.py BUILD TABLE RUN...")
+    build = Path(sys.argv[1])
+    table = read_table(Path(sys.argv[2]))
+    runs = sys.argv[3:]
+
+    header = ("Run", "Module", "Expected", "Synth", "Cells", "Macros", "Core (um2)", "Unrouted",
+              "DRC", "Setup (ps)", "Hold (ps)", "Minutes", "Peak (GB)")
+    rows = []
+    for run in runs:
+        if run not in table:
+            fail(run, "not in the run table")
+            continue
+        figures = read_run(build, run)
+        if figures is None:
+            rows.append((run, table[run]["module"], table[run]["cells"]) + ("?",) * 10)
+            continue
+        check(run, figures)
+        setup = figures["setup"]
+        hold = figures["hold"]
+        rows.append((run, table[run]["module"], table[run]["cells"],
+                     show(figures["synth"], "{}"), show(figures["cells"], "{:.0f}"),
+                     show(figures["macros"], "{:.0f}"), show(figures["core"], "{:.1f}"),
+                     show(figures["unrouted"], "{}"), show(figures["drc"], "{}"),
+                     "?" if setup is None else f"{setup[0]:.2f} {setup[1]}",
+                     "?" if hold is None else f"{hold[0]:.2f} {hold[1]}",
+                     f"{figures['minutes']:.1f}", f"{figures['peak']:.1f}"))
+
+    widths = [max(len(str(row[column])) for row in rows + [header]) for column in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(value).ljust(width) for value, width in zip(row, widths)).rstrip())
+
+    for line in failures:
+        print(line, file=sys.stderr)
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
