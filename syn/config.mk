@@ -51,7 +51,15 @@ export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION     = 40
+export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PIN_BOUND))),40)
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.45
+
+# Runs with many port bits for their cells get a lower utilization, and so
+# a larger die. The pin placer has about ten slots a micrometre of die edge
+# on M4 and M5, and each of these runs needs a quarter more slots than port
+# bits, which 40 % utilization does not give.
+TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15 trv_obreq_rresp:6 \
+                              trv_dmar_issue:20 trv_dmar_walk:18 trv_dmar_cpl_port0:35 \
+                              trv_dmaw_master:30 trv_dmaw_reduced:20
