@@ -190,10 +190,16 @@ pnr_unit     = $(shell echo $(call pnr_module,$1) | cut -d_ -f1-2)
 pnr_sources  = $(filter rtl/$(call pnr_unit,$1).v rtl/$(call pnr_unit,$1)_%,$(SYN_RTL))
 PNR_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                WORK_HOME=$(PNR_BUILD) NUM_CORES=$(JOBS)
+# A run of 60,000 cells takes about 18 GB, so a larger one is not started
+# on the build machine and fails instead
+PNR_MAX_CELLS ?= 60000
+pnr_cells    = $(shell awk '$$1 == "$1" { print $$5 }' $(PNR_TABLE))
 
 # Each run starts from a clean folder, so that no step of older RTL is
 # reused
 $(PNR_RESULTS)/%/base/6_final.gds: $$(call pnr_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc $(PNR_TABLE)
+	@cells=$(call pnr_cells,$*); [ "$$cells" -le $(PNR_MAX_CELLS) ] 2>/dev/null || \
+	  { echo "pnr: $*: $$cells cells in the run table, above PNR_MAX_CELLS ($(PNR_MAX_CELLS)) or unknown, not started"; exit 1; }
 	rm -rf $(PNR_RESULTS)/$* $(PNR_BUILD)/logs/asap7/$* $(PNR_BUILD)/reports/asap7/$* $(PNR_BUILD)/objects/asap7/$*
 	mkdir -p $(PNR_BUILD)
 	$(PNR_FLOW) TRV_RUN=$* > $(PNR_BUILD)/$*.log 2>&1
