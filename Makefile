@@ -195,9 +195,18 @@ PNR_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURD
 PNR_MAX_CELLS ?= 60000
 pnr_cells    = $(shell awk '$$1 == "$1" { print $$5 }' $(PNR_TABLE))
 
+# A run's row, without its cell count, is kept in a file that changes only
+# with the row, so that editing one row leaves the other runs standing
+$(PNR_BUILD)/rows/%.row: FORCE
+	@mkdir -p $(@D)
+	@row="$$(awk '$$1 == "$*" { print $$2, $$3, $$4 }' $(PNR_TABLE))"; \
+	  [ -n "$$row" ] || { echo "pnr: $* is not in $(PNR_TABLE)"; exit 1; }; \
+	  [ "$$(cat $@ 2>/dev/null)" = "$$row" ] || echo "$$row" > $@
+
 # Each run starts from a clean folder, so that no step of older RTL is
 # reused
-$(PNR_RESULTS)/%/base/6_final.gds: $$(call pnr_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc $(PNR_TABLE)
+$(PNR_RESULTS)/%/base/6_final.gds: $$(call pnr_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc \
+                                   $(PNR_BUILD)/rows/%.row
 	@cells=$(call pnr_cells,$*); [ "$$cells" -le $(PNR_MAX_CELLS) ] 2>/dev/null || \
 	  { echo "pnr: $*: $$cells cells in the run table, above PNR_MAX_CELLS ($(PNR_MAX_CELLS)) or unknown, not started"; exit 1; }
 	rm -rf $(PNR_RESULTS)/$* $(PNR_BUILD)/logs/asap7/$* $(PNR_BUILD)/reports/asap7/$* $(PNR_BUILD)/objects/asap7/$*
