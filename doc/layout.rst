@@ -1,0 +1,283 @@
+==========================================
+Torrevieja-RC Layout
+==========================================
+
+1 Flow
+======
+
+Torrevieja-RC is placed and routed for ASAP7 with the stock OpenROAD flow
+scripts, from the same configuration (``syn/config.mk``) and constraint file
+(``syn/constraint.sdc``) as synthesis. The block holds about 1.1 million
+cells, far more than one layout run can take on the build machine, so it is
+laid out run by run. A unit of less than 40,000 cells is one run. A larger
+unit is laid out by its sub-modules at full size, each with the parameters
+that its parent instance gives it, and the unit itself is run once more at
+a reduced size so that its own logic and the wiring between its
+sub-modules are placed and routed too. Every module that ``trv_top``
+instantiates, directly or below, is placed and routed in at least one run.
+``trv_top`` itself holds only wiring between the units and is not laid out.
+
+Each run goes through every step of the flow: synthesis, floorplan, macro
+placement, power grid, global and detailed placement with repair,
+clock tree synthesis, global routing with repair, detailed routing, fill
+and the final report. The settings that every run shares are given in the
+following table.
+
+======================  ====================================================
+Setting                 Value
+======================  ====================================================
+Platform                ASAP7, RVT cells
+Clock                   ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
+Port delays             maximum 700 ps and minimum 50 ps on every data port
+Corners                 WC (SS) and BC (FF), both timed in every step
+Core utilization        40 %
+Aspect ratio            1
+Core margin             2 um
+Placement density       0.45
+Routing layers          M2 to M7 (platform default)
+Pins                    M4 and M5 (platform default)
+Macros                  ``fakeregfile_128x64``, 2 um halo
+Threads                 ``NUM_CORES``, from ``JOBS`` of the Makefile
+======================  ====================================================
+
+The constraint file is the one described in Torrevieja-RC Synthesis,
+section 2. A run puts the same maximum and minimum delays on the ports of
+its own module, which leaves 1603 ps on each side of an unregistered port.
+Paths that cross a run's ports are timed in the block by ``make synth``,
+not by the layout runs.
+
+2 Runs
+======
+
+The make variable ``TRV_RUN`` names a run. A run listed in
+``syn/pnr_runs.txt`` takes its module, parameters and defines from its
+row, and its flow folders are named after the run. Parameters are passed
+to the flow as ``VERILOG_TOP_PARAMS`` and defines as ``VERILOG_DEFINES``.
+The runs are given in the following table, in the order in which
+``make pnr`` runs them. Cells are those of synthesis at the run's settings.
+The figures of full-size modules are those of Torrevieja-RC Synthesis,
+section 4, and those of reduced sizes and of ``trv_obreq_bresp`` (which
+synthesis of the whole unit flattens into its parent) were measured by the
+flow's synthesis step at the settings of the table.
+
+======================  =================  ================================  =================  =======================
+Run                     Module             Parameters                        Defines            Cells
+======================  =================  ================================  =================  =======================
+trv_ctn                 trv_ctn            none                              none               87
+trv_fc                  trv_fc             none                              none               2,420
+trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        none               2,301
+trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        none               2,213
+trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     none               5,146
+trv_obreq_bresp         trv_obreq_bresp    NUM_PORTS = 4                     none               299
+trv_obreq_pool          trv_obreq_pool     none                              none               7,146
+trv_obreq_tags          trv_obreq_tags     none                              none               22,659
+trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     none               33,403
+trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     none               49,018
+trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               8,541
+trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               12,035
+trv_dmar_walk           trv_dmar_walk      RUN_W = 32                        none               12,703
+trv_dmar_fmt            trv_dmar_fmt       HDR_W = 114                       none               15,506
+trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               59,108
+trv_regs                trv_regs           NUM_PORTS = 4                     none               22,978
+trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        none               25,766
+trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        none               25,706
+trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        none               25,801
+trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        none               25,793
+trv_dmaw_master         trv_dmaw_master    NUM_PORTS = 4, OUTSTANDING = 128  none               26,967
+trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     none               15,010
+trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     none               40,294
+trv_ord_rx              trv_ord_rx         none                              none               44,220
+trv_dmaw_reduced        trv_dmaw           NUM_PORTS = 4, OUTSTANDING = 32   none               39,489
+trv_ord_reduced         trv_ord            NUM_PORTS = 2                     TRV_EPOCH_W = 2    CELLS_trv_ord_reduced
+trv_dmar_reduced        trv_dmar           NUM_PORTS = 2                     none               CELLS_trv_dmar_reduced
+trv_obreq_reduced       trv_obreq          NUM_PORTS = 2                     TRV_TAG_IDX_W = 2  CELLS_trv_obreq_reduced
+======================  =================  ================================  =================  =======================
+
+The module of every run, and the modules below it, are placed and routed in
+that run. The following table gives, for each module of the hierarchy, the
+runs at full size that contain it. The shared modules ``trv_fifo``,
+``trv_ram_1r1w``, ``trv_rr_arb`` and ``trv_first_set`` are contained in
+many runs and are not listed.
+
+=================  =============================================  =================
+Module             Runs at full size                              Reduced run
+=================  =============================================  =================
+trv_tlrx           trv_tlrx_port0 to trv_tlrx_port3               none
+trv_tlrx_pbuf      trv_tlrx_port0 to trv_tlrx_port3               none
+trv_tlrx_decode    trv_tlrx_port0 to trv_tlrx_port3               none
+trv_fc             trv_fc                                         none
+trv_ctn            trv_ctn                                        none
+trv_regs           trv_regs                                       none
+trv_regs_port      trv_regs                                       none
+trv_dmar           none                                           trv_dmar_reduced
+trv_dmar_bank      trv_dmar_rob                                   trv_dmar_reduced
+trv_dmar_cpl       trv_dmar_cpl_port0                             trv_dmar_reduced
+trv_dmar_fmt       trv_dmar_fmt, trv_dmar_cpl_port0               trv_dmar_reduced
+trv_dmar_freelist  trv_dmar_rob                                   trv_dmar_reduced
+trv_dmar_issue     trv_dmar_issue                                 trv_dmar_reduced
+trv_dmar_rob       trv_dmar_rob                                   trv_dmar_reduced
+trv_dmar_walk      trv_dmar_walk, trv_dmar_cpl_port0              trv_dmar_reduced
+trv_dmaw           none                                           trv_dmaw_reduced
+trv_dmaw_master    trv_dmaw_master                                trv_dmaw_reduced
+trv_dmaw_track     trv_dmaw_master                                trv_dmaw_reduced
+trv_obreq          none                                           trv_obreq_reduced
+trv_obreq_bresp    trv_obreq_bresp                                trv_obreq_reduced
+trv_obreq_decode   trv_obreq_decode_read, trv_obreq_decode_write  trv_obreq_reduced
+trv_obreq_idord    trv_obreq_rdissue, trv_obreq_wr                trv_obreq_reduced
+trv_obreq_pool     trv_obreq_pool                                 trv_obreq_reduced
+trv_obreq_rdissue  trv_obreq_rdissue                              trv_obreq_reduced
+trv_obreq_rdpark   trv_obreq_rdissue                              trv_obreq_reduced
+trv_obreq_rresp    trv_obreq_rresp                                trv_obreq_reduced
+trv_obreq_tags     trv_obreq_tags                                 trv_obreq_reduced
+trv_obreq_wemit    trv_obreq_wr                                   trv_obreq_reduced
+trv_obreq_wr       trv_obreq_wr                                   trv_obreq_reduced
+trv_obreq_wrpark   trv_obreq_wr                                   trv_obreq_reduced
+trv_obreq_wscan    trv_obreq_wr                                   trv_obreq_reduced
+trv_ord            none                                           trv_ord_reduced
+trv_ord_epoch      trv_ord_rx                                     trv_ord_reduced
+trv_ord_peer       trv_ord_peer                                   trv_ord_reduced
+trv_ord_rx         trv_ord_rx                                     trv_ord_reduced
+trv_ord_tx         trv_ord_tx                                     trv_ord_reduced
+trv_ord_tx_queue   trv_ord_tx                                     trv_ord_reduced
+=================  =============================================  =================
+
+3 Reduced sizes
+===============
+
+A unit past 40,000 cells is run once more with smaller parameters, so that
+its own logic is placed and routed. The reduced settings and their reasons
+are given in the following table.
+
+==================  =========  ===========  ==================================  ===========
+Run                 Unit       Full cells   Reduced setting                     Cells
+==================  =========  ===========  ==================================  ===========
+trv_dmaw_reduced    trv_dmaw   54,317       32 writes outstanding a master      39,489
+trv_ord_reduced     trv_ord    400,748      2 ports, 4 epochs                   155,334
+trv_dmar_reduced    trv_dmar   269,108      2 ports                             CELLS_DMAR
+trv_obreq_reduced   trv_obreq  240,326      2 ports, 4 tags a port              CELLS_OBREQ
+==================  =========  ===========  ==================================  ===========
+
+The write engine keeps its two masters and four ports, and only its write
+tracking tables shrink, to a quarter. The port, epoch and tag counts of the
+other three are those of the formal proofs (Torrevieja-RC Formal Proofs),
+which the RTL is written to take. They are the smallest sizes that the
+parameters and defines of the RTL allow, and they do not bring these units
+near 40,000 cells. The transmit queues of trv_ord, the completion units of
+trv_dmar (59,108 cells each at full size) and the write path of trv_obreq
+are sized by constants that no parameter or define sets, and a port count
+below two is not supported.
+
+``make pnr`` does not start a run whose cells in the run table exceed
+``PNR_MAX_CELLS`` (60,000 by default, which takes about 18 GB), and the run
+then fails as missing. On the build machine, which has 24 GB, the reduced
+runs of trv_ord, trv_dmar and trv_obreq are therefore not started, and the
+own logic of these three units is not yet placed and routed in any run. Their
+sub-modules are all laid out at full size.
+
+4 Running the flow
+==================
+
+``make pnr`` runs every run of the table one after another, never two at
+once, because a run of 40,000 cells takes most of the build machine's
+memory. ``PNR_RUNS`` selects some of them, for example
+``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=2``. A run is the stock flow
+command, which leaves the flow's folders ``logs``, ``reports``,
+``results`` and ``objects`` under ``asap7/<run>/base`` in
+``build/pnr``:
+
+::
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk TRV_RUN=<run> WORK_HOME=build/pnr
+
+A run whose final GDS is newer than the RTL files of its unit, the shared
+modules and headers, the configuration, the constraint file and the run
+table is not run again. Otherwise its folders are removed and it starts
+from synthesis. Every run is tried even when another fails, and the
+report script then runs on all runs selected.
+
+``syn/pnr_report.py`` prints one row per run and fails when a run, log,
+report or report section is missing, when a figure cannot be parsed, or
+when a run has an unrouted net, a router DRC violation or a negative setup
+or hold slack. The figures and the files they are read from are given in
+the following table. Folders are those of the run.
+
+=======================  =====================================================
+Figure                   Source
+=======================  =====================================================
+Synthesized cells        ``reports/synth_stat.txt``, total of the design
+                         hierarchy
+Cells, macros            ``logs/6_report.json``, final instance counts (cells
+                         include tap cells, clock tree and repair buffers,
+                         but no fill cells)
+Core area                ``logs/6_report.json``, final core area
+Unrouted nets            ``logs/5_2_route.log``. The detailed routing step
+                         stops with an error when a net is unrouted, and
+                         prints the design area only after that check.
+Router DRC violations    ``logs/5_2_route.log``, last violation count, which
+                         must equal the count in ``logs/5_2_route.json`` and
+                         the entries of ``reports/5_route_drc.rpt``
+Setup slack              ``reports/6_finish.rpt``, worst path of
+                         ``report_checks -path_delay max``, with its corner
+Hold slack               ``reports/6_finish.rpt``, worst path of
+                         ``report_checks -path_delay min``, with its corner
+Corners                  ``reports/6_finish.rpt``, power section, which must
+                         name both WC and BC
+Time, memory             ``Elapsed time`` and ``Peak memory`` of every step
+                         log, summed and maximized
+=======================  =====================================================
+
+The final report of the flow times both corners together and gives the
+worst setup path and the worst hold path over both, each with the corner it
+was found at. Setup slack at BC and hold slack at WC are therefore not
+given on their own. They are no lower than the worst figure over both
+corners, so a run that has no negative slack over both corners has none at
+either.
+
+5 Results
+=========
+
+Three runs of less than 5,000 cells were laid out by ``make pnr`` with
+``JOBS=2``, one at a time, on the shared build machine while it carried a
+load of 14 to 23 (eight cores). Every net is routed, the router reports no
+DRC violation, and no setup or hold slack is negative at either corner. The
+figures printed by ``syn/pnr_report.py`` are given in the following table.
+Slacks are in ps at 425 MHz, the minutes are the sum of the flow's step
+times, and the memory is the peak of any step.
+
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
+                         cells              (um2)
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+trv_ctn                  87          184    33.4       0         0    662.48 WC    0.36 BC     3.4      1.0
+trv_fc                   2,495       3,378  842.4      0         0    276.87 WC    1.26 BC     20.6     1.7
+trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.1
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+
+In all three runs the worst setup path runs from an input port to an
+output port through logic that is not registered at the module boundary
+(``trig_txstall`` to ``tx_stop``, ``txfc_cpld_limit`` to ``tx_ok_cpl`` and
+``out_ready`` to ``in_ready``), so it carries both port delays. The worst
+hold path is a register that feeds itself through its enable logic, and the
+flow's hold repair leaves it about 1 ps above zero. Most cells added by the
+flow are port buffers, hold buffers and tap cells (in the decoder run, 739
+port buffers, 539 hold buffers and 406 tap and end cells). trv_fc has 75 cells more than
+Torrevieja-RC Synthesis gives, because its RTL has changed since. The
+decoder run is placed at 15 % utilization for its 1,492 port bits, with 1,936
+pin slots on its edge.
+
+6 What was run
+==============
+
+``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=2`` ran on branch commit 9f64c07
+and took 27 minutes, and ``make pnr PNR_RUNS=trv_obreq_decode_read JOBS=2``
+ran on branch commit 3662e20 and took 29 minutes. The later changes to the
+configuration do not touch the settings of these three runs. A second
+``make pnr PNR_RUNS=trv_obreq_decode_read`` found the run newer than its
+sources and only printed the report. The cell counts of the reduced sizes
+and of ``trv_obreq_bresp`` come from the flow's synthesis step alone.
+
+No other run was laid out. The 25 runs of more than 5,000 cells, among them
+every run at full size of trv_tlrx, trv_regs, trv_ord, trv_dmar, trv_obreq
+and trv_dmaw, have not been placed or routed, so no figure is given for
+them, and ``make pnr`` over the whole table fails until each has run and
+passed.
