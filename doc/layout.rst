@@ -13,9 +13,10 @@ laid out run by run. A unit of less than 40,000 cells is one run. A larger
 unit is laid out by its sub-modules at full size, each with the parameters
 that its parent instance gives it, and the unit itself is run once more at
 a reduced size so that its own logic and the wiring between its
-sub-modules are placed and routed too. Every module that ``trv_top``
-instantiates, directly or below, is placed and routed in at least one run.
-``trv_top`` itself holds only wiring between the units and is not laid out.
+sub-modules are placed and routed too. The run list places and routes
+every module that ``trv_top`` instantiates, directly or below, in at least
+one run. ``trv_top`` itself holds the wiring between the units and four
+cells, and is not laid out.
 
 Each run goes through every step of the flow: synthesis, floorplan, macro
 placement, power grid, global and detailed placement with repair,
@@ -29,8 +30,8 @@ Setting                 Value
 Platform                ASAP7, RVT cells
 Clock                   ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
 Port delays             maximum 700 ps and minimum 50 ps on every data port
-Corners                 WC (SS) and BC (FF), both timed in every step
-Core utilization        40 %
+Corners                 WC (SS) and BC (FF), both loaded in every step
+Core utilization        40 %, lower for runs with many port bits
 Aspect ratio            1
 Core margin             2 um
 Placement density       0.45
@@ -58,7 +59,10 @@ The runs are given in the following table, in the order in which
 The figures of full-size modules are those of Torrevieja-RC Synthesis,
 section 4, and those of reduced sizes and of ``trv_obreq_bresp`` (which
 synthesis of the whole unit flattens into its parent) were measured by the
-flow's synthesis step at the settings of the table.
+flow's synthesis step at the settings of the table. trv_dmar and trv_fc
+have changed since the figures of Torrevieja-RC Synthesis were taken, so
+their runs can synthesize to other counts (trv_fc has 2,495 cells in
+section 5).
 
 ======================  =================  ================================  =================  =======================
 Run                     Module             Parameters                        Defines            Cells
@@ -140,6 +144,25 @@ trv_ord_rx         trv_ord_rx                                     trv_ord_reduce
 trv_ord_tx         trv_ord_tx                                     trv_ord_reduced
 trv_ord_tx_queue   trv_ord_tx                                     trv_ord_reduced
 =================  =============================================  =================
+
+A run whose module has many port bits for its cells would not find a pin
+slot for every port bit on the edge of a die at 40 % utilization. The pin
+placer has about ten slots a micrometre of edge on M4 and M5, and these
+runs are given a utilization at which the edge has a quarter more slots
+than port bits, as the following table shows.
+
+=======================  =========  ===========
+Run                      Port bits  Utilization
+=======================  =========  ===========
+trv_obreq_decode_read    1,492      15 %
+trv_obreq_decode_write   1,492      15 %
+trv_obreq_rresp          2,889      6 %
+trv_dmar_issue           2,434      20 %
+trv_dmar_walk            3,144      18 %
+trv_dmar_cpl_port0       4,627      35 %
+trv_dmaw_master          3,620      30 %
+trv_dmaw_reduced         5,180      20 %
+=======================  =========  ===========
 
 3 Reduced sizes
 ===============
