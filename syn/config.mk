@@ -61,5 +61,5 @@ export PLACE_DENSITY        = 0.45
 # on M4 and M5, and each of these runs needs a quarter more slots than port
 # bits, which 40 % utilization does not give.
 TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15 trv_obreq_rresp:6 \
-                              trv_dmar_issue:20 trv_dmar_walk:18 trv_dmar_cpl_port0:35 \
+                              trv_dmar_issue:20 trv_dmar_cpl_port0:24 \
                               trv_dmaw_master:30 trv_dmaw_reduced:20
