@@ -57,16 +57,17 @@ to the flow as ``VERILOG_TOP_PARAMS`` and defines as ``VERILOG_DEFINES``.
 The runs are given in the following table, in the order in which
 ``make pnr`` runs them. Cells are those of synthesis at the run's settings.
 The figures of full-size modules are those of Torrevieja-RC Synthesis,
-section 4, and those of reduced sizes and of ``trv_obreq_bresp`` (which
-synthesis of the whole unit flattens into its parent) were measured by the
-flow's synthesis step at the settings of the table. trv_dmar and trv_fc
-have changed since the figures of Torrevieja-RC Synthesis were taken, so
-their runs can synthesize to other counts (trv_fc has 2,495 cells in
-section 5).
+section 4. Those of the reduced sizes, of ``trv_obreq_bresp`` (which
+synthesis of the whole unit flattens into its parent) and of the
+sub-modules of trv_dmar were measured by the flow's synthesis step at the
+settings of the table, because trv_dmar has changed since section 4 was
+written. Its completion unit (``trv_dmar_cpl``) now has 38,830 cells, so it
+is one run, which also holds its walker and formatter. trv_fc has changed
+too, and synthesizes to 2,495 cells (section 5).
 
-======================  =================  ================================  =================  =======================
+======================  =================  ================================  =================  ============
 Run                     Module             Parameters                        Defines            Cells
-======================  =================  ================================  =================  =======================
+======================  =================  ================================  =================  ============
 trv_ctn                 trv_ctn            none                              none               87
 trv_fc                  trv_fc             none                              none               2,420
 trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        none               2,301
@@ -79,9 +80,7 @@ trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     non
 trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     none               49,018
 trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               8,541
 trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               12,035
-trv_dmar_walk           trv_dmar_walk      RUN_W = 32                        none               12,703
-trv_dmar_fmt            trv_dmar_fmt       HDR_W = 114                       none               15,506
-trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               59,108
+trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               38,830
 trv_regs                trv_regs           NUM_PORTS = 4                     none               22,978
 trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        none               25,766
 trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        none               25,706
@@ -92,10 +91,10 @@ trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     non
 trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     none               40,294
 trv_ord_rx              trv_ord_rx         none                              none               44,220
 trv_dmaw_reduced        trv_dmaw           NUM_PORTS = 4, OUTSTANDING = 32   none               39,489
-trv_ord_reduced         trv_ord            NUM_PORTS = 2                     TRV_EPOCH_W = 2    CELLS_trv_ord_reduced
-trv_dmar_reduced        trv_dmar           NUM_PORTS = 2                     none               CELLS_trv_dmar_reduced
-trv_obreq_reduced       trv_obreq          NUM_PORTS = 2                     TRV_TAG_IDX_W = 2  CELLS_trv_obreq_reduced
-======================  =================  ================================  =================  =======================
+trv_ord_reduced         trv_ord            NUM_PORTS = 2                     TRV_EPOCH_W = 2    155,334
+trv_dmar_reduced        trv_dmar           NUM_PORTS = 2                     none               122,518
+trv_obreq_reduced       trv_obreq          NUM_PORTS = 2                     TRV_TAG_IDX_W = 2  not measured
+======================  =================  ================================  =================  ============
 
 The module of every run, and the modules below it, are placed and routed in
 that run. The following table gives, for each module of the hierarchy, the
@@ -116,11 +115,11 @@ trv_regs_port      trv_regs                                       none
 trv_dmar           none                                           trv_dmar_reduced
 trv_dmar_bank      trv_dmar_rob                                   trv_dmar_reduced
 trv_dmar_cpl       trv_dmar_cpl_port0                             trv_dmar_reduced
-trv_dmar_fmt       trv_dmar_fmt, trv_dmar_cpl_port0               trv_dmar_reduced
+trv_dmar_fmt       trv_dmar_cpl_port0                             trv_dmar_reduced
 trv_dmar_freelist  trv_dmar_rob                                   trv_dmar_reduced
 trv_dmar_issue     trv_dmar_issue                                 trv_dmar_reduced
 trv_dmar_rob       trv_dmar_rob                                   trv_dmar_reduced
-trv_dmar_walk      trv_dmar_walk, trv_dmar_cpl_port0              trv_dmar_reduced
+trv_dmar_walk      trv_dmar_cpl_port0                             trv_dmar_reduced
 trv_dmaw           none                                           trv_dmaw_reduced
 trv_dmaw_master    trv_dmaw_master                                trv_dmaw_reduced
 trv_dmaw_track     trv_dmaw_master                                trv_dmaw_reduced
@@ -158,8 +157,7 @@ trv_obreq_decode_read    1,492      15 %
 trv_obreq_decode_write   1,492      15 %
 trv_obreq_rresp          2,889      6 %
 trv_dmar_issue           2,434      20 %
-trv_dmar_walk            3,144      18 %
-trv_dmar_cpl_port0       4,627      35 %
+trv_dmar_cpl_port0       4,627      24 %
 trv_dmaw_master          3,620      30 %
 trv_dmaw_reduced         5,180      20 %
 =======================  =========  ===========
@@ -168,15 +166,15 @@ trv_dmaw_reduced         5,180      20 %
 ===============
 
 A unit past 40,000 cells is run once more with smaller parameters, so that
-its own logic is placed and routed. The reduced settings and their reasons
-are given in the following table.
+its own logic is placed and routed. The reduced settings are given in the
+following table, and their reasons below it.
 
 ==================  =========  ===========  ==================================  ===========
 Run                 Unit       Full cells   Reduced setting                     Cells
 ==================  =========  ===========  ==================================  ===========
 trv_dmaw_reduced    trv_dmaw   54,317       32 writes outstanding a master      39,489
 trv_ord_reduced     trv_ord    400,748      2 ports, 4 epochs                   155,334
-trv_dmar_reduced    trv_dmar   269,108      2 ports                             CELLS_DMAR
+trv_dmar_reduced    trv_dmar   269,108      2 ports                             122,518
 trv_obreq_reduced   trv_obreq  240,326      2 ports, 4 tags a port              CELLS_OBREQ
 ==================  =========  ===========  ==================================  ===========
 
@@ -186,16 +184,17 @@ other three are those of the formal proofs (Torrevieja-RC Formal Proofs),
 which the RTL is written to take. They are the smallest sizes that the
 parameters and defines of the RTL allow, and they do not bring these units
 near 40,000 cells. The transmit queues of trv_ord, the completion units of
-trv_dmar (59,108 cells each at full size) and the write path of trv_obreq
-are sized by constants that no parameter or define sets, and a port count
-below two is not supported.
+trv_dmar (38,830 cells each) and the write path of trv_obreq are sized by
+constants that no parameter or define sets, and trv_ord and
+trv_dmar do not elaborate with fewer than two ports.
 
 ``make pnr`` does not start a run whose cells in the run table exceed
 ``PNR_MAX_CELLS`` (60,000 by default, which takes about 18 GB), and the run
 then fails as missing. On the build machine, which has 24 GB, the reduced
 runs of trv_ord, trv_dmar and trv_obreq are therefore not started, and the
-own logic of these three units is not yet placed and routed in any run. Their
-sub-modules are all laid out at full size.
+own logic of these three units is not placed and routed in any run that
+can be started there. Every sub-module of the three has a run at full
+size.
 
 4 Running the flow
 ==================

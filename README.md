@@ -160,9 +160,7 @@ synthesis step for the reduced sizes and `trv_obreq_bresp`).
 | `trv_obreq_wr` | trv_obreq_wr | NUM_PORTS = 4 | 49,018 |
 | `trv_dmar_issue` | trv_dmar_issue | NUM_PORTS = 4 | 8,541 |
 | `trv_dmar_rob` | trv_dmar_rob | NUM_PORTS = 4 | 12,035 |
-| `trv_dmar_walk` | trv_dmar_walk | RUN_W = 32 | 12,703 |
-| `trv_dmar_fmt` | trv_dmar_fmt | HDR_W = 114 | 15,506 |
-| `trv_dmar_cpl_port0` | trv_dmar_cpl | PORT = 0 | 59,108 |
+| `trv_dmar_cpl_port0` | trv_dmar_cpl | PORT = 0 | 38,830 |
 | `trv_regs` | trv_regs | NUM_PORTS = 4 | 22,978 |
 | `trv_tlrx_port0` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 0 | 25,766 |
 | `trv_tlrx_port1` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 1 | 25,706 |
@@ -174,8 +172,8 @@ synthesis step for the reduced sizes and `trv_obreq_bresp`).
 | `trv_ord_rx` | trv_ord_rx | none | 44,220 |
 | `trv_dmaw_reduced` | trv_dmaw | NUM_PORTS = 4, OUTSTANDING = 32 | 39,489 |
 | `trv_ord_reduced` | trv_ord | NUM_PORTS = 2, TRV_EPOCH_W = 2 | 155,334 |
-| `trv_dmar_reduced` | trv_dmar | NUM_PORTS = 2 | CELLS |
-| `trv_obreq_reduced` | trv_obreq | NUM_PORTS = 2, TRV_TAG_IDX_W = 2 | CELLS |
+| `trv_dmar_reduced` | trv_dmar | NUM_PORTS = 2 | 122,518 |
+| `trv_obreq_reduced` | trv_obreq | NUM_PORTS = 2, TRV_TAG_IDX_W = 2 | not measured |
 
 The reduced sizes are 32 writes outstanding a master for trv_dmaw, and the
 two ports, four epochs and four tags a port of the formal proofs for the
@@ -209,4 +207,3 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Outputs gated by `rst_n` form paths from the reset input | A ready or valid output gated by `rst_n` carries the 700 ps input delay of `rst_n` and its fanout, which makes `rst_n` to `s_axi_wready` miss by 768 ps in the block run. Gating by a register that follows reset would remove it. |
 | `make pnr` has laid out only trv_ctn, trv_fc and trv_obreq_decode_read | The other 25 runs of the table (all above 5,000 cells) have not been run, so `make pnr` over the whole table fails. |
 | The own logic of trv_ord, trv_dmar and trv_obreq is not laid out | At the smallest sizes that the RTL's parameters and defines allow, these units keep CELLS_SUMMARY cells, above the 60,000 that the build machine can lay out. Their transmit queues, completion units and write path are sized by constants, and trv_ord and trv_dmar do not elaborate with one port. Every sub-module of the three is laid out at full size. |
-| `trv_dmar_cpl_port0` has 59,108 cells | The completion unit has no size parameter, so it is laid out at full size, at the 18 GB that the build machine can spare only when it is otherwise idle. |
