@@ -65,9 +65,9 @@ written. Its completion unit (``trv_dmar_cpl``) now has 38,830 cells, so it
 is one run, which also holds its walker and formatter. trv_fc has changed
 too, and synthesizes to 2,495 cells (section 5).
 
-======================  =================  ================================  =================  ============
+======================  =================  ================================  =================  =======
 Run                     Module             Parameters                        Defines            Cells
-======================  =================  ================================  =================  ============
+======================  =================  ================================  =================  =======
 trv_ctn                 trv_ctn            none                              none               87
 trv_fc                  trv_fc             none                              none               2,420
 trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        none               2,301
@@ -78,8 +78,8 @@ trv_obreq_pool          trv_obreq_pool     none                              non
 trv_obreq_tags          trv_obreq_tags     none                              none               22,659
 trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     none               33,403
 trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     none               49,018
-trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               8,541
-trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               12,035
+trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               8,448
+trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               20,574
 trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               38,830
 trv_regs                trv_regs           NUM_PORTS = 4                     none               22,978
 trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        none               25,766
@@ -93,8 +93,8 @@ trv_ord_rx              trv_ord_rx         none                              non
 trv_dmaw_reduced        trv_dmaw           NUM_PORTS = 4, OUTSTANDING = 32   none               39,489
 trv_ord_reduced         trv_ord            NUM_PORTS = 2                     TRV_EPOCH_W = 2    155,334
 trv_dmar_reduced        trv_dmar           NUM_PORTS = 2                     none               122,518
-trv_obreq_reduced       trv_obreq          NUM_PORTS = 2                     TRV_TAG_IDX_W = 2  not measured
-======================  =================  ================================  =================  ============
+trv_obreq_reduced       trv_obreq          NUM_PORTS = 2                     TRV_TAG_IDX_W = 2  122,785
+======================  =================  ================================  =================  =======
 
 The module of every run, and the modules below it, are placed and routed in
 that run. The following table gives, for each module of the hierarchy, the
@@ -175,7 +175,7 @@ Run                 Unit       Full cells   Reduced setting                     
 trv_dmaw_reduced    trv_dmaw   54,317       32 writes outstanding a master      39,489
 trv_ord_reduced     trv_ord    400,748      2 ports, 4 epochs                   155,334
 trv_dmar_reduced    trv_dmar   269,108      2 ports                             122,518
-trv_obreq_reduced   trv_obreq  240,326      2 ports, 4 tags a port              CELLS_OBREQ
+trv_obreq_reduced   trv_obreq  240,326      2 ports, 4 tags a port              122,785
 ==================  =========  ===========  ==================================  ===========
 
 The write engine keeps its two masters and four ports, and only its write
@@ -184,9 +184,10 @@ other three are those of the formal proofs (Torrevieja-RC Formal Proofs),
 which the RTL is written to take. They are the smallest sizes that the
 parameters and defines of the RTL allow, and they do not bring these units
 near 40,000 cells. The transmit queues of trv_ord, the completion units of
-trv_dmar (38,830 cells each) and the write path of trv_obreq are sized by
-constants that no parameter or define sets, and trv_ord and
-trv_dmar do not elaborate with fewer than two ports.
+trv_dmar (38,830 cells each) and the two ID order tables of trv_obreq
+(40,548 cells) are sized by constants that no parameter or define sets, and
+trv_ord and trv_dmar do not elaborate with fewer than two ports. trv_obreq
+elaborates with one port, which was not tried.
 
 ``make pnr`` does not start a run whose cells in the run table exceed
 ``PNR_MAX_CELLS`` (60,000 by default, which takes about 18 GB), and the run

@@ -158,8 +158,8 @@ synthesis step for the reduced sizes and `trv_obreq_bresp`).
 | `trv_obreq_tags` | trv_obreq_tags | none | 22,659 |
 | `trv_obreq_rdissue` | trv_obreq_rdissue | NUM_PORTS = 4 | 33,403 |
 | `trv_obreq_wr` | trv_obreq_wr | NUM_PORTS = 4 | 49,018 |
-| `trv_dmar_issue` | trv_dmar_issue | NUM_PORTS = 4 | 8,541 |
-| `trv_dmar_rob` | trv_dmar_rob | NUM_PORTS = 4 | 12,035 |
+| `trv_dmar_issue` | trv_dmar_issue | NUM_PORTS = 4 | 8,448 |
+| `trv_dmar_rob` | trv_dmar_rob | NUM_PORTS = 4 | 20,574 |
 | `trv_dmar_cpl_port0` | trv_dmar_cpl | PORT = 0 | 38,830 |
 | `trv_regs` | trv_regs | NUM_PORTS = 4 | 22,978 |
 | `trv_tlrx_port0` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 0 | 25,766 |
@@ -173,7 +173,7 @@ synthesis step for the reduced sizes and `trv_obreq_bresp`).
 | `trv_dmaw_reduced` | trv_dmaw | NUM_PORTS = 4, OUTSTANDING = 32 | 39,489 |
 | `trv_ord_reduced` | trv_ord | NUM_PORTS = 2, TRV_EPOCH_W = 2 | 155,334 |
 | `trv_dmar_reduced` | trv_dmar | NUM_PORTS = 2 | 122,518 |
-| `trv_obreq_reduced` | trv_obreq | NUM_PORTS = 2, TRV_TAG_IDX_W = 2 | not measured |
+| `trv_obreq_reduced` | trv_obreq | NUM_PORTS = 2, TRV_TAG_IDX_W = 2 | 122,785 |
 
 The reduced sizes are 32 writes outstanding a master for trv_dmaw, and the
 two ports, four epochs and four tags a port of the formal proofs for the
@@ -205,5 +205,5 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
 | The block misses 425 MHz at WC by 862 ps before placement (`make synth`, main 1d24174, before the trv_obreq ready changes) | The AW and AR ready outputs of trv_obreq come from the write park's ID search through a port's tag table and the AW decoder (57 cells, -862 ps), the same search ends inside trv_obreq at -380 ps, and `s_axi_wready` makes a round trip through trv_ord (-768 ps), the one path between units that misses. trv_ord, trv_dmar, trv_obreq and trv_dmaw are above 40,000 cells, so `make pnr` must take them at reduced size or by sub-unit. |
 | Outputs gated by `rst_n` form paths from the reset input | A ready or valid output gated by `rst_n` carries the 700 ps input delay of `rst_n` and its fanout, which makes `rst_n` to `s_axi_wready` miss by 768 ps in the block run. Gating by a register that follows reset would remove it. |
-| `make pnr` has laid out only trv_ctn, trv_fc and trv_obreq_decode_read | The other 25 runs of the table (all above 5,000 cells) have not been run, so `make pnr` over the whole table fails. |
-| The own logic of trv_ord, trv_dmar and trv_obreq is not laid out | At the smallest sizes that the RTL's parameters and defines allow, these units keep CELLS_SUMMARY cells, above the 60,000 that the build machine can lay out. Their transmit queues, completion units and write path are sized by constants, and trv_ord and trv_dmar do not elaborate with one port. Every sub-module of the three is laid out at full size. |
+| `make pnr` has laid out only the five runs under 5,000 cells | The other 21 runs of the table have not been run, so `make pnr` over the whole table fails. |
+| The own logic of trv_ord, trv_dmar and trv_obreq is not laid out | At two ports, four epochs and four tags a port, the smallest sizes that the RTL's parameters and defines allow, these units keep 155,334, 122,518 and 122,785 cells, above the 60,000 that the build machine can lay out. The transmit queues of trv_ord, the completion units of trv_dmar and the two ID order tables of trv_obreq (40,548 cells) are sized by constants, and trv_ord and trv_dmar do not elaborate with one port. trv_obreq at one port was not tried. Every sub-module of the three has a run at full size. |
