@@ -259,7 +259,7 @@ either.
 5 Results
 =========
 
-Three runs of less than 5,000 cells were laid out by ``make pnr`` with
+The five runs of less than 5,000 cells were laid out by ``make pnr`` with
 ``JOBS=2``, one at a time, on the shared build machine while it carried a
 load of 14 to 23 (eight cores). Every net is routed, the router reports no
 DRC violation, and no setup or hold slack is negative at either corner. The
@@ -274,33 +274,40 @@ Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)
 trv_ctn                  87          184    33.4       0         0    662.48 WC    0.36 BC     3.4      1.0
 trv_fc                   2,495       3,378  842.4      0         0    276.87 WC    1.26 BC     20.6     1.7
 trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.1
+trv_obreq_decode_write   2,261       3,899  1,875.6    0         0    575.84 WC    1.58 BC     33.8     2.7
+trv_obreq_bresp          299         468    82.3       0         0    370.91 WC    1.77 BC     4.9      1.1
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 
-In all three runs the worst setup path runs from an input port to an
-output port through logic that is not registered at the module boundary
-(``trig_txstall`` to ``tx_stop``, ``txfc_cpld_limit`` to ``tx_ok_cpl`` and
-``out_ready`` to ``in_ready``), so it carries both port delays. The worst
-hold path is a register that feeds itself through its enable logic, and the
-flow's hold repair leaves it about 1 ps above zero. Most cells added by the
-flow are port buffers, hold buffers and tap cells (in the decoder run, 739
-port buffers, 539 hold buffers and 406 tap and end cells). trv_fc has 75 cells more than
-Torrevieja-RC Synthesis gives, because its RTL has changed since. The
-decoder run is placed at 15 % utilization for its 1,492 port bits, with 1,936
-pin slots on its edge.
+In every run the worst setup path runs from an input port to an output port
+through logic that is not registered at the module boundary (for example
+``trig_txstall`` to ``tx_stop`` in trv_ctn, ``txfc_cpld_limit`` to
+``tx_ok_cpl`` in trv_fc and ``out_ready`` to ``in_ready`` in the decoders),
+so it carries both port delays. The worst hold path is a register that
+feeds itself through its enable logic, and the flow's hold repair leaves it
+less than 2 ps above zero. Most cells added by the flow are port buffers,
+hold buffers and tap cells (in the read decoder run, 739 port buffers, 539
+hold buffers and 406 tap and end cells). trv_fc and the write decoder have
+more cells than Torrevieja-RC Synthesis gives, because their RTL has changed
+since. The decoder runs are placed at 15 % utilization for their 1,492 port
+bits, with 1,936 and 1,916 pin slots on the edge.
 
 6 What was run
 ==============
 
 ``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=2`` ran on branch commit 9f64c07
-and took 27 minutes, and ``make pnr PNR_RUNS=trv_obreq_decode_read JOBS=2``
-ran on branch commit 3662e20 and took 29 minutes. The later changes to the
-configuration do not touch the settings of these three runs. A second
-``make pnr PNR_RUNS=trv_obreq_decode_read`` found the run newer than its
-sources and only printed the report. The cell counts of the reduced sizes
-and of ``trv_obreq_bresp`` come from the flow's synthesis step alone.
+and took 27 minutes, ``make pnr PNR_RUNS=trv_obreq_decode_read JOBS=2`` ran
+on branch commit 3662e20 and took 29 minutes, and
+``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_write" JOBS=2`` ran on
+branch commit c56897a and took 42 minutes. The later changes to the
+configuration and the run table do not touch the settings of these five
+runs, but ``make pnr`` runs them again after any change of
+``syn/config.mk``. A second ``make pnr PNR_RUNS=trv_obreq_decode_read``
+found the run newer than its sources and only printed the report. The cell
+counts of the reduced sizes, of ``trv_obreq_bresp`` and of the sub-modules
+of trv_dmar come from the flow's synthesis step alone.
 
-No other run was laid out. The 25 runs of more than 5,000 cells, among them
-every run at full size of trv_tlrx, trv_regs, trv_ord, trv_dmar, trv_obreq
-and trv_dmaw, have not been placed or routed, so no figure is given for
-them, and ``make pnr`` over the whole table fails until each has run and
-passed.
+No other run was laid out. The other 21 runs, all of more than 5,000
+cells, have not been placed or routed, so no figure is given for them, and
+``make pnr`` over the whole table fails until each has run and passed. The
+reduced runs of trv_ord, trv_dmar and trv_obreq are refused by
+``PNR_MAX_CELLS`` on the build machine.

@@ -182,12 +182,13 @@ trv_dmaw comes under 40,000 cells that way. `make pnr` starts no run of more
 than `PNR_MAX_CELLS` cells (60,000, about 18 GB), so the reduced trv_ord,
 trv_dmar and trv_obreq fail as not run on this machine.
 
-On this branch `make pnr JOBS=2` laid out only the three runs under 5,000
-cells. trv_ctn, trv_fc and trv_obreq_decode_read route with no DRC violation
-and meet 425 MHz with 662, 277 and 525 ps of setup slack at WC and 0.36,
-1.26 and 0.54 ps of hold slack at BC, in 3, 21 and 27 minutes of flow time
-on the loaded machine. `doc/layout.rst` (Torrevieja-RC Layout) gives the
-flow, the runs, the reduced sizes and which report gives each figure.
+On this branch `make pnr JOBS=2` laid out only the five runs under 5,000
+cells: trv_ctn, trv_fc, both trv_obreq_decode runs and trv_obreq_bresp. All
+five route with no DRC violation and meet 425 MHz at both corners, with 277
+to 662 ps of setup slack at WC and 0.36 to 1.77 ps of hold slack at BC, in
+3 to 34 minutes of flow time each on the loaded machine.
+`doc/layout.rst` (Torrevieja-RC Layout) gives the flow, the runs, the
+reduced sizes, every figure and which report gives it.
 
 ## Known issues
 
