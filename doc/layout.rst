@@ -29,7 +29,8 @@ Setting                 Value
 ======================  ====================================================
 Platform                ASAP7, RVT cells
 Clock                   ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
-Port delays             maximum 700 ps and minimum 50 ps on every data port
+Port delays             maximum 700 ps and minimum 50 ps on every port but
+                        ``clk``
 Corners                 WC (SS) and BC (FF), both loaded in every step
 Core utilization        40 %, lower for runs with many port bits
 Aspect ratio            1
@@ -181,7 +182,7 @@ trv_obreq_reduced   trv_obreq  240,326      2 ports, 4 tags a port              
 The write engine keeps its two masters and four ports, and only its write
 tracking tables shrink, to a quarter. The port, epoch and tag counts of the
 other three are those of the formal proofs (Torrevieja-RC Formal Proofs),
-which the RTL is written to take. They are the smallest sizes that the
+which the RTL supports. They are the smallest sizes that the
 parameters and defines of the RTL allow, and they do not bring these units
 near 40,000 cells. The transmit queues of trv_ord, the completion units of
 trv_dmar (38,830 cells each) and the two ID order tables of trv_obreq
@@ -213,8 +214,8 @@ command, which leaves the flow's folders ``logs``, ``reports``,
    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk TRV_RUN=<run> WORK_HOME=build/pnr
 
 A run whose final GDS is newer than the RTL files of its unit, the shared
-modules and headers, the configuration, the constraint file and the run
-table is not run again. Otherwise its folders are removed and it starts
+modules and headers, the configuration, the constraint file and its own row
+of the run table (the cell count aside) is not run again. Otherwise its folders are removed and it starts
 from synthesis. Every run is tried even when another fails, and the
 report script then runs on all runs selected.
 
