@@ -7,7 +7,7 @@ Torrevieja-RC Layout
 
 Torrevieja-RC is placed and routed for ASAP7 with the stock OpenROAD flow
 scripts, from the same configuration (``syn/config.mk``) and constraint file
-(``syn/constraint.sdc``) as synthesis. The block holds about 1.1 million
+(``syn/constraint.sdc``) as synthesis. The block holds about one million
 cells, far more than one layout run can take on the build machine, so it is
 laid out run by run. A unit of less than 40,000 cells is one run. A larger
 unit is laid out by its sub-modules at full size, each with the parameters
@@ -58,39 +58,38 @@ to the flow as ``VERILOG_TOP_PARAMS`` and defines as ``VERILOG_DEFINES``.
 The runs are given in the following table, in the order in which
 ``make pnr`` runs them. Cells are those of synthesis at the run's settings.
 The figures of full-size modules are those of Torrevieja-RC Synthesis,
-section 4. Those of the reduced sizes, of ``trv_obreq_bresp`` (which
-synthesis of the whole unit flattens into its parent) and of the
-sub-modules of trv_dmar were measured by the flow's synthesis step at the
-settings of the table, because trv_dmar has changed since section 4 was
-written. Its completion unit (``trv_dmar_cpl``) now has 38,830 cells, so it
-is one run, which also holds its walker and formatter. trv_fc has changed
-too, and synthesizes to 2,495 cells (section 5).
+section 4. Those of the reduced sizes and of ``trv_obreq_bresp`` (which
+synthesis of the whole unit flattens into its parent) were measured by the
+flow's synthesis step at the settings of the table. The completion unit of
+trv_dmar (``trv_dmar_cpl``) has 38,647 cells, so it is one run, which also
+holds its walker and formatter. It is run for port 0, because its ``PORT``
+parameter only sets constants.
 
 ======================  =================  ================================  =================  =======
 Run                     Module             Parameters                        Defines            Cells
 ======================  =================  ================================  =================  =======
 trv_ctn                 trv_ctn            none                              none               87
-trv_fc                  trv_fc             none                              none               2,420
-trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        none               2,301
-trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        none               2,213
-trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     none               5,146
+trv_fc                  trv_fc             none                              none               2,495
+trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        none               2,201
+trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        none               2,344
+trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     none               5,125
 trv_obreq_bresp         trv_obreq_bresp    NUM_PORTS = 4                     none               299
-trv_obreq_pool          trv_obreq_pool     none                              none               7,146
-trv_obreq_tags          trv_obreq_tags     none                              none               22,659
-trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     none               33,403
-trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     none               49,018
-trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               8,448
-trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               20,574
-trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               38,830
+trv_obreq_pool          trv_obreq_pool     none                              none               9,771
+trv_obreq_tags          trv_obreq_tags     none                              none               22,374
+trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     none               32,768
+trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     none               49,561
+trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               8,461
+trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               20,833
+trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               38,647
 trv_regs                trv_regs           NUM_PORTS = 4                     none               22,978
 trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        none               25,766
 trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        none               25,706
 trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        none               25,801
 trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        none               25,793
 trv_dmaw_master         trv_dmaw_master    NUM_PORTS = 4, OUTSTANDING = 128  none               26,967
-trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     none               15,010
-trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     none               40,294
-trv_ord_rx              trv_ord_rx         none                              none               44,220
+trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     none               15,013
+trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     none               32,395
+trv_ord_rx              trv_ord_rx         none                              none               45,694
 trv_dmaw_reduced        trv_dmaw           NUM_PORTS = 4, OUTSTANDING = 32   none               39,489
 trv_ord_reduced         trv_ord            NUM_PORTS = 2                     TRV_EPOCH_W = 2    155,334
 trv_dmar_reduced        trv_dmar           NUM_PORTS = 2                     none               122,518
@@ -174,9 +173,9 @@ following table, and their reasons below it.
 Run                 Unit       Full cells   Reduced setting                     Cells
 ==================  =========  ===========  ==================================  ===========
 trv_dmaw_reduced    trv_dmaw   54,317       32 writes outstanding a master      39,489
-trv_ord_reduced     trv_ord    400,748      2 ports, 4 epochs                   155,334
-trv_dmar_reduced    trv_dmar   269,108      2 ports                             122,518
-trv_obreq_reduced   trv_obreq  240,326      2 ports, 4 tags a port              122,785
+trv_ord_reduced     trv_ord    375,058      2 ports, 4 epochs                   155,334
+trv_dmar_reduced    trv_dmar   204,439      2 ports                             122,518
+trv_obreq_reduced   trv_obreq  224,151      2 ports, 4 tags a port              122,785
 ==================  =========  ===========  ==================================  ===========
 
 The write engine keeps its two masters and four ports, and only its write
@@ -185,8 +184,8 @@ other three are those of the formal proofs (Torrevieja-RC Formal Proofs),
 which the RTL supports. They are the smallest sizes that the
 parameters and defines of the RTL allow, and they do not bring these units
 near 40,000 cells. The transmit queues of trv_ord, the completion units of
-trv_dmar (38,830 cells each) and the two ID order tables of trv_obreq
-(40,548 cells) are sized by constants that no parameter or define sets, and
+trv_dmar (38,647 cells each) and the two ID order tables of trv_obreq
+(40,548 cells at the reduced size) are sized by constants that no parameter or define sets, and
 trv_ord and trv_dmar do not elaborate with fewer than two ports. trv_obreq
 elaborates with one port, which was not tried.
 
@@ -287,9 +286,9 @@ so it carries both port delays. The worst hold path is a register that
 feeds itself through its enable logic, and the flow's hold repair leaves it
 less than 2 ps above zero. Most cells added by the flow are port buffers,
 hold buffers and tap cells (in the read decoder run, 739 port buffers, 539
-hold buffers and 406 tap and end cells). trv_fc and the write decoder have
-more cells than Torrevieja-RC Synthesis gives, because their RTL has changed
-since. The decoder runs are placed at 15 % utilization for their 1,492 port
+hold buffers and 406 tap and end cells). The decoders synthesize to slightly
+other counts alone than inside trv_obreq, where synthesis sees their
+neighbours. The decoder runs are placed at 15 % utilization for their 1,492 port
 bits, with 1,936 and 1,916 pin slots on the edge.
 
 6 What was run

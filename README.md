@@ -147,27 +147,27 @@ synthesis step for the reduced sizes and `trv_obreq_bresp`).
 | Run | Module | Parameters and defines | Cells |
 |---|---|---|---|
 | `trv_ctn` | trv_ctn | none | 87 |
-| `trv_fc` | trv_fc | none | 2,420 |
-| `trv_obreq_decode_read` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 1 | 2,301 |
-| `trv_obreq_decode_write` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 0 | 2,213 |
-| `trv_obreq_rresp` | trv_obreq_rresp | NUM_PORTS = 4 | 5,146 |
+| `trv_fc` | trv_fc | none | 2,495 |
+| `trv_obreq_decode_read` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 1 | 2,201 |
+| `trv_obreq_decode_write` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 0 | 2,344 |
+| `trv_obreq_rresp` | trv_obreq_rresp | NUM_PORTS = 4 | 5,125 |
 | `trv_obreq_bresp` | trv_obreq_bresp | NUM_PORTS = 4 | 299 |
-| `trv_obreq_pool` | trv_obreq_pool | none | 7,146 |
-| `trv_obreq_tags` | trv_obreq_tags | none | 22,659 |
-| `trv_obreq_rdissue` | trv_obreq_rdissue | NUM_PORTS = 4 | 33,403 |
-| `trv_obreq_wr` | trv_obreq_wr | NUM_PORTS = 4 | 49,018 |
-| `trv_dmar_issue` | trv_dmar_issue | NUM_PORTS = 4 | 8,448 |
-| `trv_dmar_rob` | trv_dmar_rob | NUM_PORTS = 4 | 20,574 |
-| `trv_dmar_cpl_port0` | trv_dmar_cpl | PORT = 0 | 38,830 |
+| `trv_obreq_pool` | trv_obreq_pool | none | 9,771 |
+| `trv_obreq_tags` | trv_obreq_tags | none | 22,374 |
+| `trv_obreq_rdissue` | trv_obreq_rdissue | NUM_PORTS = 4 | 32,768 |
+| `trv_obreq_wr` | trv_obreq_wr | NUM_PORTS = 4 | 49,561 |
+| `trv_dmar_issue` | trv_dmar_issue | NUM_PORTS = 4 | 8,461 |
+| `trv_dmar_rob` | trv_dmar_rob | NUM_PORTS = 4 | 20,833 |
+| `trv_dmar_cpl_port0` | trv_dmar_cpl | PORT = 0 | 38,647 |
 | `trv_regs` | trv_regs | NUM_PORTS = 4 | 22,978 |
 | `trv_tlrx_port0` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 0 | 25,766 |
 | `trv_tlrx_port1` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 1 | 25,706 |
 | `trv_tlrx_port2` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 2 | 25,801 |
 | `trv_tlrx_port3` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 3 | 25,793 |
 | `trv_dmaw_master` | trv_dmaw_master | NUM_PORTS = 4, OUTSTANDING = 128 | 26,967 |
-| `trv_ord_peer` | trv_ord_peer | NUM_PORTS = 4 | 15,010 |
-| `trv_ord_tx` | trv_ord_tx | NUM_PORTS = 4 | 40,294 |
-| `trv_ord_rx` | trv_ord_rx | none | 44,220 |
+| `trv_ord_peer` | trv_ord_peer | NUM_PORTS = 4 | 15,013 |
+| `trv_ord_tx` | trv_ord_tx | NUM_PORTS = 4 | 32,395 |
+| `trv_ord_rx` | trv_ord_rx | none | 45,694 |
 | `trv_dmaw_reduced` | trv_dmaw | NUM_PORTS = 4, OUTSTANDING = 32 | 39,489 |
 | `trv_ord_reduced` | trv_ord | NUM_PORTS = 2, TRV_EPOCH_W = 2 | 155,334 |
 | `trv_dmar_reduced` | trv_dmar | NUM_PORTS = 2 | 122,518 |
