@@ -197,6 +197,7 @@ pnr_cells    = $(shell awk '$$1 == "$1" { print $$5 }' $(PNR_TABLE))
 
 # A run's row, without its cell count, is kept in a file that changes only
 # with the row, so that editing one row leaves the other runs standing
+.PRECIOUS: $(PNR_BUILD)/rows/%.row
 $(PNR_BUILD)/rows/%.row: FORCE
 	@mkdir -p $(@D)
 	@row="$$(awk '$$1 == "$*" { print $$2, $$3, $$4 }' $(PNR_TABLE))"; \
