@@ -160,7 +160,13 @@ trv_dmar_issue           2,434      20 %
 trv_dmar_cpl_port0       4,627      24 %
 trv_dmaw_master          3,620      30 %
 trv_dmaw_reduced         5,180      20 %
+trv_tlrx_port0 to 3      3,421      30 %
 =======================  =========  ===========
+
+The receive unit has slots enough at 40 %, but the wires from its 512-bit
+data input pins and the buffers behind them overflow the global router next
+to that edge at 40 %, so its runs are placed at 30 %. This setting has not
+yet been tried in ``make pnr``.
 
 3 Reduced sizes
 ===============

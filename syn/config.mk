@@ -60,6 +60,11 @@ export PLACE_DENSITY        = 0.45
 # a larger die. The pin placer has about ten slots a micrometre of die edge
 # on M4 and M5, and each of these runs needs a quarter more slots than port
 # bits, which 40 % utilization does not give.
+#
+# The receive unit has slots enough at 40 %, but the wires from its 512-bit
+# data input pins and the buffers behind them overflow the global router
+# next to that edge, so it is placed at 30 %.
 TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15 trv_obreq_rresp:6 \
                               trv_dmar_issue:20 trv_dmar_cpl_port0:24 \
-                              trv_dmaw_master:30 trv_dmaw_reduced:20
+                              trv_dmaw_master:30 trv_dmaw_reduced:20 \
+                              $(addsuffix :30,$(addprefix trv_tlrx_port,0 1 2 3))
