@@ -3,20 +3,26 @@
 # ============================================================================
 
 # TRV_RUN names the run and its flow folder. A receive unit is run once per
-# port, because PORT_ID changes its decode logic.
+# port, because PORT_ID changes its decode logic. A run listed in the layout
+# run table takes its module, parameters and defines from its row.
 TRV_RUN                    ?= trv_top
+TRV_ROOT                   ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+TRV_RUN_ROW                := $(shell awk '$$1 == "$(TRV_RUN)"' $(TRV_ROOT)/syn/pnr_runs.txt)
+TRV_RUN_PARAMS              = $(subst =, ,$(subst $(COMMA), ,$(filter-out -,$(word 3,$(TRV_RUN_ROW)))))
+TRV_RUN_DEFINES             = $(addprefix -D,$(subst $(COMMA), ,$(filter-out -,$(word 4,$(TRV_RUN_ROW)))))
 TRV_PORT                    = $(patsubst trv_tlrx_port%,%,$(filter trv_tlrx_port%,$(TRV_RUN)))
-TRV_UNIT                    = $(if $(TRV_PORT),trv_tlrx,$(TRV_RUN))
+TRV_UNIT                    = $(if $(TRV_RUN_ROW),$(word 2,$(TRV_RUN_ROW)),$(if $(TRV_PORT),trv_tlrx,$(TRV_RUN)))
+COMMA                      := ,
 export PLATFORM             = asap7
 export DESIGN_NAME          = $(TRV_UNIT)
 export DESIGN_NICKNAME      = $(TRV_RUN)
-export VERILOG_TOP_PARAMS   = $(if $(TRV_PORT),PORT_ID $(TRV_PORT))
+export VERILOG_TOP_PARAMS   = $(if $(TRV_RUN_ROW),$(TRV_RUN_PARAMS),$(if $(TRV_PORT),PORT_ID $(TRV_PORT)))
 
 # Sources
-export TRV_ROOT            ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+export TRV_ROOT
 export VERILOG_FILES        = $(shell sed -n 's|^\$${TRV_RTL}|$(TRV_ROOT)/rtl|p' $(TRV_ROOT)/rtl/trv_top.f)
 export VERILOG_INCLUDE_DIRS = $(TRV_ROOT)/rtl
-export VERILOG_DEFINES      = -DTRV_ASAP7_MACROS
+export VERILOG_DEFINES      = -DTRV_ASAP7_MACROS $(TRV_RUN_DEFINES)
 export SDC_FILE             = $(TRV_ROOT)/syn/constraint.sdc
 
 # Synthesis
@@ -45,7 +51,20 @@ export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION     = 40
+export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PIN_BOUND))),40)
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.45
+
+# Runs with many port bits for their cells get a lower utilization, and so
+# a larger die. The pin placer has about ten slots a micrometre of die edge
+# on M4 and M5, and each of these runs needs a quarter more slots than port
+# bits, which 40 % utilization does not give.
+#
+# The receive unit has slots enough at 40 %, but the wires from its 512-bit
+# data input pins and the buffers behind them overflow the global router
+# next to that edge, so it is placed at 30 %.
+TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15 trv_obreq_rresp:6 \
+                              trv_dmar_issue:20 trv_dmar_cpl_port0:24 \
+                              trv_dmaw_master:30 trv_dmaw_reduced:20 \
+                              $(addsuffix :30,$(addprefix trv_tlrx_port,0 1 2 3))

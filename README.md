@@ -33,8 +33,8 @@ interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
 | `dv/murphi/` | Murphi models of the inbound ordering protocol |
 | `dv/mutants/` | Mutant table and scripts (deliberate test bugs, applied to copies) |
 | `dv/tests/` | Test list, known failures, golden TLP images generated with cocotbext-pcie |
-| `doc/` | Interface specification, registers, microarchitecture, ordering, formal proofs, coverage, synthesis, design review |
-| `syn/` | OpenROAD flow configuration, SDC, timing and report scripts |
+| `doc/` | Interface specification, registers, microarchitecture, ordering, formal proofs, coverage, synthesis, layout, design review |
+| `syn/` | OpenROAD flow configuration, SDC, layout run table, timing and report scripts |
 
 ## Use
 
@@ -137,6 +137,63 @@ and the trigger to transmit stop chain has 1.09 ns of slack.
 `doc/synthesis.rst` gives the area per unit and sub-module, the slacks and
 the worst paths.
 
+`make pnr` lays the block out for ASAP7 with the stock OpenROAD flow, from
+the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`, one run
+after another (`PNR_RUNS` selects some). Units of less than 40,000 cells are
+laid out whole. trv_ord, trv_dmar, trv_obreq and trv_dmaw are laid out by
+their sub-modules at full size, each with the parameters that its parent
+instance gives it, and once more at a reduced size, so that every module of
+the hierarchy is placed and routed in some run. Each run must end with every
+net routed, no router DRC violation and no negative setup or hold slack at
+WC and BC, which `syn/pnr_report.py` checks. The runs are listed in
+`syn/pnr_runs.txt` and in the following table, with the cells of their
+synthesis (Torrevieja-RC Synthesis, section 4, and measured by the flow's
+synthesis step for the reduced sizes and `trv_obreq_bresp`).
+
+| Run | Module | Parameters and defines | Cells |
+|---|---|---|---|
+| `trv_ctn` | trv_ctn | none | 87 |
+| `trv_fc` | trv_fc | none | 2,495 |
+| `trv_obreq_decode_read` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 1 | 2,201 |
+| `trv_obreq_decode_write` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 0 | 2,344 |
+| `trv_obreq_rresp` | trv_obreq_rresp | NUM_PORTS = 4 | 5,125 |
+| `trv_obreq_bresp` | trv_obreq_bresp | NUM_PORTS = 4 | 299 |
+| `trv_obreq_pool` | trv_obreq_pool | none | 9,771 |
+| `trv_obreq_tags` | trv_obreq_tags | none | 22,374 |
+| `trv_obreq_rdissue` | trv_obreq_rdissue | NUM_PORTS = 4 | 32,768 |
+| `trv_obreq_wr` | trv_obreq_wr | NUM_PORTS = 4 | 49,561 |
+| `trv_dmar_issue` | trv_dmar_issue | NUM_PORTS = 4 | 8,461 |
+| `trv_dmar_rob` | trv_dmar_rob | NUM_PORTS = 4 | 20,833 |
+| `trv_dmar_cpl_port0` | trv_dmar_cpl | PORT = 0 | 38,647 |
+| `trv_regs` | trv_regs | NUM_PORTS = 4 | 22,978 |
+| `trv_tlrx_port0` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 0 | 25,766 |
+| `trv_tlrx_port1` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 1 | 25,706 |
+| `trv_tlrx_port2` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 2 | 25,801 |
+| `trv_tlrx_port3` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 3 | 25,793 |
+| `trv_dmaw_master` | trv_dmaw_master | NUM_PORTS = 4, OUTSTANDING = 128 | 26,967 |
+| `trv_ord_peer` | trv_ord_peer | NUM_PORTS = 4 | 15,013 |
+| `trv_ord_tx` | trv_ord_tx | NUM_PORTS = 4 | 32,395 |
+| `trv_ord_rx` | trv_ord_rx | none | 45,694 |
+| `trv_dmaw_reduced` | trv_dmaw | NUM_PORTS = 4, OUTSTANDING = 32 | 39,489 |
+| `trv_ord_reduced` | trv_ord | NUM_PORTS = 2, TRV_EPOCH_W = 2 | 155,334 |
+| `trv_dmar_reduced` | trv_dmar | NUM_PORTS = 2 | 122,518 |
+| `trv_obreq_reduced` | trv_obreq | NUM_PORTS = 2, TRV_TAG_IDX_W = 2 | 122,785 |
+
+The reduced sizes are 32 writes outstanding a master for trv_dmaw, and the
+two ports, four epochs and four tags a port of the formal proofs for the
+other three, the smallest that the RTL's parameters and defines allow. Only
+trv_dmaw comes under 40,000 cells that way. `make pnr` starts no run of more
+than `PNR_MAX_CELLS` cells (60,000, about 18 GB), so the reduced trv_ord,
+trv_dmar and trv_obreq fail as not run on this machine.
+
+On this branch `make pnr JOBS=2` laid out only the five runs under 5,000
+cells: trv_ctn, trv_fc, both trv_obreq_decode runs and trv_obreq_bresp. All
+five route with no DRC violation and meet 425 MHz at both corners, with 277
+to 662 ps of setup slack at WC and 0.36 to 1.77 ps of hold slack at BC, in
+3 to 34 minutes of flow time each on the loaded machine.
+`doc/layout.rst` (Torrevieja-RC Layout) gives the flow, the runs, the
+reduced sizes, every figure and which report gives it.
+
 ## Known issues
 
 Each line below is a missed target, a failing test, a feature not yet built
@@ -152,4 +209,5 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
 | The block misses 425 MHz at WC by 54.5 ps before placement (`make synth`, main dfb7d62) | `s_axi_awready` (-54.5 ps) and `s_axi_arready` (-10.3 ps) depend in the same cycle on the stage 2 length register of trv_obreq's read address decoder, 38 cells to the output. Every path that ends at a register meets 425 MHz. |
-| `make pnr` has no rule yet | The layout flow is not written. |
+| `make pnr` has laid out only the five runs under 5,000 cells | The other 21 runs of the table have not been run, so `make pnr` over the whole table fails. |
+| The own logic of trv_ord, trv_dmar and trv_obreq is not laid out | At two ports, four epochs and four tags a port, the smallest sizes that the RTL's parameters and defines allow, these units keep 155,334, 122,518 and 122,785 cells, above the 60,000 that the build machine can lay out. The transmit queues of trv_ord, the completion units of trv_dmar and the two ID order tables of trv_obreq (40,548 cells) are sized by constants, and trv_ord and trv_dmar do not elaborate with one port. trv_obreq at one port was not tried. Every sub-module of the three has a run at full size. |
