@@ -168,7 +168,7 @@ $(SYN_BUILD)/block.v: $(SYN_RUNS:%=$(SYN_RESULTS)/%/base/1_2_yosys.v) syn/link.t
 
 $(SYN_BUILD)/timing.txt: $(SYN_BUILD)/block.v syn/sta.tcl
 	$(SYN_FLOW) TRV_RUN=trv_top run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=block_sta \
-	  OPENROAD_EXE=$$(command -v sta) TRV_BLOCK_DIR=$(SYN_BUILD) > $(SYN_BUILD)/sta.log 2>&1
+	  OPENROAD_EXE=$$(command -v sta) TRV_BLOCK_DIR=$(SYN_BUILD) TRV_PRELAYOUT=1 > $(SYN_BUILD)/sta.log 2>&1
 
 # Every run is tried even when another fails, and the report then fails on
 # what is missing
@@ -184,7 +184,7 @@ STA_NETLIST ?= $(SYN_RESULTS)/$(STA_RUN)/base/1_2_yosys.v
 unit-sta:
 	mkdir -p $(SYN_BUILD)
 	$(SYN_FLOW) TRV_RUN=$(STA_RUN) run RUN_SCRIPT=$(CURDIR)/syn/unit_sta.tcl RUN_LOG_NAME_STEM=unit_sta \
-	  OPENROAD_EXE=$$(command -v sta) TRV_NETLIST=$(abspath $(STA_NETLIST)) \
+	  OPENROAD_EXE=$$(command -v sta) TRV_NETLIST=$(abspath $(STA_NETLIST)) TRV_PRELAYOUT=1 \
 	  TRV_UNIT_REPORT=$(SYN_BUILD)/$(STA_RUN).sta.txt > $(SYN_BUILD)/$(STA_RUN).sta.log 2>&1
 	@grep -q '^end$$' $(SYN_BUILD)/$(STA_RUN).sta.txt
 	@sed -n '1,2p' $(SYN_BUILD)/$(STA_RUN).sta.txt

@@ -46,7 +46,9 @@ The constraint file is the one described in Torrevieja-RC Synthesis,
 section 2. A run puts the same maximum and minimum delays on the ports of
 its own module, which leaves 1603 ps on each side of an unregistered port.
 Paths that cross a run's ports are timed in the block by ``make synth``,
-not by the layout runs.
+not by the layout runs. The exception of the constraint file for paths from
+``rst_n`` to registers applies to the timing of synthesis only, so a layout
+run times every path from ``rst_n``.
 
 2 Runs
 ======
@@ -300,15 +302,19 @@ bits, with 1,936 and 1,916 pin slots on the edge.
 6 What was run
 ==============
 
-``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=2`` ran on branch commit 9f64c07
+``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=2`` ran on commit 9f64c07
 and took 27 minutes, ``make pnr PNR_RUNS=trv_obreq_decode_read JOBS=2`` ran
-on branch commit 3662e20 and took 29 minutes, and
+on commit 3662e20 and took 29 minutes, and
 ``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_write" JOBS=2`` ran on
-branch commit c56897a and took 42 minutes. The later changes to the
+commit c56897a and took 42 minutes. The later changes to the
 configuration and the run table do not touch the settings of these five
 runs, but ``make pnr`` runs them again after any change of
 ``syn/config.mk``. A second ``make pnr PNR_RUNS=trv_obreq_decode_read``
-found the run newer than its sources and only printed the report. The cell
+found the run newer than its sources and only printed the report. These
+five runs were made while the constraint file still left the paths from
+``rst_n`` to registers untimed in every step, so their reset paths were not
+timed. ``make pnr`` runs them again with the present constraint file, which
+times them in layout (Torrevieja-RC Synthesis, section 2). The cell
 counts of the reduced sizes, of ``trv_obreq_bresp`` and of the sub-modules
 of trv_dmar come from the flow's synthesis step alone.
 

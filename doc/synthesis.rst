@@ -71,10 +71,14 @@ Data inputs          700        50
 Outputs              700        50
 ===================  =========  =========
 
-The constraint file holds one timing exception. Paths from ``rst_n`` to
-registers are not timed, because before placement the reset is one
+The constraint file holds one timing exception, which applies to the
+timing of synthesis only (the block timing of ``make synth`` and
+``make unit-sta``, which set ``TRV_PRELAYOUT``). Paths from ``rst_n`` to
+registers are not timed there, because before placement the reset is one
 unbuffered net to every register and its delay would hide the data paths.
-Paths from ``rst_n`` to outputs, such as ``link_disable``, stay timed.
+Paths from ``rst_n`` to outputs, such as ``link_disable``, stay timed. The
+layout runs of ``make pnr`` time every path from ``rst_n``, because the
+flow buffers the reset net.
 
 The netlist is timed as it leaves synthesis, before floorplan. The clock is
 ideal, no wire parasitics exist because nothing is placed, and no buffer is

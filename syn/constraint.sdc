@@ -25,9 +25,12 @@ set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# Reset to register paths are not timed by this constraint set. Before
-# placement the reset is one unbuffered net to every register, and its delay
-# would hide the data paths that synthesis timing is run to find.
+# Reset to register paths are timed in layout, where the reset is buffered.
+# Before placement the reset is one unbuffered net to every register, and its
+# delay would hide the data paths that the timing of synthesis is run to
+# find, so the block and unit timing of synthesis leave them out.
 set_input_delay  -max $input_max  -clock clk [get_ports rst_n]
 set_input_delay  -min $input_min  -clock clk [get_ports rst_n]
-set_false_path   -from [get_ports rst_n] -to [all_registers]
+if { [info exists ::env(TRV_PRELAYOUT)] } {
+  set_false_path -from [get_ports rst_n] -to [all_registers]
+}
