@@ -81,6 +81,45 @@ foreach path_end $path_ends {
   }
 }
 
+# ----------------------------------------------------------------------------
+# Worst slack at each output bus and into each kept sub-module
+# ----------------------------------------------------------------------------
+
+proc put_worst { label path_ends key_proc } {
+  set worst {}
+  foreach path_end $path_ends {
+    set key [$key_proc [get_full_name [get_property $path_end endpoint]]]
+    set slack [get_property $path_end slack]
+    if { ![dict exists $worst $key] || $slack < [dict get $worst $key] } {
+      dict set worst $key $slack
+    }
+  }
+  foreach key [lsort [dict keys $worst]] {
+    puts $::output [format "%s %s %.1f" $label $key [dict get $worst $key]]
+  }
+}
+
+proc bus_of { name } {
+  regsub {\[[0-9]+\]$} $name {} name
+  return $name
+}
+
+# A register pin's instance path, without the register and its pin
+proc instance_of { name } {
+  set slash [string last "/" $name]
+  set name [string range $name 0 [expr { $slash - 1 }]]
+  set slash [string last "/" $name]
+  if { $slash < 0 } {
+    return "(own logic)"
+  }
+  return [string range $name 0 [expr { $slash - 1 }]]
+}
+
+put_worst output [find_timing_paths -path_delay max -to [all_outputs] \
+  -group_path_count 10000 -endpoint_path_count 1] bus_of
+put_worst instance [find_timing_paths -path_delay max -to [all_registers -data_pins] \
+  -group_path_count 100000 -endpoint_path_count 1] instance_of
+
 puts $output "end"
 close $output
 
