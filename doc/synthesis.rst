@@ -363,33 +363,85 @@ Slack (ps)  Depth  Start                             End                        
 6 Paths that miss 425 MHz
 =========================
 
-The paths below miss 425 MHz at WC in the block. Each needs a register at
-the boundary named, and the change belongs to the unit's designer.
+In the block timing of ``make synth`` on main commit dfb7d62, after the
+changes to trv_obreq, trv_ord and the read engine that followed the runs of
+sections 4 and 5, the only paths of the block that missed 425 MHz at WC
+were the two address ready outputs of trv_obreq, and no path between units
+missed. The unit netlists of that commit were each timed alone with
+``make unit-sta``, which times one unit netlist at WC with the constraints
+of section 2 on the unit's own ports, so that an unregistered unit boundary
+gets 1,603 ps on each side. trv_ord and trv_dmar were not timed alone. The
+results are given in the following table.
 
-trv_obreq, ``s_axi_awready`` and ``s_axi_arready`` (-862.3 ps)
-  The address channel ready is computed from the ID search of the write
-  park (``u_wr.u_park``), through the tag table of a port
-  (``g_port[n].u_tags``), the state of the write path and the AW decoder,
-  57 cells to the block output. About 250 ps of it are buffers that ABC
-  put on one net of fanout 50 in the park. A register slice on the AW and
-  AR channels of trv_obreq, so that the ready comes from a register, takes
-  the search off the port.
+==============  ==========  ================================================
+Run             Setup WC    Worst path
+                (ps)
+==============  ==========  ================================================
+trv_obreq       -53.7       ``u_ar_decode.s2_len_reg`` to ``s_axi_awready``
+trv_regs        785.0       ``quiesce_ob`` to ``commit``
+trv_dmaw        562.9       ``rst_n`` to ``dw_free_head``
+trv_tlrx_port0  202.0       ``pb_rd_en`` to ``pb_rd_next``
+trv_tlrx_port1  202.0       ``pb_rd_en`` to ``pb_rd_next``
+trv_tlrx_port2  202.0       ``pb_rd_en`` to ``pb_rd_next``
+trv_tlrx_port3  202.0       ``pb_rd_en`` to ``pb_rd_next``
+trv_fc          427.1       ``txfc_cpld_limit`` to ``tx_ok_cpl``
+trv_ctn         781.2       ``trig_malformed`` to ``tx_stop``
+==============  ==========  ================================================
 
-trv_obreq, ``u_wr.u_park.id_reg`` to ``u_wr.u_order.count_reg`` (-380.1 ps)
-  The same ID search ends at the per-ID counters of the order table, 61
-  cells inside trv_obreq. The park and the order table are kept apart in
-  synthesis, so the figure carries no optimization across their boundary.
-  Registering the park's result before the order table is updated removes
-  the path.
+Both failing paths ran from the read decoder through the read admission,
+the tag table of a port and the write admission into the hold of the
+address channel (38 cells to ``s_axi_awready``). They existed because the
+address ready took in the issue stage's take of the same cycle. The ready
+is now computed from the count of requests held by the decoder and its
+queue and from ``commit_pending`` only, which a stream of requests pays
+with a rate of two requests in three cycles on each address channel. The
+number of requests taken behind a full side queue (``r3_side_queue_full``)
+and the MMIO latency (``ob_read``) are unchanged.
 
-trv_obreq and trv_ord, ``rst_n`` to ``s_axi_wready`` (-768.0 ps)
-  The W channel ready of trv_obreq is gated with ``rst_n`` and depends
-  in the same cycle on a signal that leaves trv_obreq for trv_ord and
-  returns from it, 39 cells in all with the 700 ps input delay of
-  ``rst_n``. Timed on the trv_obreq netlist alone with the same
-  constraints, ``s_axi_wready`` meets 425 MHz with 465 ps, so the miss
-  comes from the round trip through trv_ord, which a register on the
-  trv_obreq side of that boundary cuts.
+The side queues were changed as well. Each entry keeps a copy of its ID's
+state, so each channel's order table is looked up once a cycle instead of
+five times, and the side queue's check starts from flops. This removes the
+ID searches of the park from the paths into the order table, which missed
+by 380.1 ps in section 5. The two side queues fell from 20,740 to 4,591
+generic cells and the two order tables, which now hold the lookup, grew
+from 43,405 to 47,945 (``make area AREA_UNIT=trv_obreq``, 192,193 cells for
+the unit before and 176,751 after).
+
+The changed trv_obreq was synthesized in its own unit run
+(``make build/syn/results/asap7/trv_obreq/base/1_2_yosys.v``) and timed
+with ``make unit-sta``. It has 211,484 cells and 37,944.9 square
+micrometres, against 224,151 cells and 39,094.2 square micrometres on
+dfb7d62. The worst slacks at the endpoints that the changes concern, as
+``make unit-sta`` lists them per output and per kept sub-module, are
+compared in the following table.
+
+====================================  ==============  ==============
+Endpoint                              dfb7d62 (ps)    Changed (ps)
+====================================  ==============  ==============
+``s_axi_awready``                     -53.7           751.1
+``s_axi_arready``                     -10.3           751.1
+``s_axi_wready``                      467.8           507.6
+Registers of ``u_wr.u_order``         168.8           292.3
+Registers of ``u_wr.u_park``          369.5           291.8
+Registers of ``u_rdissue.u_park``     681.7           559.5
+Worst of the unit                     -53.7           35.6
+====================================  ==============  ==============
+
+The worst path of the changed unit runs from the release input
+``rel_desc`` to ``ev_cpl_err``, from port to port, and so carries both port
+delays of section 2.
+
+The block was then linked and timed again with the link and timing steps of
+``make synth`` (``syn/link.tcl`` and ``syn/sta.tcl``), with this trv_obreq
+netlist and the other unit netlists of dfb7d62. It meets 425 MHz at WC
+with 39.7 ps, and none of the 1,868 paths between units among the 200 worst
+endpoints of each unit misses. The worst path, and the worst between units,
+runs from the completion release register of trv_ord (``cpl_rd_reg``)
+through the tag table of a port of trv_obreq into the line links of its
+completion pool (47 cells). About 800 ps of it is a chain of 16 buffers
+that ABC put on one ``rel_desc`` bit, which selects among the 32 tags. The
+round trip from ``rst_n`` through trv_ord to ``s_axi_wready`` has 385.5 ps,
+and the trigger to transmit stop chain of every port at least 1,086 ps.
 
 7 What was run
 ==============
