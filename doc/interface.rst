@@ -416,9 +416,9 @@ The outcomes where two requests meet on one address are the following.
 ----------
 
 Each address channel of s_axi takes up to two requests in three cycles.
-Each s_axi request is decoded by its
-start address as given in the following table. The ECAM window is the 256 MB at ``ECAM_BASE << 28``, with bus
-in address bits 27:20, device in 19:15, function in 14:12 and the register
+Each s_axi request is decoded by its start address as given in the
+following table. The ECAM window is the 256 MB at ``ECAM_BASE << 28``, with
+bus in address bits 27:20, device in 19:15, function in 14:12 and the register
 DW in 11:2. A port's memory and prefetchable windows decode only while the
 Memory Space Enable bit of its active header is set.
 
