@@ -31,7 +31,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 coverage elab model formal synth area clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 coverage elab model formal synth area clean golden-check mutants mutants-ci gls gls-reset gls-netlist FORCE
 
 all: lint test elab
 
@@ -185,6 +185,77 @@ area:
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/area/$(AREA_UNIT).log -c syn/area.tcl
 	@awk '/=== design hierarchy ===/ { total = 1 } total && $$NF == "cells" { print "area: $(AREA_UNIT) " $$1 " cells"; exit }' \
 	  $(BUILD)/area/$(AREA_UNIT).stat
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the stitched netlist (outside CI)
+# ----------------------------------------------------------------------------
+GLS_NETLIST      ?= $(SYN_BUILD)/block.v
+GLS_TEST         ?= bringup:1
+GLS_RESET_CYCLES ?= 8
+GLS_AFTER_CYCLES ?= 200
+# Address space limit of every gate-level build and run, 12 GiB
+GLS_VMEM_KB      ?= 12582912
+GLS_BUILD        := $(BUILD)/gls
+GLS_MACRO        := dv/gls/fakeregfile_128x64.v
+ASAP7_DIR        := $(FLOW_HOME)/platforms/asap7
+GLS_LIBS         := $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+                    INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                    SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+GLS_MODELS       := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v))
+GLS_TEST_NAME    := $(word 1,$(subst :, ,$(GLS_TEST)))
+GLS_TEST_SEED    := $(word 2,$(subst :, ,$(GLS_TEST)))
+GLS_TIME         := /usr/bin/time -v -o
+# The netlist's C++ is compiled at -O1, which takes a fraction of the time of
+# the default -Os at a small cost in run time
+GLS_VFLAGS       := -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique \
+                    --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+gls_usage         = awk '/Elapsed \(wall clock\)/ { wall = $$NF } /Maximum resident/ { peak = $$NF } \
+                    END { printf "gls: %s took %s wall, %.2f GB peak\n", "$1", wall, peak / 1048576 }' $2
+
+gls-netlist:
+	@for file in $(GLS_NETLIST); do \
+	  test -s $$file || { echo "gls: netlist $$file not found"; exit 1; }; \
+	done
+
+# Cell functions from the Liberty files, because Verilator does not take the
+# UDP tables of the platform's cell models
+$(GLS_BUILD)/cells.v: $(GLS_LIBS)
+	mkdir -p $(GLS_BUILD)
+	TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/cells.log \
+	  -p "$(foreach lib,$(GLS_LIBS),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
+
+# The top-level testbench on the netlist, without the bound checkers
+gls: gls-netlist $(GLS_BUILD)/cells.v
+	mkdir -p $(GLS_BUILD)/tb $(GLS_BUILD)/tests
+	@echo "verilator: building the testbench on $(GLS_NETLIST), log in $(GLS_BUILD)/tb/build.log"
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/tb/build.time \
+	  $(VERILATOR) --binary --timing --assert $(GLS_VFLAGS) -j $(JOBS) --Mdir $(GLS_BUILD)/tb/obj --top-module trv_tb_top \
+	  $(GLS_BUILD)/cells.v $(GLS_MACRO) $(GLS_NETLIST) -f $(TB_F) -o ../Vtb \
+	  >$(GLS_BUILD)/tb/build.log 2>&1 || { grep -E '%Error|error:' $(GLS_BUILD)/tb/build.log | head -40; exit 1; }
+	@$(call gls_usage,testbench build,$(GLS_BUILD)/tb/build.time)
+	@cd $(GLS_BUILD)/tests && ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_TEST_NAME).time \
+	  ../tb/Vtb +TEST=$(GLS_TEST_NAME) +SEED=$(GLS_TEST_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(GLS_TEST_SEED) >$(GLS_TEST_NAME)_$(GLS_TEST_SEED).log 2>&1; \
+	  grep -E '^(FIGURE|TEST)' $(GLS_TEST_NAME)_$(GLS_TEST_SEED).log || true
+	@$(call gls_usage,$(GLS_TEST),$(GLS_BUILD)/tests/$(GLS_TEST_NAME).time)
+	@grep -q '^TEST $(GLS_TEST_NAME) PASSED' $(GLS_BUILD)/tests/$(GLS_TEST_NAME)_$(GLS_TEST_SEED).log || \
+	  { echo "gls: $(GLS_TEST) failed on the netlist, log in $(GLS_BUILD)/tests"; exit 1; }
+
+# The netlist from X in Icarus with the platform's cell models
+gls-reset: gls-netlist
+	@test -n "$(GLS_MODELS)" || { echo "gls-reset: no cell models under $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	mkdir -p $(GLS_BUILD)/reset
+	@echo "iverilog: compiling $(GLS_NETLIST), log in $(GLS_BUILD)/reset/compile.log"
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/reset/compile.time \
+	  iverilog -g2005 -Irtl -s trv_gls_reset_tb -o $(GLS_BUILD)/reset/reset.vvp \
+	  $(GLS_MODELS) $(GLS_MACRO) $(GLS_NETLIST) dv/gls/trv_gls_reset_tb.v \
+	  >$(GLS_BUILD)/reset/compile.log 2>&1 || { grep -v 'sorry:' $(GLS_BUILD)/reset/compile.log | head -40; exit 1; }
+	@$(call gls_usage,Icarus compile,$(GLS_BUILD)/reset/compile.time)
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/reset/run.time \
+	  vvp -n $(GLS_BUILD)/reset/reset.vvp +RESET_CYCLES=$(GLS_RESET_CYCLES) +AFTER_CYCLES=$(GLS_AFTER_CYCLES) \
+	  >$(GLS_BUILD)/reset/run.log 2>&1; grep '^gls-reset' $(GLS_BUILD)/reset/run.log | head -60
+	@$(call gls_usage,reset run,$(GLS_BUILD)/reset/run.time)
+	@grep -q '^gls-reset: PASSED' $(GLS_BUILD)/reset/run.log
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate test bugs applied to copies of the RTL)
