@@ -190,7 +190,7 @@ area:
 # Gate-level simulation of the stitched netlist (outside CI)
 # ----------------------------------------------------------------------------
 GLS_NETLIST      ?= $(SYN_BUILD)/block.v
-GLS_TEST         ?= bringup:1
+GLS_TESTS        ?= bringup:1 main_mix:1
 GLS_RESET_CYCLES ?= 8
 GLS_AFTER_CYCLES ?= 200
 # Address space limit of every gate-level build and run, 12 GiB
@@ -202,9 +202,13 @@ GLS_LIBS         := $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nld
                     INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
                     SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 GLS_MODELS       := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v))
-GLS_TEST_NAME    := $(word 1,$(subst :, ,$(GLS_TEST)))
-GLS_TEST_SEED    := $(word 2,$(subst :, ,$(GLS_TEST)))
 GLS_TIME         := /usr/bin/time -v -o
+# Units taken from their RTL instead of the netlist, for a partial run
+GLS_RTL_UNITS    ?=
+GLS_DROP         := $(foreach unit,$(GLS_RTL_UNITS),$(if $(filter trv_tlrx,$(unit)),$(SYN_PORTS:%=trv_tlrx_port%),$(unit)))
+GLS_RTL          := $(if $(GLS_RTL_UNITS),-DTRV_ASAP7_MACROS rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v \
+                    rtl/trv_first_set.v $(foreach unit,$(GLS_RTL_UNITS),$(call syn_sources,$(unit))))
+GLS_DUT          := $(if $(GLS_RTL_UNITS),$(GLS_BUILD)/partial.v $(GLS_RTL),$(GLS_NETLIST))
 # The netlist's C++ is compiled at -O1, which takes a fraction of the time of
 # the default -Os at a small cost in run time
 GLS_VFLAGS       := -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique \
@@ -216,6 +220,10 @@ gls-netlist:
 	@for file in $(GLS_NETLIST); do \
 	  test -s $$file || { echo "gls: netlist $$file not found"; exit 1; }; \
 	done
+	@if [ -n "$(GLS_RTL_UNITS)" ]; then \
+	  mkdir -p $(GLS_BUILD) && awk -v drop="$(GLS_DROP)" -f dv/gls/trv_gls_partial.awk $(GLS_NETLIST) \
+	    >$(GLS_BUILD)/partial.v && echo "gls: $(GLS_RTL_UNITS) taken from RTL"; \
+	fi
 
 # Cell functions from the Liberty files, because Verilator does not take the
 # UDP tables of the platform's cell models
@@ -227,28 +235,30 @@ $(GLS_BUILD)/cells.v: $(GLS_LIBS)
 # The top-level testbench on the netlist, without the bound checkers
 gls: gls-netlist $(GLS_BUILD)/cells.v
 	mkdir -p $(GLS_BUILD)/tb $(GLS_BUILD)/tests
-	@echo "verilator: building the testbench on $(GLS_NETLIST), log in $(GLS_BUILD)/tb/build.log"
+	@echo "verilator: building the testbench on $(GLS_DUT), log in $(GLS_BUILD)/tb/build.log"
 	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/tb/build.time \
 	  $(VERILATOR) --binary --timing --assert $(GLS_VFLAGS) -j $(JOBS) --Mdir $(GLS_BUILD)/tb/obj --top-module trv_tb_top \
-	  $(GLS_BUILD)/cells.v $(GLS_MACRO) $(GLS_NETLIST) -f $(TB_F) -o ../Vtb \
+	  $(GLS_BUILD)/cells.v $(GLS_MACRO) $(GLS_DUT) -f $(TB_F) -o ../Vtb \
 	  >$(GLS_BUILD)/tb/build.log 2>&1 || { grep -E '%Error|error:' $(GLS_BUILD)/tb/build.log | head -40; exit 1; }
 	@$(call gls_usage,testbench build,$(GLS_BUILD)/tb/build.time)
-	@cd $(GLS_BUILD)/tests && ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_TEST_NAME).time \
-	  ../tb/Vtb +TEST=$(GLS_TEST_NAME) +SEED=$(GLS_TEST_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(GLS_TEST_SEED) >$(GLS_TEST_NAME)_$(GLS_TEST_SEED).log 2>&1; \
-	  grep -E '^(FIGURE|TEST)' $(GLS_TEST_NAME)_$(GLS_TEST_SEED).log || true
-	@$(call gls_usage,$(GLS_TEST),$(GLS_BUILD)/tests/$(GLS_TEST_NAME).time)
-	@grep -q '^TEST $(GLS_TEST_NAME) PASSED' $(GLS_BUILD)/tests/$(GLS_TEST_NAME)_$(GLS_TEST_SEED).log || \
-	  { echo "gls: $(GLS_TEST) failed on the netlist, log in $(GLS_BUILD)/tests"; exit 1; }
+	@cd $(GLS_BUILD)/tests && status=0; for entry in $(GLS_TESTS); do \
+	  name=$${entry%%:*}; seed=$${entry##*:}; \
+	  ( ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $$name.time ../tb/Vtb +TEST=$$name +SEED=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed >$${name}_$$seed.log 2>&1 ); \
+	  grep -E '^(FIGURE|TEST)' $${name}_$$seed.log; \
+	  awk '/Elapsed \(wall clock\)/ { wall = $$NF } /Maximum resident/ { peak = $$NF } \
+	    END { printf "gls: %s took %s wall, %.2f GB peak\n", "'$$entry'", wall, peak / 1048576 }' $$name.time; \
+	  grep -q "^TEST $$name PASSED" $${name}_$$seed.log || { echo "gls: $$entry failed on the netlist"; status=1; }; \
+	done; exit $$status
 
 # The netlist from X in Icarus with the platform's cell models
 gls-reset: gls-netlist
 	@test -n "$(GLS_MODELS)" || { echo "gls-reset: no cell models under $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	mkdir -p $(GLS_BUILD)/reset
-	@echo "iverilog: compiling $(GLS_NETLIST), log in $(GLS_BUILD)/reset/compile.log"
+	@echo "iverilog: compiling $(GLS_DUT), log in $(GLS_BUILD)/reset/compile.log"
 	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/reset/compile.time \
 	  iverilog -g2005 -Irtl -s trv_gls_reset_tb -o $(GLS_BUILD)/reset/reset.vvp \
-	  $(GLS_MODELS) $(GLS_MACRO) $(GLS_NETLIST) dv/gls/trv_gls_reset_tb.v \
+	  $(GLS_MODELS) $(GLS_MACRO) $(GLS_DUT) dv/gls/trv_gls_reset_tb.v \
 	  >$(GLS_BUILD)/reset/compile.log 2>&1 || { grep -v 'sorry:' $(GLS_BUILD)/reset/compile.log | head -40; exit 1; }
 	@$(call gls_usage,Icarus compile,$(GLS_BUILD)/reset/compile.time)
 	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/reset/run.time \
