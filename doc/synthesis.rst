@@ -411,3 +411,109 @@ boundary is not optimized across it, and its slack is pessimistic against
 a flat mapping. A path between units is found among the 200 worst
 endpoints of each unit, so a path between units that is hidden at its
 endpoint behind a worse path inside the unit is not listed.
+
+8 Gate-level simulation
+=======================
+
+The stitched netlist ``$(BUILD)/syn/block.v`` of section 1 is simulated
+in two ways, both outside CI. ``make gls`` builds the top-level testbench
+on the netlist in Verilator and runs one top-level test. ``make gls-reset``
+starts the netlist from X in Icarus and checks the control outputs through
+reset. The make variable ``GLS_NETLIST`` names the netlist, and both
+targets fail when it is missing. ``GLS_RTL_UNITS`` names units that are
+taken from their RTL instead of the netlist, for a partial run. Their
+modules are then removed from a copy of the netlist, and the receive units
+are instantiated from the RTL with their port numbers.
+
+8.1 Models
+----------
+
+Verilator does not take the UDP tables of the platform's Verilog cell
+models, so ``make gls`` builds its cell models from the RVT Liberty files
+at the WC corner, with the cell functions read by Yosys
+(``read_liberty -ignore_miss_func``). Icarus uses the platform's RVT
+Verilog cell models in place. Delays are zero in both.
+
+The register file macro ``fakeregfile_128x64`` is modeled in
+``dv/gls/fakeregfile_128x64.v`` from the pins of its LEF view and the
+timing arcs of its Liberty view, as the following table shows. The model
+is independent of the behavioural array of ``trv_ram_1r1w``.
+
+==================  =========  =====================================================
+Pin                 Direction  Behaviour in the model
+==================  =========  =====================================================
+``wclk``            in         Write clock, rising edge
+``wen_in``          in         Write enable, sampled at the rising edge of ``wclk``
+``waddr_in[6:0]``   in         Write word address
+``wdata_in[63:0]``  in         Write data
+``wmask_in[63:0]``  in         Bit write mask, a bit is written where it is 1
+``rclk``            in         Read clock, rising edge
+``ren_in``          in         Read enable, sampled at the rising edge of ``rclk``
+``raddr_in[6:0]``   in         Read word address
+``rdata_out[63:0]`` out        Word read at the last rising edge of ``rclk`` with
+                               ``ren_in`` high, held while ``ren_in`` is low
+==================  =========  =====================================================
+
+The Liberty view times ``rdata_out`` from the rising edge of ``rclk``, so a
+read has a latency of one cycle. It gives no rule for a read and a write of
+one word at the same edge. The model returns the old word, as a register
+file whose ports both sample before the edge does. An unknown enable or
+address corrupts the words it could have written or reads X.
+
+8.2 Top-level test
+------------------
+
+``make gls`` builds the top-level testbench of ``dv/tb`` on the netlist.
+The bound checkers of ``dv/checkers`` are left out, because they reach
+into unit internals that the netlist no longer has. The testbench's own
+interface checks, the reference model and the scoreboard stay. Registers
+start from random values, as in ``make test``. The build runs under an
+address space limit of 12 GiB (``GLS_VMEM_KB``), and its C++ is compiled
+at ``-O1``.
+
+The tests of ``GLS_TESTS`` run one after the other on one build. The
+default list holds two tests. ``bringup:1`` (about 2,100 cycles) reads
+every register's reset value, brings up the four links and checks the
+credits advertised. ``main_mix:1`` (about 31,000 cycles) moves data both
+ways on all four ports: inbound writes and reads through both memory
+masters, outbound writes and reads from the CPU model, and completions
+split by the devices, with backpressure on every interface. The reference
+model and the scoreboard check every transfer. It is the shortest test
+that reaches every data path of the block.
+
+8.3 Reset from X
+----------------
+
+``make gls-reset`` compiles the netlist with the testbench
+``dv/gls/trv_gls_reset_tb.v`` in Icarus. No register has an initial value,
+so every flip-flop and macro word starts at X. The clock runs from the
+start, and every input is held at 0, so every valid input is low and every
+link is down. ``rst_n`` is low for ``GLS_RESET_CYCLES`` cycles (8) and then
+high for ``GLS_AFTER_CYCLES`` cycles (200). The Interface Specification
+gives no length of reset, and a synchronous reset takes effect at the
+first rising edge.
+
+The control outputs are sampled at every falling edge, from the one after
+the first rising edge in reset. In reset each must have the value of the
+following table, which section 13 of the Interface Specification gives.
+After ``rst_n`` rises each must stay known (0 or 1), with the first sample
+half a cycle after the rise, and ``link_disable`` must stay high because
+LINK_CTRL.EN is clear (Interface Specification, section 5). Data buses,
+and the fields qualified by a valid or by ``s_apb_pready`` (sop, eop,
+nullify, last DW index, IDs, responses, ``rlast``, ``wlast``, address and
+length fields and ``s_apb_pslverr``), are not checked. The target prints
+every output that fails with its first wrong cycle and value.
+
+====================================================================  ========
+Outputs                                                               In reset
+====================================================================  ========
+``s_rx_ready``, ``m_tx_valid``                                        0
+``rxfc_ph_inc``, ``rxfc_pd_inc``, ``rxfc_nph_inc``, ``rxfc_npd_inc``  0
+``link_disable``                                                      1
+``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``                0
+``s_axi_bvalid``, ``s_axi_rvalid``                                    0
+``m_axi<m>_awvalid``, ``wvalid``, ``arvalid`` (both masters)          0
+``m_axi<m>_bready``, ``rready`` (both masters)                        0
+``s_apb_pready``                                                      0
+``irq_err``, ``irq_intx``                                             0
+====================================================================  ========
