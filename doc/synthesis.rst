@@ -414,9 +414,9 @@ listed.
 8 Gate-level simulation
 =======================
 
-The stitched netlist ``$(BUILD)/syn/block.v`` of section 1 is simulated
-in two ways, both outside CI. ``make gls`` builds the top-level testbench
-on the netlist in Verilator and runs one top-level test. ``make gls-reset``
+The stitched netlist ``$(BUILD)/syn/block.v`` of section 1 is simulated in
+two ways, both outside CI. ``make gls`` builds the top-level testbench on
+the netlist in Verilator and runs top-level tests on it. ``make gls-reset``
 starts the netlist from X in Icarus and checks the control outputs through
 reset. The make variable ``GLS_NETLIST`` names the netlist, and both
 targets fail when it is missing. ``GLS_RTL_UNITS`` names units that are
@@ -472,13 +472,14 @@ at ``-O1``.
 
 The tests of ``GLS_TESTS`` run one after the other on one build. The
 default list holds two tests. ``bringup:1`` (about 2,100 cycles) reads
-every register's reset value, brings up the four links and checks the
-credits advertised. ``main_mix:1`` (about 31,000 cycles) moves data both
-ways on all four ports: inbound writes and reads through both memory
-masters, outbound writes and reads from the CPU model, and completions
-split by the devices, with backpressure on every interface. The reference
-model and the scoreboard check every transfer. It is the shortest test
-that reaches every data path of the block.
+the reset values of the identification, link and configuration registers,
+brings up the four links and checks the credits advertised. ``main_mix:1`` (about 31,000 cycles) moves data both
+ways on all four ports: inbound writes, MSI writes and reads through both
+memory masters, INTx messages, and outbound memory writes, memory reads
+and configuration reads from the CPU model, with completions split by the
+devices and backpressure on every interface. The reference model and the
+scoreboard check every transfer. It was chosen because it reaches the
+inbound and outbound data paths of every port in one run.
 
 8.3 Reset from X
 ----------------
@@ -516,3 +517,38 @@ Outputs                                                               In reset
 ``s_apb_pready``                                                      0
 ``irq_err``, ``irq_intx``                                             0
 ====================================================================  ========
+
+8.4 What was run
+----------------
+
+Both targets ran on the stitched netlist that ``make synth`` linked from
+the runs of section 4 (main commit dfb7d62, 994,341 cells with 252 macros),
+copied to ``$(BUILD)/syn/block.v``. The runs are listed in the following
+table, with the wall time and peak resident memory that ``/usr/bin/time``
+reported on the shared build machine.
+
+=================================================  =================  ======  ==========  ==========
+Run                                                Netlist cells      Result  Wall time   Peak (GB)
+=================================================  =================  ======  ==========  ==========
+``make gls-reset``, Icarus compile                 994,341 (all)              2 min 33 s  9.28
+``make gls-reset``, 8 cycles in reset, 200 after   994,341 (all)      pass    4 min 10 s  3.37
+``make gls``, testbench build                      190,693                    38 min 36 s  4.40
+``make gls``, ``bringup:1``                        190,693            pass    4 s         0.02
+``make gls``, ``main_mix:1``                       190,693            pass    1 min 4 s   0.06
+=================================================  =================  ======  ==========  ==========
+
+``make gls-reset`` ran on the whole netlist. Every control output had its
+reset value from the first check in reset, and every one stayed known for
+the 200 cycles after reset. Run on the same netlist with
+``GLS_RESET_CYCLES=0``, the check fails on 19 of the 25 outputs, which
+shows that the netlist does start from X.
+
+``make gls`` ran with ``GLS_RTL_UNITS="trv_ord trv_obreq trv_dmar"``, so
+the four receive units, trv_dmaw, trv_regs, the four copies of trv_fc and
+trv_ctn and the top were simulated from the netlist and the three largest
+units from their RTL. Both tests passed. The whole netlist was not built in
+Verilator. Its verilation time and memory grow faster than the cell count
+of one unit module, because every unit is flattened into one module of the
+netlist, and trv_ord alone holds 375,058 cells. The build of the whole
+netlist is expected to exceed the 12 GiB limit and to take several hours,
+so it was not started.
