@@ -29,6 +29,7 @@ interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
 | `dv/tb/` | Top-level testbench: DLL, AXI memory, CPU and APB models, reference model, scoreboard, tests |
 | `dv/unit/` | Unit testbenches of trv_ord, trv_tlrx and trv_obreq |
 | `dv/checkers/` | Bound SystemVerilog checkers, with the concurrent twins of the proved properties |
+| `dv/gls/` | Gate-level simulation: register file macro model, reset testbench of the netlist |
 | `dv/formal/` | SymbiYosys harnesses and proof runner |
 | `dv/murphi/` | Murphi models of the inbound ordering protocol |
 | `dv/mutants/` | Mutant table and scripts (deliberate test bugs, applied to copies) |
