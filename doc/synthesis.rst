@@ -547,8 +547,7 @@ shows that the netlist does start from X.
 the four receive units, trv_dmaw, trv_regs, the four copies of trv_fc and
 trv_ctn and the top were simulated from the netlist and the three largest
 units from their RTL. Both tests passed. The whole netlist was not built in
-Verilator. Its verilation time and memory grow faster than the cell count
-of one unit module, because every unit is flattened into one module of the
-netlist, and trv_ord alone holds 375,058 cells. The build of the whole
-netlist is expected to exceed the 12 GiB limit and to take several hours,
-so it was not started.
+Verilator. Its verilation time grows faster than the cell count of one
+module of the netlist, and every unit is flattened into one module, trv_ord
+alone holding 375,058 cells. The build of the whole netlist is expected to
+exceed the 12 GiB limit and to take several hours, so it was not started.
