@@ -209,8 +209,8 @@ GLS_DROP         := $(foreach unit,$(GLS_RTL_UNITS),$(if $(filter trv_tlrx,$(uni
 GLS_RTL          := $(if $(GLS_RTL_UNITS),-DTRV_ASAP7_MACROS rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v \
                     rtl/trv_first_set.v $(foreach unit,$(GLS_RTL_UNITS),$(call syn_sources,$(unit))))
 GLS_DUT          := $(if $(GLS_RTL_UNITS),$(GLS_BUILD)/partial.v $(GLS_RTL),$(GLS_NETLIST))
-# The netlist's C++ is compiled at -O1, which takes a fraction of the time of
-# the default -Os at a small cost in run time
+# The netlist's C++ is compiled at -O1 rather than the default -Os, to
+# shorten the build
 GLS_VFLAGS       := -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique \
                     --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
 gls_usage         = awk '/Elapsed \(wall clock\)/ { wall = $$NF } /Maximum resident/ { peak = $$NF } \
