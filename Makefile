@@ -31,7 +31,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 coverage elab model formal synth area unit-sta pnr clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 coverage elab model formal synth area unit-sta pnr clean golden-check mutants mutants-ci gls gls-reset gls-netlist FORCE
 
 all: lint test elab
 
@@ -243,6 +243,87 @@ area:
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/area/$(AREA_UNIT).log -c syn/area.tcl
 	@awk '/=== design hierarchy ===/ { total = 1 } total && $$NF == "cells" { print "area: $(AREA_UNIT) " $$1 " cells"; exit }' \
 	  $(BUILD)/area/$(AREA_UNIT).stat
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the stitched netlist (outside CI)
+# ----------------------------------------------------------------------------
+GLS_NETLIST      ?= $(SYN_BUILD)/block.v
+GLS_TESTS        ?= bringup:1 main_mix:1
+GLS_RESET_CYCLES ?= 8
+GLS_AFTER_CYCLES ?= 200
+# Address space limit of every gate-level build and run, 12 GiB
+GLS_VMEM_KB      ?= 12582912
+GLS_BUILD        := $(BUILD)/gls
+GLS_MACRO        := dv/gls/fakeregfile_128x64.v
+ASAP7_DIR        := $(FLOW_HOME)/platforms/asap7
+GLS_LIBS         := $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+                    INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                    SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+GLS_MODELS       := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v))
+GLS_TIME         := /usr/bin/time -v -o
+# Units taken from their RTL instead of the netlist, for a partial run
+GLS_RTL_UNITS    ?=
+GLS_DROP         := $(foreach unit,$(GLS_RTL_UNITS),$(if $(filter trv_tlrx,$(unit)),$(SYN_PORTS:%=trv_tlrx_port%),$(unit)))
+GLS_RTL          := $(if $(GLS_RTL_UNITS),-DTRV_ASAP7_MACROS rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v \
+                    rtl/trv_first_set.v $(foreach unit,$(GLS_RTL_UNITS),$(call syn_sources,$(unit))))
+GLS_DUT          := $(if $(GLS_RTL_UNITS),$(GLS_BUILD)/partial.v $(GLS_RTL),$(GLS_NETLIST))
+# The netlist's C++ is compiled at -O1 rather than the default -Os, to
+# shorten the build
+GLS_VFLAGS       := -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique \
+                    --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+gls_usage         = awk '/Elapsed \(wall clock\)/ { wall = $$NF } /Maximum resident/ { peak = $$NF } \
+                    END { printf "gls: %s took %s wall, %.2f GB peak\n", "$1", wall, peak / 1048576 }' $2
+
+gls-netlist:
+	@for file in $(GLS_NETLIST); do \
+	  test -s $$file || { echo "gls: netlist $$file not found"; exit 1; }; \
+	done
+	@if [ -n "$(GLS_RTL_UNITS)" ]; then \
+	  mkdir -p $(GLS_BUILD) && awk -v drop="$(GLS_DROP)" -f dv/gls/trv_gls_partial.awk $(GLS_NETLIST) \
+	    >$(GLS_BUILD)/partial.v && echo "gls: $(GLS_RTL_UNITS) taken from RTL"; \
+	fi
+
+# Cell functions from the Liberty files, because Verilator does not take the
+# UDP tables of the platform's cell models
+$(GLS_BUILD)/cells.v: $(GLS_LIBS)
+	mkdir -p $(GLS_BUILD)
+	TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/cells.log \
+	  -p "$(foreach lib,$(GLS_LIBS),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
+
+# The top-level testbench on the netlist, without the bound checkers
+gls: gls-netlist $(GLS_BUILD)/cells.v
+	mkdir -p $(GLS_BUILD)/tb $(GLS_BUILD)/tests
+	@echo "verilator: building the testbench on $(GLS_DUT), log in $(GLS_BUILD)/tb/build.log"
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/tb/build.time \
+	  $(VERILATOR) --binary --timing --assert $(GLS_VFLAGS) -j $(JOBS) --Mdir $(GLS_BUILD)/tb/obj --top-module trv_tb_top \
+	  $(GLS_BUILD)/cells.v $(GLS_MACRO) $(GLS_DUT) -f $(TB_F) -o ../Vtb \
+	  >$(GLS_BUILD)/tb/build.log 2>&1 || { grep -E '%Error|error:' $(GLS_BUILD)/tb/build.log | head -40; exit 1; }
+	@$(call gls_usage,testbench build,$(GLS_BUILD)/tb/build.time)
+	@cd $(GLS_BUILD)/tests && status=0; for entry in $(GLS_TESTS); do \
+	  name=$${entry%%:*}; seed=$${entry##*:}; \
+	  ( ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $$name.time ../tb/Vtb +TEST=$$name +SEED=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed >$${name}_$$seed.log 2>&1 ); \
+	  grep -E '^(FIGURE|TEST)' $${name}_$$seed.log; \
+	  awk '/Elapsed \(wall clock\)/ { wall = $$NF } /Maximum resident/ { peak = $$NF } \
+	    END { printf "gls: %s took %s wall, %.2f GB peak\n", "'$$entry'", wall, peak / 1048576 }' $$name.time; \
+	  grep -q "^TEST $$name PASSED" $${name}_$$seed.log || { echo "gls: $$entry failed on the netlist"; status=1; }; \
+	done; exit $$status
+
+# The netlist from X in Icarus with the platform's cell models
+gls-reset: gls-netlist
+	@test -n "$(GLS_MODELS)" || { echo "gls-reset: no cell models under $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	mkdir -p $(GLS_BUILD)/reset
+	@echo "iverilog: compiling $(GLS_DUT), log in $(GLS_BUILD)/reset/compile.log"
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/reset/compile.time \
+	  iverilog -g2005 -Irtl -s trv_gls_reset_tb -o $(GLS_BUILD)/reset/reset.vvp \
+	  $(GLS_MODELS) $(GLS_MACRO) $(GLS_DUT) dv/gls/trv_gls_reset_tb.v \
+	  >$(GLS_BUILD)/reset/compile.log 2>&1 || { grep -v 'sorry:' $(GLS_BUILD)/reset/compile.log | head -40; exit 1; }
+	@$(call gls_usage,Icarus compile,$(GLS_BUILD)/reset/compile.time)
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/reset/run.time \
+	  vvp -n $(GLS_BUILD)/reset/reset.vvp +RESET_CYCLES=$(GLS_RESET_CYCLES) +AFTER_CYCLES=$(GLS_AFTER_CYCLES) \
+	  >$(GLS_BUILD)/reset/run.log 2>&1; grep '^gls-reset' $(GLS_BUILD)/reset/run.log | head -60
+	@$(call gls_usage,reset run,$(GLS_BUILD)/reset/run.time)
+	@grep -q '^gls-reset: PASSED' $(GLS_BUILD)/reset/run.log
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate test bugs applied to copies of the RTL)

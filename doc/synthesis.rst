@@ -481,3 +481,144 @@ its slack is pessimistic against a flat mapping. A path between units is
 found among the 200 worst endpoints of each unit, so a path between units
 that is hidden at its endpoint behind a worse path inside the unit is not
 listed.
+
+8 Gate-level simulation
+=======================
+
+The stitched netlist ``$(BUILD)/syn/block.v`` of section 1 is simulated in
+two ways, both outside CI. ``make gls`` builds the top-level testbench on
+the netlist in Verilator and runs top-level tests on it. ``make gls-reset``
+starts the netlist from X in Icarus and checks the control outputs through
+reset. The make variable ``GLS_NETLIST`` names the netlist, and both
+targets fail when it is missing. ``GLS_RTL_UNITS`` names units that are
+taken from their RTL instead of the netlist, for a partial run. Their
+modules are then removed from a copy of the netlist, and the receive units
+are instantiated from the RTL with their port numbers.
+
+8.1 Models
+----------
+
+Verilator does not take the UDP tables of the platform's Verilog cell
+models, so ``make gls`` builds its cell models from the RVT Liberty files
+at the WC corner, with the cell functions read by Yosys
+(``read_liberty -ignore_miss_func``). Icarus uses the platform's RVT
+Verilog cell models in place. Delays are zero in both.
+
+The register file macro ``fakeregfile_128x64`` is modeled in
+``dv/gls/fakeregfile_128x64.v`` from the pins of its LEF view and the
+timing arcs of its Liberty view, as the following table shows. The model
+is independent of the behavioural array of ``trv_ram_1r1w``.
+
+==================  =========  =====================================================
+Pin                 Direction  Behaviour in the model
+==================  =========  =====================================================
+``wclk``            in         Write clock, rising edge
+``wen_in``          in         Write enable, sampled at the rising edge of ``wclk``
+``waddr_in[6:0]``   in         Write word address
+``wdata_in[63:0]``  in         Write data
+``wmask_in[63:0]``  in         Bit write mask, a bit is written where it is 1
+``rclk``            in         Read clock, rising edge
+``ren_in``          in         Read enable, sampled at the rising edge of ``rclk``
+``raddr_in[6:0]``   in         Read word address
+``rdata_out[63:0]`` out        Word read at the last rising edge of ``rclk`` with
+                               ``ren_in`` high, held while ``ren_in`` is low
+==================  =========  =====================================================
+
+The Liberty view times ``rdata_out`` from the rising edge of ``rclk``, so a
+read has a latency of one cycle. It gives no rule for a read and a write of
+one word at the same edge. The model returns the old word, as a register
+file whose ports both sample before the edge does. An unknown enable or
+address corrupts the words it could have written or reads X.
+
+8.2 Top-level test
+------------------
+
+``make gls`` builds the top-level testbench of ``dv/tb`` on the netlist.
+The bound checkers of ``dv/checkers`` are left out, because they reach
+into unit internals that the netlist no longer has. The testbench's own
+interface checks, the reference model and the scoreboard stay. Registers
+start from random values, as in ``make test``. The build runs under an
+address space limit of 12 GiB (``GLS_VMEM_KB``), and its C++ is compiled
+at ``-O1``.
+
+The tests of ``GLS_TESTS`` run one after the other on one build. The
+default list holds two tests. ``bringup:1`` (about 2,100 cycles) reads
+the reset values of the identification, link and configuration registers,
+brings up the four links and checks the credits advertised. ``main_mix:1`` (about 31,000 cycles) moves data both
+ways on all four ports: inbound writes, MSI writes and reads through both
+memory masters, INTx messages, and outbound memory writes, memory reads
+and configuration reads from the CPU model, with completions split by the
+devices and backpressure on every interface. The reference model and the
+scoreboard check every transfer. It was chosen because it reaches the
+inbound and outbound data paths of every port in one run.
+
+8.3 Reset from X
+----------------
+
+``make gls-reset`` compiles the netlist with the testbench
+``dv/gls/trv_gls_reset_tb.v`` in Icarus. No register has an initial value,
+so every flip-flop and macro word starts at X. The clock runs from the
+start, and every input is held at 0, so every valid input is low and every
+link is down. ``rst_n`` is low for ``GLS_RESET_CYCLES`` cycles (8) and then
+high for ``GLS_AFTER_CYCLES`` cycles (200). The Interface Specification
+gives no length of reset, and a synchronous reset takes effect at the
+first rising edge.
+
+The control outputs are sampled at every falling edge, from the one after
+the first rising edge in reset. In reset each must have the value of the
+following table, which section 13 of the Interface Specification gives.
+After ``rst_n`` rises each must stay known (0 or 1), with the first sample
+half a cycle after the rise, and ``link_disable`` must stay high because
+LINK_CTRL.EN is clear (Interface Specification, section 5). Data buses,
+and the fields qualified by a valid or by ``s_apb_pready`` (sop, eop,
+nullify, last DW index, IDs, responses, ``rlast``, ``wlast``, address and
+length fields and ``s_apb_pslverr``), are not checked. The target prints
+every output that fails with its first wrong cycle and value.
+
+====================================================================  ========
+Outputs                                                               In reset
+====================================================================  ========
+``s_rx_ready``, ``m_tx_valid``                                        0
+``rxfc_ph_inc``, ``rxfc_pd_inc``, ``rxfc_nph_inc``, ``rxfc_npd_inc``  0
+``link_disable``                                                      1
+``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``                0
+``s_axi_bvalid``, ``s_axi_rvalid``                                    0
+``m_axi<m>_awvalid``, ``wvalid``, ``arvalid`` (both masters)          0
+``m_axi<m>_bready``, ``rready`` (both masters)                        0
+``s_apb_pready``                                                      0
+``irq_err``, ``irq_intx``                                             0
+====================================================================  ========
+
+8.4 What was run
+----------------
+
+Both targets ran on the stitched netlist that ``make synth`` linked from
+the runs of section 4 (main commit dfb7d62, 994,341 cells with 252 macros),
+copied to ``$(BUILD)/syn/block.v``. The runs are listed in the following
+table, with the wall time and peak resident memory that ``/usr/bin/time``
+reported on the shared build machine.
+
+=================================================  =================  ======  ==========  ==========
+Run                                                Netlist cells      Result  Wall time   Peak (GB)
+=================================================  =================  ======  ==========  ==========
+``make gls-reset``, Icarus compile                 994,341 (all)              2 min 33 s  9.28
+``make gls-reset``, 8 cycles in reset, 200 after   994,341 (all)      pass    4 min 10 s  3.37
+``make gls``, testbench build                      190,693                    38 min 36 s  4.40
+``make gls``, ``bringup:1``                        190,693            pass    4 s         0.02
+``make gls``, ``main_mix:1``                       190,693            pass    1 min 4 s   0.06
+=================================================  =================  ======  ==========  ==========
+
+``make gls-reset`` ran on the whole netlist. Every control output had its
+reset value from the first check in reset, and every one stayed known for
+the 200 cycles after reset. Run on the same netlist with
+``GLS_RESET_CYCLES=0``, the check fails on 19 of the 25 outputs, which
+shows that the netlist does start from X.
+
+``make gls`` ran with ``GLS_RTL_UNITS="trv_ord trv_obreq trv_dmar"``, so
+the four receive units, trv_dmaw, trv_regs, the four copies of trv_fc and
+trv_ctn and the top were simulated from the netlist and the three largest
+units from their RTL. Both tests passed. The whole netlist was not built in
+Verilator. Its verilation time grows faster than the cell count of one
+module of the netlist, and every unit is flattened into one module, trv_ord
+alone holding 375,058 cells. The build of the whole netlist is expected to
+exceed the 12 GiB limit and to take several hours, so it was not started.
