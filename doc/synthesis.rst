@@ -509,20 +509,20 @@ The register file macro ``fakeregfile_128x64`` is modeled in
 timing arcs of its Liberty view, as the following table shows. The model
 is independent of the behavioural array of ``trv_ram_1r1w``.
 
-==================  =========  =====================================================
-Pin                 Direction  Behaviour in the model
-==================  =========  =====================================================
-``wclk``            in         Write clock, rising edge
-``wen_in``          in         Write enable, sampled at the rising edge of ``wclk``
-``waddr_in[6:0]``   in         Write word address
-``wdata_in[63:0]``  in         Write data
-``wmask_in[63:0]``  in         Bit write mask, a bit is written where it is 1
-``rclk``            in         Read clock, rising edge
-``ren_in``          in         Read enable, sampled at the rising edge of ``rclk``
-``raddr_in[6:0]``   in         Read word address
-``rdata_out[63:0]`` out        Word read at the last rising edge of ``rclk`` with
-                               ``ren_in`` high, held while ``ren_in`` is low
-==================  =========  =====================================================
+===================  =========  =====================================================
+Pin                  Direction  Behaviour in the model
+===================  =========  =====================================================
+``wclk``             in         Write clock, rising edge
+``wen_in``           in         Write enable, sampled at the rising edge of ``wclk``
+``waddr_in[6:0]``    in         Write word address
+``wdata_in[63:0]``   in         Write data
+``wmask_in[63:0]``   in         Bit write mask, a bit is written where it is 1
+``rclk``             in         Read clock, rising edge
+``ren_in``           in         Read enable, sampled at the rising edge of ``rclk``
+``raddr_in[6:0]``    in         Read word address
+``rdata_out[63:0]``  out        Word read at the last rising edge of ``rclk`` with
+                                ``ren_in`` high, held while ``ren_in`` is low
+===================  =========  =====================================================
 
 The Liberty view times ``rdata_out`` from the rising edge of ``rclk``, so a
 read has a latency of one cycle. It gives no rule for a read and a write of
@@ -598,15 +598,15 @@ copied to ``$(BUILD)/syn/block.v``. The runs are listed in the following
 table, with the wall time and peak resident memory that ``/usr/bin/time``
 reported on the shared build machine.
 
-=================================================  =================  ======  ==========  ==========
-Run                                                Netlist cells      Result  Wall time   Peak (GB)
-=================================================  =================  ======  ==========  ==========
-``make gls-reset``, Icarus compile                 994,341 (all)              2 min 33 s  9.28
-``make gls-reset``, 8 cycles in reset, 200 after   994,341 (all)      pass    4 min 10 s  3.37
-``make gls``, testbench build                      190,693                    38 min 36 s  4.40
-``make gls``, ``bringup:1``                        190,693            pass    4 s         0.02
-``make gls``, ``main_mix:1``                       190,693            pass    1 min 4 s   0.06
-=================================================  =================  ======  ==========  ==========
+=================================================  =================  ======  ===========  ==========
+Run                                                Netlist cells      Result  Wall time    Peak (GB)
+=================================================  =================  ======  ===========  ==========
+``make gls-reset``, Icarus compile                 994,341 (all)              2 min 33 s   9.28
+``make gls-reset``, 8 cycles in reset, 200 after   994,341 (all)      pass    4 min 10 s   3.37
+``make gls``, testbench build                      190,693                    38 min 36 s   4.40
+``make gls``, ``bringup:1``                        190,693            pass    4 s          0.02
+``make gls``, ``main_mix:1``                       190,693            pass    1 min 4 s    0.06
+=================================================  =================  ======  ===========  ==========
 
 ``make gls-reset`` ran on the whole netlist. Every control output had its
 reset value from the first check in reset, and every one stayed known for
