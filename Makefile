@@ -31,7 +31,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 coverage elab model formal synth area clean golden-check mutants mutants-ci FORCE
+.PHONY: ci all lint test test-seed2 test-sweep coverage elab model formal synth area clean golden-check mutants mutants-ci FORCE
 
 all: lint test elab
 
@@ -90,6 +90,13 @@ TESTS_SEED2  := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/de
 
 test-seed2: $(TB_BIN)
 	@bash dv/scripts/run_tests.sh $(BUILD) $(TESTS_SEED2)
+
+# Seed sweep outside CI, one NAME:FIRST-LAST range of seeds a line
+TESTS_SWEEP  := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/sweep.txt 2>/dev/null | \
+                  awk -F: '{n = split($$2, range, "-"); for (s = range[1]; s <= range[n]; s++) print $$1 ":" s}')
+
+test-sweep: $(TB_BIN)
+	@bash dv/scripts/run_tests.sh $(BUILD) $(TESTS_SWEEP)
 
 $(BUILD)/unit/trv_ord_tb/Vsim: FORCE
 	@mkdir -p $(@D)
