@@ -325,12 +325,35 @@ class trv_tests_rand;
 
     // Release and resume
     restore_link(victim);
-    ctn.release_port(victim);
-    register_late();
-    env.sb.auto_respond[victim] = 1;
+    release_victim();
+    env.reg_expect(port_reg(victim, REG_LINK_STATUS), 32'h11,
+                   $sformatf("port %0d LINK_STATUS after release", victim), 32'h31);
     env.sb.intx_cleared[victim] = 0;
     paused[victim] = 0;
     $display("ctn_random: port %0d released at cycle %0d", victim, cycle);
+  endtask
+
+  // The requests still queued are registered while the commit is pending,
+  // because the first one taken after the commit can reach the port within
+  // a few cycles, well before the commit is seen done on APB.
+  task release_victim();
+    bit [31:0] pending;
+    int polls;
+    env.reg_write(port_reg(victim, REG_LINK_CTRL), 32'd1);
+    env.wait_link(victim, 1);
+    env.cycles(4);
+    env.reg_write(REG_COMMIT, 32'(1 << victim));
+    env.cycles(1);
+    env.model.commit(victim, env.dll[victim].link_up);
+    register_late();
+    env.sb.auto_respond[victim] = 1;
+
+    polls = 0;
+    do begin
+      env.reg_read(REG_COMMIT, pending);
+      polls++;
+    end while (pending[victim] && polls < 200);
+    tb_check(!pending[victim], $sformatf("commit of port %0d never completed", victim));
   endtask
 
   // Start the trigger and set the bounds of its cycle
