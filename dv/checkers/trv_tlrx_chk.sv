@@ -100,6 +100,8 @@ module trv_tlrx_chk #(
   reg         in_tlp_reg;
   reg  [31:0] eop_count_reg;
   reg  [31:0] desc_count_reg;
+  reg         fatal_wait_reg;
+  reg         nonfatal_wait_reg;
 
   wire        rx_beat;
   wire        ibd_fire;
@@ -111,9 +113,11 @@ module trv_tlrx_chk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_tlp_reg     <= 1'b0;
-      eop_count_reg  <= 32'd0;
-      desc_count_reg <= 32'd0;
+      in_tlp_reg        <= 1'b0;
+      eop_count_reg     <= 32'd0;
+      desc_count_reg    <= 32'd0;
+      fatal_wait_reg    <= 1'b0;
+      nonfatal_wait_reg <= 1'b0;
     end else begin
       if (discard) begin
         in_tlp_reg <= 1'b0;
@@ -125,6 +129,14 @@ module trv_tlrx_chk #(
       end
       if (ibd_fire) begin
         desc_count_reg <= desc_count_reg + 32'd1;
+      end
+
+      // Error message whose trigger has fired and whose event has not
+      if (trig_fatal != ev[`TRV_EV_ERR_FATAL]) begin
+        fatal_wait_reg <= trig_fatal;
+      end
+      if (trig_nonfatal != ev[`TRV_EV_ERR_NONFATAL]) begin
+        nonfatal_wait_reg <= trig_nonfatal;
       end
     end
   end
@@ -257,11 +269,24 @@ module trv_tlrx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    trig_malformed |-> $past(s_rx_valid && s_rx_ready && s_rx_eop, 2));
 
+  // An error message triggers from its first cycle in the line stage and
+  // logs its event when it leaves, so a waiting stage puts the trigger first.
+  // Each trigger is paired with exactly one event, in the same or a later cycle.
   a_trig_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_fatal == ev[`TRV_EV_ERR_FATAL]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trig_fatal && !ev[`TRV_EV_ERR_FATAL] |-> !fatal_wait_reg);
+
+  a_event_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ev[`TRV_EV_ERR_FATAL] && !trig_fatal |-> fatal_wait_reg);
 
   a_trig_nonfatal :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_nonfatal == ev[`TRV_EV_ERR_NONFATAL]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trig_nonfatal && !ev[`TRV_EV_ERR_NONFATAL] |-> !nonfatal_wait_reg);
+
+  a_event_nonfatal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ev[`TRV_EV_ERR_NONFATAL] && !trig_nonfatal |-> nonfatal_wait_reg);
 
   a_malformed_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
