@@ -63,7 +63,9 @@ Outside CI, `make test-seed2` runs every top-level test once more with its seed 
 1000. On this commit 86 of 88 runs pass, and the two failures are those of
 the known issues (`dr08_slow_port_reads` and `r6_unaligned_mps512`), with
 the same figures as on their CI seed. The lowest read rate of the other
-read tests is 93.6 % of link beat slots.
+read tests is 93.6 % of link beat slots. Those 88 runs came before
+`ib_read_rate_unaligned_0` seed 2002 joined the list, and its own
+second-seed run (seed 3002) passes with its lowest port at 94.1 %.
 
 `ctn_random` draws its victim port and trigger kind from the seed. Its seeds
 in `dv/tests/tests.txt` were chosen so that every trigger kind fires at least
@@ -81,6 +83,39 @@ the first line each run prints shows.
 | 8 | 0 | completion timeout |
 | 11 | 3 | ERR_FATAL |
 | 22 | 1 | transmit stall |
+
+`make test-sweep`, also outside CI, runs the tests of `dv/tests/sweep.txt`
+on seeds from 2001 up, which neither `make test` nor `make test-seed2` uses.
+The seed sets the random initial state of the design and the contents of
+idle buses in every test, and in most tests also the traffic, the timing of
+the memory and the completer, and the backpressure. The four random traffic
+tests (`main_mix`, `main_mix_errors`, `commit_random` and `ctn_random`) run
+on seeds 2001 to 2032 and every other test of the suite on seeds 2001 to
+2004, 364 runs in all. `dr08_slow_port_reads` and `r6_unaligned_mps512` are
+left out, because they miss a rate target on every seed. The seeds were
+taken in order and fixed before the first run. Over its 32 seeds
+`ctn_random` fires every trigger kind and makes every port the victim at
+least once (ERR_FATAL 12 runs, ERR_NONFATAL 6, completion timeout 5,
+transmit stall 4, malformed TLP 3, surprise link-down 2). A hang fails its
+run through the cycle watchdog of the testbench, and a run still going
+after 900 s is stopped and fails.
+
+The sweep gave the results in the following table, with `TEST_JOBS=2` on a
+shared 8-core machine and the build of the testbench included in the time.
+
+| Sweep | Runs | Passed | Failed | Time |
+|---|---|---|---|---|
+| First run | 364 | 361 | 3 | 36 min |
+| After the two testbench fixes below | 364 | 363 | 1, listed as known | 27 min |
+
+The three failures of the first run and their causes are given in the
+following table.
+
+| Run | Cause | Outcome |
+|---|---|---|
+| `ctn_random` seed 2032 | Testbench. The requests still queued at the release were registered with the scoreboard only after the commit was seen done, so a configuration read taken just after the commit reached the port unexpected. | Fixed. They are registered while the commit is pending, when `s_axi` takes no request. |
+| `dr03_long_credit_run` seed 2001 | Checker. `a_trig_nonfatal` required the trigger and the event of an error message in one cycle, but trv_tlrx raises the trigger ahead of the event while its line stage waits (149 cycles here). | Fixed. Each trigger is paired with one event in the same or a later cycle. |
+| `ib_read_rate_unaligned_0` seed 2002 | Design. Port 1 reaches 89.6 % of its link beat slots. | Added to `dv/tests/tests.txt` and to the known issues. |
 
 `make formal` runs nine SymbiYosys proofs and four cover runs in parallel at
 two ports, four tags, four epochs and four writes outstanding per master,
@@ -142,6 +177,7 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Item | Reason |
 |---|---|
 | `dr08_slow_port_reads` ports 0 to 2 at 63.3 % | Each port of the test reads from one master only, and the per-port share of 18 reads of a master (Interface Specification, section 7) allows 18 reads in flight where a 400-cycle read latency needs about 25. A port whose reads are spread over both masters, as the 4 KB interleave spreads a drive's buffers, reaches the target (`r5_half_rate_port`, `ib_read`). A fixed share cannot serve both this case and review case R5, so the share rule or this test's traffic needs a decision. |
+| `ib_read_rate_unaligned_0` seed 2002, port 1 at 89.6 % | Found by `make test-sweep`. Ports 0 to 3 (MPS 128, 256, 512, 512) reach 99.4, 89.6, 91.1 and 92.6 % of link beat slots. The two R channels are 98 % busy, and that would carry 90 % on every port, so the miss lies in how the R channels are shared between ports under saturation, not in their capacity. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | A miss at the boundary: the two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % of link beat slots (Interface Specification, section 6.4). |
 | Three waived mutants against the limit of two | M32, drawn when M05 and M20 left with their lines, resets a register whose value is read only under a flag that reset clears, so no test can kill it. M02, M15 and M32 are equivalent by the reasons given, not by an eqy or mcy proof. |
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
