@@ -85,7 +85,7 @@ the first line each run prints shows.
 | 22 | 1 | transmit stall |
 
 `make test-sweep`, also outside CI, runs the tests of `dv/tests/sweep.txt`
-on seeds from 2001 up, which neither `make test` nor `make test-seed2` uses.
+on seeds from 2001 up, which no other test target used before the sweep.
 The seed sets the random initial state of the design and the contents of
 idle buses in every test, and in most tests also the traffic, the timing of
 the memory and the completer, and the backpressure. The four random traffic
