@@ -117,6 +117,17 @@ following table.
 | `dr03_long_credit_run` seed 2001 | Checker. `a_trig_nonfatal` required the trigger and the event of an error message in one cycle, but trv_tlrx raises the trigger ahead of the event while its line stage waits (149 cycles here). | Fixed. Each trigger is paired with one event in the same or a later cycle. |
 | `ib_read_rate_unaligned_0` seed 2002 | Design. Port 1 reaches 89.6 % of its link beat slots. | Added to `dv/tests/tests.txt` and to the known issues. |
 
+Further seeds were run once outside the list, with `dv/scripts/run_tests.sh`
+and `TEST_JOBS=2`, as given in the following table. The four failures are
+misses of the read rate of the same kind as seed 2002, and they are in
+`dv/tests/tests.txt` and the known issues as well.
+
+| Tests | Seeds | Runs | Passed | Failed | Time |
+|---|---|---|---|---|---|
+| The four random traffic tests | 2033 to 2064 | 128 | 128 | 0 | 12 min |
+| `ib_read`, `reset_mid_traffic`, the four `cpl_` tests, `ob_read`, `ob_write`, `ib_write`, `dr03_long_credit_run`, `ctn_each_trigger`, `ctn_linkdown_split_read`, `r7_latency_spread`, `ib_read_rate_unaligned_1` | 2005 to 2012 | 112 | 112 | 0 | 4 min |
+| `ib_read_rate_unaligned_0` and `ib_read_rate_unaligned_2` | 2005 to 2020 | 32 | 28 | 4 | 1 min |
+
 `make formal` runs nine SymbiYosys proofs and four cover runs in parallel at
 two ports, four tags, four epochs and four writes outstanding per master,
 all passing in about 2.5 minutes on 8 cores. No read, completion, MSI or
@@ -177,7 +188,7 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Item | Reason |
 |---|---|
 | `dr08_slow_port_reads` ports 0 to 2 at 63.3 % | Each port of the test reads from one master only, and the per-port share of 18 reads of a master (Interface Specification, section 7) allows 18 reads in flight where a 400-cycle read latency needs about 25. A port whose reads are spread over both masters, as the 4 KB interleave spreads a drive's buffers, reaches the target (`r5_half_rate_port`, `ib_read`). A fixed share cannot serve both this case and review case R5, so the share rule or this test's traffic needs a decision. |
-| `ib_read_rate_unaligned_0` seed 2002, port 1 at 89.6 % | Found by `make test-sweep`. Ports 0 to 3 (MPS 128, 256, 512, 512) reach 99.4, 89.6, 91.1 and 92.6 % of link beat slots. The two R channels are 98 % busy, and that would carry 90 % on every port, so the miss lies in how the R channels are shared between ports under saturation, not in their capacity. |
+| Unaligned read rate at 86.8 to 89.6 % on one or two ports (`ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2` seed 2014) | Found by the seed sweep. On seed 2002 ports 0 to 3 (MPS 128, 256, 512, 512) reach 99.4, 89.6, 91.1 and 92.6 % of link beat slots, and the two R channels are 98 % busy, which would carry 90 % on every port. On seed 2018 two ports miss while the R channels are 95 % busy, and on `ib_read_rate_unaligned_2` seed 2014 only one port reads at MPS 512. The miss lies in how the R channels are shared between ports, not in their capacity. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | A miss at the boundary: the two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % of link beat slots (Interface Specification, section 6.4). |
 | Three waived mutants against the limit of two | M32, drawn when M05 and M20 left with their lines, resets a register whose value is read only under a flag that reset clears, so no test can kill it. M02, M15 and M32 are equivalent by the reasons given, not by an eqy or mcy proof. |
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
