@@ -64,8 +64,10 @@ Outside CI, `make test-seed2` runs every top-level test once more with its seed 
 the known issues (`dr08_slow_port_reads` and `r6_unaligned_mps512`), with
 the same figures as on their CI seed. The lowest read rate of the other
 read tests is 93.6 % of link beat slots. Those 88 runs came before
-`ib_read_rate_unaligned_0` seed 2002 joined the list, and its own
-second-seed run (seed 3002) passes with its lowest port at 94.1 %.
+the five read rate misses of the seed sweep joined the list. Their own
+second-seed runs were made alone: seeds 3002, 3006 and 3014 pass, and
+`ib_read_rate_unaligned_0` seeds 3018 and 3020 miss with port 3 at 88.0 and
+87.8 %, the same known issue.
 
 `ctn_random` draws its victim port and trigger kind from the seed. Its seeds
 in `dv/tests/tests.txt` were chosen so that every trigger kind fires at least
