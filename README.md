@@ -87,6 +87,50 @@ the first line each run prints shows.
 | 11 | 3 | ERR_FATAL |
 | 22 | 1 | transmit stall |
 
+`make test-sweep`, also outside CI, runs the tests of `dv/tests/sweep.txt`
+on seeds from 2001 up, which no other test target used before the sweep.
+The seed sets the random initial state of the design and the contents of
+idle buses in every test, and in most tests also the traffic, the timing of
+the memory and the completer, and the backpressure. The four random traffic
+tests (`main_mix`, `main_mix_errors`, `commit_random` and `ctn_random`) run
+on seeds 2001 to 2032 and every other test of the suite on seeds 2001 to
+2004, 364 runs in all. `dr08_slow_port_reads` and `r6_unaligned_mps512` are
+left out, because they miss a rate target on every seed. The seeds were
+taken in order and fixed before the first run. Over its 32 seeds
+`ctn_random` fires every trigger kind and makes every port the victim at
+least once (ERR_FATAL 12 runs, ERR_NONFATAL 6, completion timeout 5,
+transmit stall 4, malformed TLP 3, surprise link-down 2). A hang fails its
+run through the cycle watchdog of the testbench, and a run still going
+after 900 s is stopped and fails.
+
+The sweep gave the results in the following table, with `TEST_JOBS=2` on a
+shared 8-core machine and the build of the testbench included in the time.
+
+| Sweep | Runs | Passed | Failed | Time |
+|---|---|---|---|---|
+| First run | 364 | 361 | 3 | 36 min |
+| After the two testbench fixes below | 364 | 363 | 1, listed as known | 27 min |
+
+The three failures of the first run and their causes are given in the
+following table.
+
+| Run | Cause | Outcome |
+|---|---|---|
+| `ctn_random` seed 2032 | Testbench. The requests still queued at the release were registered with the scoreboard only after the commit was seen done, so a configuration read taken just after the commit reached the port unexpected. | Fixed. They are registered while the commit is pending, when `s_axi` takes no request. |
+| `dr03_long_credit_run` seed 2001 | Checker. `a_trig_nonfatal` required the trigger and the event of an error message in one cycle, but trv_tlrx raises the trigger ahead of the event while its line stage waits (149 cycles here). | Fixed. Each trigger is paired with one event in the same or a later cycle. |
+| `ib_read_rate_unaligned_0` seed 2002 | Design. Port 1 reaches 89.6 % of its link beat slots. | Added to `dv/tests/tests.txt` and to the known issues. |
+
+Further seeds were run once outside the list, with `dv/scripts/run_tests.sh`
+and `TEST_JOBS=2`, as given in the following table. The four failures are
+misses of the read rate of the same kind as seed 2002, and they are in
+`dv/tests/tests.txt` and the known issues as well.
+
+| Tests | Seeds | Runs | Passed | Failed | Time |
+|---|---|---|---|---|---|
+| The four random traffic tests | 2033 to 2064 | 128 | 128 | 0 | 12 min |
+| `ib_read`, `reset_mid_traffic`, the four `cpl_` tests, `ob_read`, `ob_write`, `ib_write`, `dr03_long_credit_run`, `ctn_each_trigger`, `ctn_linkdown_split_read`, `r7_latency_spread`, `ib_read_rate_unaligned_1` | 2005 to 2012 | 112 | 112 | 0 | 4 min |
+| `ib_read_rate_unaligned_0` and `ib_read_rate_unaligned_2` | 2005 to 2020 | 32 | 28 | 4 | 1 min |
+
 `make formal` runs nine SymbiYosys proofs and four cover runs in parallel at
 two ports, four tags, four epochs and four writes outstanding per master,
 all passing in about 2.5 minutes on 8 cores. No read, completion, MSI or
@@ -204,6 +248,7 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | Item | Reason |
 |---|---|
 | A drive that stops after its link was fast keeps up to 32 reads and 288 lines of one master | A port whose link keeps up and whose reads all go to one master may hold its whole total there (Interface Specification, section 7). If its drive then stops taking completions, what it holds is freed only when the transmit stall trigger contains the port, and the other ports of that master have 32 reads until then. A drive that is slow or stopped from the start keeps to 18 reads and 144 lines of each master. No test stops a port after its link was fast. |
+| Unaligned read rate at 86.8 to 89.6 % on one or two ports (`ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2` seed 2014) | Found by the seed sweep. On seed 2002 ports 0 to 3 (MPS 128, 256, 512, 512) reach 99.4, 89.6, 91.1 and 92.6 % of link beat slots, and the two R channels are 98 % busy, which would carry 90 % on every port. On seed 2018 two ports miss while the R channels are 95 % busy, and on `ib_read_rate_unaligned_2` seed 2014 only one port reads at MPS 512. The miss lies in how the R channels are shared between ports, not in their capacity. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | A miss at the boundary: the two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % of link beat slots (Interface Specification, section 6.4). |
 | Three waived mutants against the limit of two | M32, drawn when M05 and M20 left with their lines, resets a register whose value is read only under a flag that reset clears, so no test can kill it. M02, M15 and M32 are equivalent by the reasons given, not by an eqy or mcy proof. |
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
