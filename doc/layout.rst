@@ -62,8 +62,10 @@ The runs are given in the following table, in the order in which
 The figures of full-size modules are those of Torrevieja-RC Synthesis,
 section 4. Those of the reduced sizes and of ``trv_obreq_bresp`` (which
 synthesis of the whole unit flattens into its parent) were measured by the
-flow's synthesis step at the settings of the table. The completion unit of
-trv_dmar (``trv_dmar_cpl``) has 38,647 cells, so it is one run, which also
+flow's synthesis step at the settings of the table, those of the reduced
+trv_ord, trv_dmar and trv_obreq on the RTL of main commit dfb7d62, before
+their later area changes. The completion unit of
+trv_dmar (``trv_dmar_cpl``) has 38,909 cells, so it is one run, which also
 holds its walker and formatter. It is run for port 0, because its ``PORT``
 parameter only sets constants.
 
@@ -72,17 +74,17 @@ Run                     Module             Parameters                        Def
 ======================  =================  ================================  =================  =======
 trv_ctn                 trv_ctn            none                              none               87
 trv_fc                  trv_fc             none                              none               2,495
-trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        none               2,201
+trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        none               2,324
 trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        none               2,344
-trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     none               5,125
+trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     none               5,107
 trv_obreq_bresp         trv_obreq_bresp    NUM_PORTS = 4                     none               299
-trv_obreq_pool          trv_obreq_pool     none                              none               9,771
-trv_obreq_tags          trv_obreq_tags     none                              none               22,374
-trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     none               32,768
-trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     none               49,561
-trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               8,461
-trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               20,833
-trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               38,647
+trv_obreq_pool          trv_obreq_pool     none                              none               9,881
+trv_obreq_tags          trv_obreq_tags     none                              none               22,499
+trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     none               26,132
+trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     none               42,424
+trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               10,173
+trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               20,536
+trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               38,909
 trv_regs                trv_regs           NUM_PORTS = 4                     none               22,978
 trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        none               25,766
 trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        none               25,706
@@ -90,8 +92,8 @@ trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        non
 trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        none               25,793
 trv_dmaw_master         trv_dmaw_master    NUM_PORTS = 4, OUTSTANDING = 128  none               26,967
 trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     none               15,013
-trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     none               32,395
-trv_ord_rx              trv_ord_rx         none                              none               45,694
+trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     none               25,024
+trv_ord_rx              trv_ord_rx         none                              none               32,501
 trv_dmaw_reduced        trv_dmaw           NUM_PORTS = 4, OUTSTANDING = 32   none               39,489
 trv_ord_reduced         trv_ord            NUM_PORTS = 2                     TRV_EPOCH_W = 2    155,334
 trv_dmar_reduced        trv_dmar           NUM_PORTS = 2                     none               122,518
@@ -192,7 +194,7 @@ other three are those of the formal proofs (Torrevieja-RC Formal Proofs),
 which the RTL supports. They are the smallest sizes that the
 parameters and defines of the RTL allow, and they do not bring these units
 near 40,000 cells. The transmit queues of trv_ord, the completion units of
-trv_dmar (38,647 cells each) and the two ID order tables of trv_obreq
+trv_dmar (38,909 cells each) and the two ID order tables of trv_obreq
 (40,548 cells at the reduced size) are sized by constants that no parameter or define sets, and
 trv_ord and trv_dmar do not elaborate with fewer than two ports. trv_obreq
 elaborates with one port, which was not tried.
@@ -281,8 +283,8 @@ Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 trv_ctn                  87          184    33.4       0         0    662.48 WC    0.36 BC     3.4      1.0
 trv_fc                   2,495       3,378  842.4      0         0    276.87 WC    1.26 BC     20.6     1.7
-trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.1
-trv_obreq_decode_write   2,261       3,899  1,875.6    0         0    575.84 WC    1.58 BC     33.8     2.7
+trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.2,324
+trv_obreq_decode_write   2,261       3,899  1,875.6    0         0    575.84 WC    1.58 BC     33.8     2.2,344
 trv_obreq_bresp          299         468    82.3       0         0    370.91 WC    1.77 BC     4.9      1.1
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 

@@ -108,55 +108,60 @@ Write emit buffer             trv_obreq  1         16 x 512      8          8
 Read reorder buffer bank      trv_dmar   4         256 x 512     16         64
 Reorder slot table            trv_dmar   4         576 x 8       5          20
 Completion entry ring         trv_dmar   4         64 x 80       2          8
-Transmit posted buffer        trv_ord    4         64 x 512      8          32
-Transmit completion staging   trv_ord    4         32 x 512      8          32
+Transmit ring                 trv_ord    4         128 x 512     8          32
 Inbound descriptor store      trv_ord    4         32 x 192      3          12
 Inbound non-posted queue      trv_ord    4         32 x 192      3          12
+Inbound completion queue      trv_ord    4         64 x 73       2          8
 Write tracking table          trv_dmaw   2         512 x 7       none       none
 ============================  =========  ========  ============  =========  =============
 
-The five memories of the architecture (posted data buffer, completion pool,
-read reorder buffer, transmit posted buffer and transmit completion staging)
-and the five smaller tables above 4,096 bits all map to a macro of the
-platform, 252 macros in all. The macro counts agree with the synthesized
-netlists. The read reorder buffer has two banks per master, each with its
-own slot table, and the free lines of a bank are kept in a flip-flop map
-with a tree search, not in a RAM. The platform's fakeram macros are
-one-port without a write mask and do not fit a 1R1W wrapper, so none is
-used. Arrays shallower than 128 words leave part of each macro unused
-(seven eighths for the write emit buffer). The platform also has
-``fakeregfile_64x64`` and ``fakeregfile_32x46``, which would hold the
+The five memories of the architecture and the smaller tables above 4,096
+bits map to 228 macros of the platform, and the macro counts agree with the
+synthesized netlists. The transmit posted buffer and the transmit completion
+staging of the architecture share one transmit ring per port, which also
+holds the non-posted request beats (Torrevieja-RC Microarchitecture, section
+5.2), with the posted capacity of 64 lines and the completion capacity of 32
+lines kept. The inbound completion queue holds 32 words in a RAM of 64, so
+that the wrapper places it in a macro. The read reorder buffer has two banks
+per master, each with its own slot table, and the free lines of a bank are
+kept in a flip-flop map with a tree search, not in a RAM. The platform's
+fakeram macros are one-port without a write mask and do not fit a 1R1W
+wrapper, so none is used. Arrays shallower than 128 words leave part of each
+macro unused (seven eighths for the write emit buffer). The platform also
+has ``fakeregfile_64x64`` and ``fakeregfile_32x46``, which would hold the
 64-word and 32-word arrays in less area.
 
 4 Area
 ======
 
 The figures of this section were printed by ``make synth`` on the RTL of
-main commit dfb7d62, with every unit synthesized again. Areas are in
-square micrometres from the WC Liberty files, and include the register file
+main commit faf71dd. trv_ord and trv_obreq were synthesized at commit
+f1b0478 and trv_dmar at commit faf71dd, and the other units at main commit
+dfb7d62. No RTL file of those other units, nor any shared module, changed
+between dfb7d62 and faf71dd, and ``trv_defs.vh`` only gained the defines of
+the read share rule, which trv_dmar alone uses. Areas are in square
+micrometres from the WC Liberty files, and include the register file
 macros. Flip-flop cells are the sequential cells of the library, logic
 cells are all other standard cells, and the tie cells that the flow adds
 per module are counted as logic. The time is the wall time of the
-synthesis step, three runs at a time on a machine shared with a layout run
-and several testbench builds.
-
-The RTL of trv_ord has changed since its netlist was made, and its generic
-cell counts per module from ``make area`` are given in the Torrevieja-RC
-Microarchitecture, section 5.3, so the trv_ord rows below belong to the
-older RTL.
+synthesis step, up to three runs at a time on a machine shared with a
+layout run and several testbench builds.
 
 The runs are listed in the following table. The block holds trv_fc and
-trv_ctn four times each, from one netlist, so it has 994,341 cells and
-195,381 square micrometres, of which 69,310 are in 252 macros. Against main
-commit 1d24174 the block lost 106,234 cells (9.7 %): trv_dmar 64,669,
-trv_ord 25,690 and trv_obreq 16,175.
+trv_ctn four times each, from one netlist, so it has 901,849 cells and
+177,174 square micrometres, of which 62,711 are in 228 macros. Against main
+commit dfb7d62 the block lost 92,492 cells (9.3 %): trv_ord 82,258, because
+its completion words and non-posted request beats moved into RAMs and its
+two transmit rings share one RAM, and trv_obreq 12,667, because its side
+queues keep a copy of their ID state in place of five order table lookups.
+trv_dmar gained 2,433 cells with the read share rule.
 
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
 Run             Cells   Area     FF cells  FF area  Logic cells  Logic area  Macros  Macro area  Minutes
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
-trv_ord         375058  72853.9  51993     18965.2  322977       29684.2     88      24204.5     62.3
-trv_obreq       224151  39111.2  27258     9960.0   196853       18151.2     40      11000.0     60.5
-trv_dmar        204439  49884.6  21665     7896.9   182682       16682.5     92      25305.3     18.0
+trv_ord         292800  55503.0  38345     13976.8  254391       23920.2     64      17606.0     22.8
+trv_obreq       211484  37961.9  27294     9973.1   184150       16988.8     40      11000.0     22.6
+trv_dmar        206872  50177.6  21817     7952.3   184963       16920.0     92      25305.3     11.1
 trv_dmaw        54317   7395.7   9337      3403.3   44980        3992.4      0       0.0         11.0
 trv_regs        22978   3134.3   3658      1333.3   19320        1801.0      0       0.0         5.8
 trv_tlrx_port0  25766   5395.9   2617      953.9    23141        2242.0      8       2200.0      8.5
@@ -165,7 +170,7 @@ trv_tlrx_port2  25801   5395.7   2617      953.9    23176        2241.8      8  
 trv_tlrx_port3  25793   5400.1   2617      953.9    23168        2246.2      8       2200.0      4.4
 trv_fc          2495    341.5    286       104.2    2209         237.2       0       0.0         0.4
 trv_ctn         87      14.3     21        7.7      66           6.7         0       0.0         0.2
-trv_top         4       0.5      0         0.0      4            0.5         0       0.0         0.1
+trv_top         4       0.5      0         0.0      4            0.5         0       0.0         0.2
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
 
 Each unit that has sub-modules is broken down in one of the tables below,
@@ -180,26 +185,25 @@ The sub-modules of trv_ord are given in the following table.
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
 Instance            Copies  Module            Cells   FF area  Logic area  Macros  Area     Share (%)
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
-trv_ord             1       trv_ord           375058  18965.2  29684.2     88      72853.9  100.0
-. (own logic)       1                         2651    3.3      299.8       0       303.0    0.4
-. g_port[*].u_peer  4       trv_ord_peer      15013   632.4    1212.7      0       1845.1   10.1
-. . (own logic)     1                         10487   253.0    908.7       0       1161.6   6.4
-. . u_out           1       trv_fifo          4526    379.4    304.0       0       683.4    3.8
-. g_port[*].u_rx    4       trv_ord_rx        45694   2216.7   3684.0      6       7551.8   41.5
-. . (own logic)     1                         32238   1780.0   2446.6      0       4226.6   23.2
-. . u_epoch         1       trv_ord_epoch     13446   436.7    1237.2      0       1673.9   9.2
-. . u_np_ram        1       trv_ram_1r1w      5       0.0      0.1         3       825.7    4.5
-. . u_store         1       trv_ram_1r1w      5       0.0      0.1         3       825.7    4.5
-. g_port[*].u_tx    4       trv_ord_tx        32395   1891.4   2449.4      16      8740.8   48.0
-. . (own logic)     1                         4511    248.6    350.5       0       599.1    3.3
-. . u_out           1       trv_fifo          7873    569.3    537.4       0       1106.8   6.1
-. . u_queue         1       trv_ord_tx_queue  20011   1073.5   1561.4      16      7034.9   38.6
-. . . (own logic)   1                         4720    31.3     453.1       0       484.4    2.7
-. . . u_c_desc      1       trv_fifo          3800    275.9    288.6       0       564.6    3.1
-. . . u_c_ram       1       trv_ram_1r1w      10      0.0      0.1         8       2200.1   12.1
-. . . u_np          1       trv_fifo          6393    430.5    456.5       0       886.9    4.9
-. . . u_p_desc      1       trv_fifo          5078    335.7    363.1       0       698.8    3.8
-. . . u_p_ram       1       trv_ram_1r1w      10      0.0      0.1         8       2200.1   12.1
+trv_ord             1       trv_ord           292800  13976.8  23920.2     64      55503.0  100.0
+. (own logic)       1                         2651    3.3      299.8       0       303.0    0.5
+. g_port[*].u_peer  4       trv_ord_peer      15013   632.4    1212.7      0       1845.1   13.3
+. . (own logic)     1                         10487   253.0    908.7       0       1161.6   8.4
+. . u_out           1       trv_fifo          4526    379.4    304.0       0       683.4    4.9
+. g_port[*].u_rx    4       trv_ord_rx        32501   1386.9   2762.8      8       6351.2   45.8
+. . (own logic)     1                         19423   950.3    1560.9      0       2511.2   18.1
+. . u_cpl_ram       1       trv_ram_1r1w      4       0.0      0.1         2       550.5    4.0
+. . u_epoch         1       trv_ord_epoch     13064   436.7    1201.6      0       1638.2   11.8
+. . u_np_ram        1       trv_ram_1r1w      5       0.0      0.1         3       825.7    6.0
+. . u_store         1       trv_ram_1r1w      5       0.0      0.1         3       825.7    6.0
+. g_port[*].u_tx    4       trv_ord_tx        25024   1474.0   1929.7      8       5603.7   40.4
+. . (own logic)     1                         2405    201.9    162.8       0       364.7    2.6
+. . u_out           1       trv_fifo          7873    569.3    537.4       0       1106.8   8.0
+. . u_queue         1       trv_ord_tx_queue  14746   702.8    1229.5      8       4132.2   29.8
+. . . (own logic)   1                         5819    91.1     577.0       0       668.1    4.8
+. . . u_c_desc      1       trv_fifo          3800    275.9    288.6       0       564.6    4.1
+. . . u_p_desc      1       trv_fifo          5118    335.7    363.8       0       699.5    5.0
+. . . u_ring_ram    1       trv_ram_1r1w      9       0.0      0.0         8       2200.0   15.9
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
 
 The sub-modules of trv_dmar are given in the following table. Each reorder
@@ -208,28 +212,28 @@ buffer (``u_rob0`` and ``u_rob1``, one per master) holds two banks.
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
 Instance                                Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
-trv_dmar                                1       trv_dmar           204439  7896.9   16682.5     92      49884.6  100.0
+trv_dmar                                1       trv_dmar           206872  7952.3   16920.0     92      50177.6  100.0
 . (own logic)                           1                          46      0.0      3.6         0       3.6      0.0
-. g_cpl[*].u_cpl                        4       trv_dmar_cpl       38647   1307.5   3196.4      2       5054.2   40.5
-. . (own logic)                         1                          9576    158.2    845.8       0       1004.0   8.1
+. g_cpl[*].u_cpl                        4       trv_dmar_cpl       38909   1307.5   3230.3      2       5088.1   40.6
+. . (own logic)                         1                          9698    158.2    857.3       0       1015.5   8.1
 . . u_entries                           1       trv_ram_1r1w       4       0.0      0.1         2       550.5    4.4
-. . u_fmt                               1       trv_dmar_fmt       11270   360.5    1023.6      0       1384.1   11.1
-. . u_walk                              1       trv_dmar_walk      17798   788.8    1326.9      0       2115.7   17.0
-. u_issue                               1       trv_dmar_issue     8461    456.7    713.0       0       1169.8   2.3
-. u_rob0                                1       trv_dmar_rob       20833   1105.2   1630.4      42      14287.5  28.6
-. . (own logic)                         1                          16357   909.8    1259.3      0       2169.1   4.3
-. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.6
+. . u_fmt                               1       trv_dmar_fmt       11411   360.5    1045.6      0       1406.1   11.2
+. . u_walk                              1       trv_dmar_walk      17797   788.8    1327.3      0       2116.1   16.9
+. u_issue                               1       trv_dmar_issue     10173   512.1    870.5       0       1382.6   2.8
+. u_rob0                                1       trv_dmar_rob       20536   1105.2   1575.3      42      14232.4  28.4
+. . (own logic)                         1                          16060   909.8    1204.2      0       2114.0   4.2
+. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.5
 . . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2128    96.6     177.1       0       273.7    1.1
 . . . (own logic)                       1                          1546    96.6     125.1       0       221.7    0.9
 . . . u_lowest                          1       trv_first_set      582     0.0      52.0        0       52.0     0.2
-. . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.6
-. u_rob1                                1       trv_dmar_rob       20511   1105.2   1549.8      42      14206.9  28.5
-. . (own logic)                         1                          16035   909.8    1178.8      0       2088.6   4.2
-. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.6
+. . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.5
+. u_rob1                                1       trv_dmar_rob       20480   1105.2   1549.5      42      14206.6  28.3
+. . (own logic)                         1                          16004   909.8    1178.4      0       2088.2   4.2
+. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.5
 . . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2128    96.6     177.1       0       273.7    1.1
 . . . (own logic)                       1                          1546    96.6     125.1       0       221.7    0.9
 . . . u_lowest                          1       trv_first_set      582     0.0      52.0        0       52.0     0.2
-. . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.6
+. . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.5
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
 
 The sub-modules of trv_obreq are given in the following table.
@@ -237,27 +241,27 @@ The sub-modules of trv_obreq are given in the following table.
 ==================  ======  =================  ======  =======  ==========  ======  =======  =========
 Instance            Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
 ==================  ======  =================  ======  =======  ==========  ======  =======  =========
-trv_obreq           1       trv_obreq          224151  9960.0   18151.2     40      39111.2  100.0
-. (own logic)       1                          3574    180.8    260.1       0       440.9    1.1
-. g_port[*].u_pool  4       trv_obreq_pool     9771    395.5    799.8       8       3395.3   34.7
-. . (own logic)     1                          9761    395.5    799.8       0       1195.2   12.2
-. . u_ram           1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   22.5
-. g_port[*].u_tags  4       trv_obreq_tags     22374   1170.0   1731.7      0       2901.7   29.7
-. u_ar_decode       1       trv_obreq_decode   2201    67.8     210.4       0       278.2    0.7
-. u_aw_decode       1       trv_obreq_decode   2344    67.4     226.0       0       293.4    0.8
-. u_rdissue         1       trv_obreq_rdissue  32768   1355.1   2764.5      0       4119.6   10.5
-. . (own logic)     1                          4709    153.1    369.4       0       522.5    1.3
-. . u_order         1       trv_obreq_idord    17474   1030.0   1453.6      0       2483.6   6.4
-. . u_park          1       trv_obreq_rdpark   10585   172.0    941.5       0       1113.5   2.8
-. u_rresp           1       trv_obreq_rresp    5125    52.5     439.1       0       491.6    1.3
-. u_wr              1       trv_obreq_wr       49561   1974.4   4124.9      8       8299.3   21.2
-. . (own logic)     1                          7888    296.0    609.4       0       905.3    2.3
-. . u_emit          1       trv_obreq_wemit    11156   419.5    925.0       8       3544.6   9.1
-. . . (own logic)   1                          11146   419.5    924.9       0       1344.5   3.4
-. . . u_buffer      1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   5.6
-. . u_order         1       trv_obreq_idord    18089   1030.0   1472.0      0       2502.0   6.4
-. . u_park          1       trv_obreq_wrpark   10224   134.9    931.6       0       1066.5   2.7
-. . u_scan          1       trv_obreq_wscan    2204    94.0     186.8       0       280.9    0.7
+trv_obreq           1       trv_obreq          211484  9973.1   16988.8     40      37961.9  100.0
+. (own logic)       1                          3634    180.8    264.3       0       445.1    1.2
+. g_port[*].u_pool  4       trv_obreq_pool     9881    395.5    808.4       8       3403.8   35.9
+. . (own logic)     1                          9871    395.5    808.3       0       1203.8   12.7
+. . u_ram           1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   23.2
+. g_port[*].u_tags  4       trv_obreq_tags     22499   1170.0   1738.7      0       2908.7   30.6
+. u_ar_decode       1       trv_obreq_decode   2324    67.8     223.4       0       291.2    0.8
+. u_aw_decode       1       trv_obreq_decode   2344    67.4     223.4       0       290.8    0.8
+. u_rdissue         1       trv_obreq_rdissue  26132   1361.0   2154.3      0       3515.3   9.3
+. . (own logic)     1                          2688    153.1    194.9       0       348.0    0.9
+. . u_order         1       trv_obreq_idord    19896   1030.0   1668.0      0       2698.0   7.1
+. . u_park          1       trv_obreq_rdpark   3548    177.9    291.5       0       469.3    1.2
+. u_rresp           1       trv_obreq_rresp    5107    52.5     439.1       0       491.6    1.3
+. u_wr              1       trv_obreq_wr       42424   1981.7   3496.2      8       7677.9   20.2
+. . (own logic)     1                          5914    297.4    437.3       0       734.7    1.9
+. . u_emit          1       trv_obreq_wemit    11156   419.5    925.0       8       3544.6   9.3
+. . . (own logic)   1                          11146   419.5    924.9       0       1344.5   3.5
+. . . u_buffer      1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   5.8
+. . u_order         1       trv_obreq_idord    19784   1030.0   1651.6      0       2681.6   7.1
+. . u_park          1       trv_obreq_wrpark   3445    140.7    299.5       0       440.2    1.2
+. . u_scan          1       trv_obreq_wscan    2125    94.0     182.7       0       276.7    0.7
 ==================  ======  =================  ======  =======  ==========  ======  =======  =========
 
 The sub-modules of trv_dmaw are given in the following table. The write
@@ -305,15 +309,14 @@ trv_regs            1       trv_regs       22978  1333.3   1801.0      0       3
 5 Block timing
 ==============
 
-The figures of this section were printed by ``make synth`` on the RTL of
-main commit dfb7d62, with the runs of section 4. OpenSTA linked all 994,341
-cells of the unit netlists under ``trv_top`` and timed them at WC for setup
-and BC for hold. Slacks are in ps at 425 MHz, and the depth counts the
-cells on the path. The block misses 425 MHz at WC by 54.5 ps, on two paths
-from the read address decoder of trv_obreq to the address channel ready
-outputs. Every path that ends at a register meets 425 MHz. The worst hold
-slack at BC is -52.0 ps, on a register wired straight to a macro input,
-which the hold fixing after clock tree synthesis repairs.
+The figures of this section were printed by the link and timing steps of
+``make synth`` (``syn/link.tcl``, ``syn/sta.tcl`` and ``syn/report.py``) on
+the unit netlists of section 4. OpenSTA linked all 901,849 cells under
+``trv_top`` and timed them at WC for setup and BC for hold. Slacks are in ps
+at 425 MHz, and the depth counts the cells on the path. The block meets 425
+MHz at WC with 55.6 ps of setup slack. The worst hold slack at BC is -50.0
+ps, on a register or port wired straight to a macro input, which the hold
+fixing after clock tree synthesis repairs.
 
 The worst setup path into each unit is given in the following table, with
 the units it passes through (port stands for a port of the block). The four
@@ -321,36 +324,38 @@ copies of trv_tlrx, trv_fc and trv_ctn are timed each, and the worst copy
 is shown. Register names are given without the cell suffix that
 synthesis adds.
 
-=========  =============  ============  =====  ==================================================  =============================
-Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                    Units on the way
-=========  =============  ============  =====  ==================================================  =============================
-trv_ord    108.5          -52.0         33     ``txfc_cpld_limit`` to ``u_tx.u_queue.c_used_reg``  port, trv_fc, trv_ord
-trv_obreq  114.6          -50.0         45     trv_ord ``cpl_rd_reg`` to ``u_pool.next_reg``       trv_ord, trv_obreq
-trv_fc     218.5          -3.0          30     ``txfc_cpld_limit`` to ``data_room_reg``            port, trv_fc, trv_ord, trv_fc
-trv_regs   276.3          -1.8          42     trv_ord ``cpl_rd_reg`` to ``err_hdr_reg``           trv_ord, trv_obreq, trv_regs
-trv_tlrx   453.0          -48.6         35     ``ibd`` to ``u_pbuf.next_reg``                      trv_tlrx, trv_ord, trv_tlrx
-trv_ctn    747.3          0.1           32     trv_ord ``cpl_rd_reg`` to ``cause_reg``             trv_ord, trv_obreq, trv_ctn
-trv_dmar   822.9          -48.6         31     ``u_rob1`` to ``u_freelist.head_line``              trv_dmar
-trv_dmaw   919.0          0.2           15     ``m_axi1_bid`` to ``u_master1.outstanding_reg``     port, trv_dmaw
-=========  =============  ============  =====  ==================================================  =============================
+=========  =============  ============  =====  ====================================================  =============================
+Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                      Units on the way
+=========  =============  ============  =====  ====================================================  =============================
+trv_obreq  55.6           -50.0         46     trv_ord ``cpl_rel_reg`` to ``u_pool.next_reg``        trv_ord, trv_obreq
+trv_ord    77.8           -48.6         32     ``txfc_cpld_limit`` to ``u_tx.u_queue.p_used_reg``    port, trv_fc, trv_ord
+trv_fc     236.2          -3.0          30     ``txfc_cpld_limit`` to ``data_room_reg``              port, trv_fc, trv_ord, trv_fc
+trv_regs   348.2          -1.8          41     trv_ord ``cpl_rel_reg`` to ``err_hdr_reg``            trv_ord, trv_obreq, trv_regs
+trv_tlrx   426.1          -48.6         37     trv_ord ``u_epoch.cnt_reg`` to ``u_pbuf.next_reg``    trv_ord, trv_tlrx
+trv_ctn    750.7          0.1           32     trv_ord ``cpl_rd_reg`` to ``cause_reg``               trv_ord, trv_obreq, trv_ctn
+trv_dmar   765.2          -48.6         35     a register of ``u_rob1`` to ``u_freelist.head_line``  trv_dmar
+trv_dmaw   919.0          0.2           15     ``m_axi1_bid`` to ``u_master1.outstanding_reg``       port, trv_dmaw
+=========  =============  ============  =====  ====================================================  =============================
 
 A path between units is one that passes through two units or more. The
-worst of them are given in the following table. None of the 1,868 paths
+worst of them are given in the following table. None of the 1,873 paths
 between units among the 200 worst endpoints of each unit misses 425 MHz at
-WC. The worst start at the transmit credit limits of the block and pass the
-credit check of trv_fc into the transmit queue of trv_ord, as before, and
-the next start at ``cpl_rd_reg`` of trv_ord and end in the
-completion pool of trv_obreq.
+WC. The worst runs from the completion release register of trv_ord
+(``cpl_rel_reg``) through a tag table of trv_obreq into the line links of
+its completion pool, and the next from the transmit credit limits of the
+block through the credit check of trv_fc into the transmit queue of
+trv_ord.
 
-==========  =====  =====================================  =============================================  =============================
-Slack (ps)  Depth  Start                                  End                                            Units on the way
-==========  =====  =====================================  =============================================  =============================
-108.5       33     ``txfc_cpld_limit``                    trv_ord ``g_port[0].u_tx.u_queue.c_used_reg``  port, trv_fc, trv_ord
-114.6       45     trv_ord ``g_port[3].u_rx.cpl_rd_reg``  trv_obreq ``g_port[0].u_pool.next_reg``        trv_ord, trv_obreq
-140.6       45     trv_ord ``g_port[1].u_rx.cpl_rd_reg``  trv_obreq ``g_port[0].u_pool.free_count_reg``  trv_ord, trv_obreq
-218.5       30     ``txfc_cpld_limit``                    trv_fc ``g_class[2].data_room_reg``            port, trv_fc, trv_ord, trv_fc
-276.3       42     trv_ord ``g_port[1].u_rx.cpl_rd_reg``  trv_regs ``g_port[0].u_port.err_hdr_reg``      trv_ord, trv_obreq, trv_regs
-==========  =====  =====================================  =============================================  =============================
+==========  =====  ======================================  =============================================  =============================
+Slack (ps)  Depth  Start                                   End                                            Units on the way
+==========  =====  ======================================  =============================================  =============================
+55.6        46     trv_ord ``g_port[0].u_rx.cpl_rel_reg``  trv_obreq ``g_port[2].u_pool.next_reg``        trv_ord, trv_obreq
+77.8        32     ``txfc_cpld_limit``                     trv_ord ``g_port[1].u_tx.u_queue.p_used_reg``  port, trv_fc, trv_ord
+129.5       45     trv_ord ``g_port[0].u_rx.cpl_rel_reg``  trv_obreq ``g_port[2].u_pool.free_count_reg``  trv_ord, trv_obreq
+165.5       32     ``txfc_cpld_limit``                     trv_ord ``g_port[3].u_tx.u_queue.c_used_reg``  port, trv_fc, trv_ord
+236.2       30     ``txfc_cpld_limit``                     trv_fc ``g_class[2].data_room_reg``            port, trv_fc, trv_ord, trv_fc
+348.2       41     trv_ord ``g_port[0].u_rx.cpl_rel_reg``  trv_regs ``g_port[0].u_port.err_hdr_reg``      trv_ord, trv_obreq, trv_regs
+==========  =====  ======================================  =============================================  =============================
 
 The trigger to transmit stop chain of every port passes, as the following
 table shows. The path runs from the ``trig_malformed`` register of
@@ -362,34 +367,34 @@ starts at the trigger enables in trv_regs and has the same slack within
 ====  ==========  =====
 Port  Slack (ps)  Depth
 ====  ==========  =====
-0     1086.9      24
-1     1100.4      24
-2     1100.4      24
-3     1100.4      24
+0     1063.0      23
+1     1063.0      23
+2     1063.0      23
+3     1102.8      22
 ====  ==========  =====
 
-The worst paths at the block's own ports, which carry the delays of
+The worst paths at the block's own outputs, which carry the delays of
 section 2, are given in the following table.
 
-==========  =====  ====================================  =============================================  ==================
-Slack (ps)  Depth  Start                                 End                                            Units on the way
-==========  =====  ====================================  =============================================  ==================
--54.5       38     trv_obreq ``u_ar_decode.s2_len_reg``  ``s_axi_awready``                              trv_obreq
--10.3       37     trv_obreq ``u_ar_decode.s2_len_reg``  ``s_axi_arready``                              trv_obreq
-108.5       33     ``txfc_cpld_limit``                   trv_ord ``g_port[0].u_tx.u_queue.c_used_reg``  trv_fc, trv_ord
-372.1       14     ``rst_n``                             ``s_axi_wready``                               trv_ord, trv_obreq
-==========  =====  ====================================  =============================================  ==================
+==========  =====  ================  ==================  ===========================
+Slack (ps)  Depth  Start             End                 Units on the way
+==========  =====  ================  ==================  ===========================
+385.5       13     ``rst_n``         ``s_axi_wready``    trv_ord, trv_obreq
+620.1       6      ``rst_n``         ``m_axi0_arvalid``  trv_dmar
+620.4       25     trv_tlrx ``ibd``  ``s_rx_ready[3]``   trv_tlrx, trv_ord, trv_tlrx
+==========  =====  ================  ==================  ===========================
 
-6 Paths that miss 425 MHz
-=========================
+6 Timing closure
+================
 
-The only paths of the block timing of section 5 that miss 425 MHz at WC
-are the two address ready outputs of trv_obreq, and no path between units
-misses. The unit netlists of that commit were each timed alone with
-``make unit-sta``, which times one unit netlist at WC with the constraints
-of section 2 on the unit's own ports, so that an unregistered unit boundary
-gets 1,603 ps on each side. trv_ord and trv_dmar were not timed alone. The
-results are given in the following table.
+On main commit dfb7d62 the block missed 425 MHz at WC on two paths only,
+the address ready outputs of trv_obreq (-54.5 ps to ``s_axi_awready`` and
+-10.3 ps to ``s_axi_arready``), and no path between units missed. The
+changes below removed them. The unit netlists of that commit were each
+timed alone with ``make unit-sta``, which times one unit netlist at WC with
+the constraints of section 2 on the unit's own ports, so that an
+unregistered unit boundary gets 1,603 ps on each side. trv_ord and trv_dmar
+were not timed alone. The results are given in the following table.
 
 ==============  ==========  ================================================
 Run             Setup WC    Worst path
@@ -452,7 +457,7 @@ delays of section 2.
 
 The block was then linked and timed again with the link and timing steps of
 ``make synth`` (``syn/link.tcl`` and ``syn/sta.tcl``), with this trv_obreq
-netlist and the other unit netlists of dfb7d62. It meets 425 MHz at WC
+netlist and the other unit netlists of dfb7d62. It met 425 MHz at WC
 with 39.7 ps, and none of the 1,868 paths between units among the 200 worst
 endpoints of each unit misses. The worst path, and the worst between units,
 runs from the completion release register of trv_ord (``cpl_rd_reg``)
@@ -466,12 +471,15 @@ and the trigger to transmit stop chain of every port at least 1,086 ps.
 ==============
 
 The first ``make synth`` ran on main commit 30a57e4 and the second on main
-commit 1d24174, with the results of that commit kept in the history of this
-document. The third, whose figures are given in sections 4 and 5, ran on
-main commit dfb7d62 with every unit synthesized again, three at a time.
-The largest run, trv_ord, took 62 minutes and less than 1 GB. Linking the
-block took 4 minutes, and timing it about 12 minutes with 6.5 GB. It fails,
-as it must, on the miss of 425 MHz by 54.5 ps.
+commit 1d24174, with the results of those commits kept in the history of
+this document. The third ran on main commit dfb7d62 with every unit
+synthesized again, three at a time, and missed 425 MHz by 54.5 ps (section
+6). The largest run, trv_ord, took 62 minutes and less than 1 GB. The
+fourth synthesized trv_ord and trv_obreq again on commit f1b0478 and
+trv_dmar on commit faf71dd, with the unit rule of ``make synth``, and the
+block was linked and timed by the same steps as in ``make synth``, which
+took 4 minutes and 3.3 GB for the link and about 12 minutes with 6.5 GB for
+the timing. It gives the figures of sections 4 and 5.
 
 Floorplan, placement and routing are not part of ``make synth``, so no
 figure of sections 4 and 5 includes wire delay, buffering, resizing or a

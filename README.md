@@ -174,13 +174,15 @@ is synthesized once at full size for ASAP7 with its sub-modules kept
 boxes, the unit netlists are linked under it, and OpenSTA times the linked
 block at WC for setup and BC for hold, with a maximum and a minimum delay on
 every port. Paths between units are timed through the top's own wiring. On
-main commit dfb7d62 the block has 994,341 cells and 195,381 square
-micrometres (69,310 in 252 register file macros), and misses 425 MHz at WC
-by 54.5 ps, on the two address channel ready outputs of trv_obreq. Every
-path that ends at a register meets it, among them every path between units,
-and the trigger to transmit stop chain has 1.09 ns of slack.
-`doc/synthesis.rst` gives the area per unit and sub-module, the slacks and
-the worst paths.
+this RTL the block has 901,849 cells and 177,174 square micrometres (62,711
+in 228 register file macros), and meets 425 MHz at WC before placement with
+55.6 ps of setup slack. Every path between units meets it, and the trigger
+to transmit stop chain has 1.06 ns of slack. Of the units, trv_ord,
+trv_obreq and trv_dmar were synthesized on this RTL and the others on main
+commit dfb7d62, whose RTL for them is the same, and the block was linked
+and timed by the steps of `make synth`. `doc/synthesis.rst` gives the area
+per unit and sub-module, the slacks, the worst paths and the history of the
+misses.
 
 `make pnr` lays the block out for ASAP7 with the stock OpenROAD flow, from
 the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`, one run
@@ -199,17 +201,17 @@ synthesis step for the reduced sizes and `trv_obreq_bresp`).
 |---|---|---|---|
 | `trv_ctn` | trv_ctn | none | 87 |
 | `trv_fc` | trv_fc | none | 2,495 |
-| `trv_obreq_decode_read` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 1 | 2,201 |
+| `trv_obreq_decode_read` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 1 | 2,324 |
 | `trv_obreq_decode_write` | trv_obreq_decode | NUM_PORTS = 4, IS_READ = 0 | 2,344 |
-| `trv_obreq_rresp` | trv_obreq_rresp | NUM_PORTS = 4 | 5,125 |
+| `trv_obreq_rresp` | trv_obreq_rresp | NUM_PORTS = 4 | 5,107 |
 | `trv_obreq_bresp` | trv_obreq_bresp | NUM_PORTS = 4 | 299 |
-| `trv_obreq_pool` | trv_obreq_pool | none | 9,771 |
-| `trv_obreq_tags` | trv_obreq_tags | none | 22,374 |
-| `trv_obreq_rdissue` | trv_obreq_rdissue | NUM_PORTS = 4 | 32,768 |
-| `trv_obreq_wr` | trv_obreq_wr | NUM_PORTS = 4 | 49,561 |
-| `trv_dmar_issue` | trv_dmar_issue | NUM_PORTS = 4 | 8,461 |
-| `trv_dmar_rob` | trv_dmar_rob | NUM_PORTS = 4 | 20,833 |
-| `trv_dmar_cpl_port0` | trv_dmar_cpl | PORT = 0 | 38,647 |
+| `trv_obreq_pool` | trv_obreq_pool | none | 9,881 |
+| `trv_obreq_tags` | trv_obreq_tags | none | 22,499 |
+| `trv_obreq_rdissue` | trv_obreq_rdissue | NUM_PORTS = 4 | 26,132 |
+| `trv_obreq_wr` | trv_obreq_wr | NUM_PORTS = 4 | 42,424 |
+| `trv_dmar_issue` | trv_dmar_issue | NUM_PORTS = 4 | 10,173 |
+| `trv_dmar_rob` | trv_dmar_rob | NUM_PORTS = 4 | 20,536 |
+| `trv_dmar_cpl_port0` | trv_dmar_cpl | PORT = 0 | 38,909 |
 | `trv_regs` | trv_regs | NUM_PORTS = 4 | 22,978 |
 | `trv_tlrx_port0` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 0 | 25,766 |
 | `trv_tlrx_port1` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 1 | 25,706 |
@@ -217,8 +219,8 @@ synthesis step for the reduced sizes and `trv_obreq_bresp`).
 | `trv_tlrx_port3` | trv_tlrx | NUM_PORTS = 4, PORT_ID = 3 | 25,793 |
 | `trv_dmaw_master` | trv_dmaw_master | NUM_PORTS = 4, OUTSTANDING = 128 | 26,967 |
 | `trv_ord_peer` | trv_ord_peer | NUM_PORTS = 4 | 15,013 |
-| `trv_ord_tx` | trv_ord_tx | NUM_PORTS = 4 | 32,395 |
-| `trv_ord_rx` | trv_ord_rx | none | 45,694 |
+| `trv_ord_tx` | trv_ord_tx | NUM_PORTS = 4 | 25,024 |
+| `trv_ord_rx` | trv_ord_rx | none | 32,501 |
 | `trv_dmaw_reduced` | trv_dmaw | NUM_PORTS = 4, OUTSTANDING = 32 | 39,489 |
 | `trv_ord_reduced` | trv_ord | NUM_PORTS = 2, TRV_EPOCH_W = 2 | 155,334 |
 | `trv_dmar_reduced` | trv_dmar | NUM_PORTS = 2 | 122,518 |
@@ -254,6 +256,5 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
-| The block misses 425 MHz at WC by 54.5 ps before placement (`make synth`, main dfb7d62) | `s_axi_awready` (-54.5 ps) and `s_axi_arready` (-10.3 ps) depend in the same cycle on the stage 2 length register of trv_obreq's read address decoder, 38 cells to the output. Every path that ends at a register meets 425 MHz. |
 | `make pnr` has laid out only the five runs under 5,000 cells | The other 21 runs of the table have not been run, so `make pnr` over the whole table fails. |
 | The own logic of trv_ord, trv_dmar and trv_obreq is not laid out | At two ports, four epochs and four tags a port, the smallest sizes that the RTL's parameters and defines allow, these units keep 155,334, 122,518 and 122,785 cells, above the 60,000 that the build machine can lay out. The transmit queues of trv_ord, the completion units of trv_dmar and the two ID order tables of trv_obreq (40,548 cells) are sized by constants, and trv_ord and trv_dmar do not elaborate with one port. trv_obreq at one port was not tried. Every sub-module of the three has a run at full size. |
