@@ -301,6 +301,35 @@ other counts alone than inside trv_obreq, where synthesis sees their
 neighbours. The decoder runs are placed at 15 % utilization for their 1,492 port
 bits, with 1,936 and 1,916 pin slots on the edge.
 
+The runs below were made after the constraint file began to time the
+paths from ``rst_n`` to registers in layout, with ``make pnr`` and
+``JOBS=4``, one at a time. They are given in the following table, with the
+same columns.
+
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
+                         cells              (um2)
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+trv_ctn                  87          189    33.4       0         0    690.25 WC    0.35 BC     4.3      1.1
+trv_obreq_bresp          299         471    82.3       0         0    370.80 WC    1.93 BC     5.2      1.3
+trv_fc                   2,495       3,370  842.4      0         0    277.93 WC    1.27 BC     8.9      2.1
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+
+Two larger runs were started with the stock flow command of section 4 on
+the RTL, configuration and constraint file of main commit dfb7d62, at 40 %
+utilization and with ``NUM_CORES=4``, and neither finished. trv_tlrx_port0
+met setup after clock tree synthesis (4.87 ps at WC) and stopped in global
+routing with 74 overflows (GRT-0116), next to the edge of the ``s_rx_data``
+pins, which led to its present utilization of 30 %. trv_regs stopped in the
+hold repair after clock tree synthesis (RSZ-0060, the repair's limit of
+buffers). Its worst hold slack was -216.4 ps before the repair, on 2,059
+endpoints, and -103.3 ps after 4,985 hold buffers. The endpoints are
+registers of the port blocks (``err_status_reg``, ``err_hdr_reg``,
+``intx_level_reg``). The log names the endpoints only, and their start
+points were not examined. Paths from the unit's inputs, which carry a
+minimum delay of 50 ps from the clock at the port, while the registers
+see the clock after the tree's insertion delay, would show such slacks.
+
 6 What was run
 ==============
 
