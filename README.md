@@ -233,13 +233,28 @@ trv_dmaw comes under 40,000 cells that way. `make pnr` starts no run of more
 than `PNR_MAX_CELLS` cells (60,000, about 18 GB), so the reduced trv_ord,
 trv_dmar and trv_obreq fail as not run on this machine.
 
-On this branch `make pnr JOBS=2` laid out only the five runs under 5,000
-cells: trv_ctn, trv_fc, both trv_obreq_decode runs and trv_obreq_bresp. All
-five route with no DRC violation and meet 425 MHz at both corners, with 277
-to 662 ps of setup slack at WC and 0.36 to 1.77 ps of hold slack at BC, in
-3 to 34 minutes of flow time each on the loaded machine.
-`doc/layout.rst` (Torrevieja-RC Layout) gives the flow, the runs, the
+`make pnr JOBS=2` laid out the five runs under 5,000 cells: trv_ctn,
+trv_fc, both trv_obreq_decode runs and trv_obreq_bresp. All five route with
+no DRC violation and meet 425 MHz at both corners, with 277 to 662 ps of
+setup slack at WC and 0.36 to 1.77 ps of hold slack at BC, in 3 to 34
+minutes of flow time each on the loaded machine. The constraint file now
+also times the paths from `rst_n` to registers in layout, and trv_ctn,
+trv_obreq_bresp and trv_fc passed again with it. The first runs of
+trv_tlrx_port0 and trv_regs, at 40 % utilization, stopped in global routing
+and in the hold repair after clock tree synthesis, as the known issues
+give. `doc/layout.rst` (Torrevieja-RC Layout) gives the flow, the runs, the
 reduced sizes, every figure and which report gives it.
+
+`make gls-reset` starts the stitched netlist of `make synth` (main commit
+dfb7d62, 994,341 cells) from X in Icarus, holds `rst_n` low for 8 cycles and
+checks every control output against the reset values of the Interface
+Specification, section 13, and for 200 cycles after reset. It passes, in
+4 minutes with 3.4 GB after a compile of 2.5 minutes with 9.3 GB. `make gls`
+builds the top-level testbench on the netlist and runs `bringup:1` and
+`main_mix:1`, which pass, but only with trv_ord, trv_obreq and trv_dmar
+taken from the RTL (`GLS_RTL_UNITS`), because Verilator did not build their
+netlists within the 12 GiB limit and in reasonable time. Both targets stay
+outside CI. `doc/synthesis.rst`, section 8, gives the models and the runs.
 
 ## Known issues
 
@@ -256,5 +271,8 @@ tests are also listed in `dv/tests/known_failures.txt`.
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
 | Credits of a TLP cut or discarded by containment are not returned | The advertisement restarts at the next link-up (Interface Specification, section 4.1). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit. The offer of a write let go behind a barrier write (cycle 11) is proved at depth 12 only for one port with posted traffic of one stream, without IDO and in the default mode. |
-| `make pnr` has laid out only the five runs under 5,000 cells | The other 21 runs of the table have not been run, so `make pnr` over the whole table fails. |
+| `make gls` runs on part of the netlist | The top-level tests ran on 190,693 of the 994,341 cells of the stitched netlist. trv_ord, trv_obreq and trv_dmar stayed in RTL, because Verilator had not built the netlist of trv_dmar alone after 26 minutes (4.7 GB), and trv_ord is 1.4 times its size. `make gls-reset` runs the whole netlist. |
+| trv_regs does not pass layout | Its first run stopped in the hold repair after clock tree synthesis (RSZ-0060): -216.4 ps on 2,059 register endpoints before the repair, -103.3 ps after 4,985 hold buffers. The start points were not examined. A likely cause is the minimum input delay of 50 ps, taken from the clock at the port while the registers see the clock after the tree's insertion delay. Modelling the insertion delay of the launching unit in the port delays would ease a constraint and is not done. |
+| trv_tlrx_port0 did not route at 40 % utilization | Its first run met setup after clock tree synthesis and stopped in global routing with 74 overflows next to the `s_rx_data` pin edge. The trv_tlrx runs are now placed at 30 %. |
+| `make pnr` has passed only the runs under 5,000 cells | The 21 runs of more than 5,000 cells have not passed or not been run, so `make pnr` over the whole table fails. |
 | The own logic of trv_ord, trv_dmar and trv_obreq is not laid out | At two ports, four epochs and four tags a port, the smallest sizes that the RTL's parameters and defines allow, these units keep 155,334, 122,518 and 122,785 cells, above the 60,000 that the build machine can lay out. The transmit queues of trv_ord, the completion units of trv_dmar and the two ID order tables of trv_obreq (40,548 cells) are sized by constants, and trv_ord and trv_dmar do not elaborate with one port. trv_obreq at one port was not tried. Every sub-module of the three has a run at full size. |
