@@ -11,6 +11,24 @@ class trv_tests_rd;
   localparam int  MASTER_LINES    = 512;
   localparam int  PORT_READS      = 18;
   localparam int  PORT_LINES      = 144;
+  localparam int  TOTAL_READS     = 32;
+  localparam int  TOTAL_LINES     = 288;
+
+  // Slow flag windows, and the completion staging of a transmit queue
+  localparam int  WINDOW          = 256;
+  localparam int  FAST_BEATS      = 128;
+  localparam int  STAGING_BEATS   = 32;
+
+  // Staging holds parts of at most four completions of a 512-byte read,
+  // whose reorder lines are already free
+  localparam int  STAGED_READS    = 4;
+
+  // An AR reaches the pins a few cycles after the issue that counted it
+  localparam int  AR_SKEW         = 16;
+
+  // Cycles a held link goes without a beat, with data offered, before its
+  // port is slow for certain: the window under way and one more
+  localparam int  STOP_CYCLES     = 2 * WINDOW + 64;
 
   // Rate target, R channel ceiling of unaligned reads at MPS 512, link beat
   localparam real TARGET          = 90.0;
@@ -36,6 +54,27 @@ class trv_tests_rd;
   int     ar_total[MASTERS][PORTS];
   int     ar_lines_total[MASTERS][PORTS];
   longint first_tx_valid[PORTS];
+
+  // Share rule seen at the pins
+  longint ar_cycle[MASTERS][64][$];
+  int     total_reads_peak[PORTS];
+  int     total_lines_peak[PORTS];
+  int     past_share[MASTERS][PORTS];
+  bit     past_share_ok[MASTERS][PORTS];
+  int     share_faults[PORTS];
+  string  share_first[PORTS];
+  int     returned[PORTS];
+  longint beats_at_enable[PORTS];
+  longint disabled_from[PORTS];
+  int     held_link[PORTS];
+
+  // Reads answered at the pins, by master, matched by tag
+  int     tag_master[PORTS][256][$];
+  int     tag_lines[PORTS][256][$];
+  int     cpl_reads[MASTERS][PORTS];
+  int     cpl_lines[MASTERS][PORTS];
+  bit     cpl_open[PORTS];
+  bit [7:0] cpl_tag[PORTS];
   real    r_busy[MASTERS];
   bit     monitor_started;
   int     fill_round;
@@ -567,16 +606,33 @@ class trv_tests_rd;
     return 1;
   endfunction
 
-  // A port whose completions never leave holds every read it has issued
+  // A held port keeps every read it has issued and not answered at the pins,
+  // less those whose completions wait in the staging of its transmit queue.
+  // Past its share of a master it may hold its total there, if it went past
+  // while fast and alone on that master.
   function void check_stuck_share(string name, int port);
-    foreach (ar_total[m]) begin
-      figure($sformatf("%s.p%0d_held_m%0d", name, port, m), real'(ar_total[m][port]), "reads",
-             $sformatf("(%0d lines, share %0d reads and %0d lines)", ar_lines_total[m][port],
-                       PORT_READS, PORT_LINES));
-      tb_check(ar_total[m][port] <= PORT_READS && ar_lines_total[m][port] <= PORT_LINES,
-               $sformatf("stuck port %0d holds %0d reads and %0d lines of m_axi%0d", port,
-                         ar_total[m][port], ar_lines_total[m][port], m));
+    int held_reads[MASTERS];
+    int held_lines[MASTERS];
+    foreach (held_reads[m]) begin
+      int limit_reads;
+      int limit_lines;
+      held_reads[m] = ar_total[m][port] - cpl_reads[m][port];
+      held_lines[m] = ar_lines_total[m][port] - cpl_lines[m][port];
+      limit_reads = past_share_ok[m][port] ? TOTAL_READS : PORT_READS;
+      limit_lines = past_share_ok[m][port] ? TOTAL_LINES : PORT_LINES;
+      figure($sformatf("%s.p%0d_held_m%0d", name, port, m), real'(held_reads[m]), "reads",
+             $sformatf("(%0d lines, limit %0d reads and %0d lines, staging aside)", held_lines[m],
+                       limit_reads, limit_lines));
+      tb_check(held_reads[m] - STAGED_READS <= limit_reads && held_lines[m] - STAGING_BEATS <= limit_lines,
+               $sformatf("held port %0d holds %0d reads and %0d lines of m_axi%0d, limit %0d and %0d",
+                         port, held_reads[m], held_lines[m], m, limit_reads, limit_lines));
     end
+    tb_check(held_reads[0] + held_reads[1] - STAGED_READS <= TOTAL_READS &&
+             held_lines[0] + held_lines[1] - STAGING_BEATS <= TOTAL_LINES,
+             $sformatf("held port %0d holds %0d reads and %0d lines of both masters", port,
+                       held_reads[0] + held_reads[1], held_lines[0] + held_lines[1]));
+    tb_check(share_faults[port] == 0, $sformatf("port %0d broke the read share %0d times, first: %s", port,
+                                                share_faults[port], share_first[port]));
   endfunction
 
   function bit reads_answered(int reads_base[PORTS], int count);
@@ -603,6 +659,7 @@ class trv_tests_rd;
   function void queue_reads(int port, int count, bit [63:0] region, bit unaligned, int kind);
     for (int n = 0; n < count; n++) begin
       bit [63:0] addr;
+      trv_tlp tlp;
       addr = DMA_BASE + (64'(port) << 24) + region;
       if (kind == ALTERNATE) addr += 64'(n) * 64'h1000 + 64'(n / 2 % 8) * 64'h200;
       else addr += 64'(n) * 64'h200;
@@ -611,7 +668,10 @@ class trv_tests_rd;
         addr += 64'(4 * rand_range(1, 15));
         if (addr[11:0] > 12'hE00) addr = {addr[63:12], 12'hE00} - 64'(4 * rand_range(1, 15));
       end
-      env.ib_send(port, trv_tlp::mem_read(addr, 512, device_rid(port), env.tag(port)));
+      tlp = trv_tlp::mem_read(addr, 512, device_rid(port), env.tag(port));
+      tag_master[port][int'(tlp.tag)].push_back(int'(addr[12]));
+      tag_lines[port][int'(tlp.tag)].push_back(int'(((addr + 64'd575) >> 6) - (addr >> 6)));
+      env.ib_send(port, tlp);
     end
   endfunction
 
@@ -690,26 +750,92 @@ class trv_tests_rd;
     end
   endfunction
 
-  // No port holds more than its share of a master's reads and lines. Reads
-  // are counted from AR to the last R beat, and lines as R beats, so these are
-  // lower bounds of what the block holds.
+  // Every AR is checked against the share rule as it is accepted (see
+  // check_share). Reads are counted from AR to the last R beat and lines as
+  // R beats, so these are lower bounds of what the block holds.
   function void report_shares(string name, int port);
-    foreach (reads_peak[m, p]) begin
-      tb_check(reads_peak[m][p] <= PORT_READS,
-               $sformatf("port %0d had %0d reads outstanding on m_axi%0d", p, reads_peak[m][p], m));
-      tb_check(lines_peak[m][p] <= PORT_LINES,
-               $sformatf("port %0d had %0d lines outstanding on m_axi%0d", p, lines_peak[m][p], m));
-    end
+    for (int p = 0; p < PORTS; p++)
+      tb_check(share_faults[p] == 0, $sformatf("port %0d broke the read share %0d times, first: %s", p,
+                                               share_faults[p], share_first[p]));
     foreach (reads_peak[m]) begin
       int most;
       most = 0;
       for (int p = 0; p < PORTS; p++) if (reads_peak[m][p] > reads_peak[m][most]) most = p;
       if (port >= 0) most = port;
       figure($sformatf("%s.p%0d_reads_peak_m%0d", name, most, m), real'(reads_peak[m][most]), "reads",
-             $sformatf("(share %0d)", PORT_READS));
+             $sformatf("(share %0d, total %0d, %0d ARs past the share)", PORT_READS, TOTAL_READS,
+                       past_share[m][most]));
       figure($sformatf("%s.p%0d_lines_peak_m%0d", name, most, m), real'(lines_peak[m][most]), "lines",
-             $sformatf("(share %0d)", PORT_LINES));
+             $sformatf("(share %0d, total %0d)", PORT_LINES, TOTAL_LINES));
     end
+    begin
+      int most;
+      most = 0;
+      for (int p = 0; p < PORTS; p++) if (total_reads_peak[p] > total_reads_peak[most]) most = p;
+      if (port >= 0) most = port;
+      figure($sformatf("%s.p%0d_reads_peak_total", name, most), real'(total_reads_peak[most]), "reads",
+             $sformatf("(%0d lines, total %0d reads and %0d lines)", total_lines_peak[most], TOTAL_READS,
+                       TOTAL_LINES));
+    end
+  endfunction
+
+  // An AR that takes its port past the share of a master must come while the
+  // port holds nothing of the other master and its link may be fast. The
+  // port's total and the master's limits hold for every AR.
+  function void check_share(int master, int port);
+    int other;
+    int reads;
+    int lines;
+    int master_reads;
+    int master_lines;
+    other = 1 - master;
+    reads = reads_out[0][port] + reads_out[1][port];
+    lines = lines_out[0][port] + lines_out[1][port];
+    if (reads > total_reads_peak[port]) total_reads_peak[port] = reads;
+    if (lines > total_lines_peak[port]) total_lines_peak[port] = lines;
+    if (reads > TOTAL_READS || lines > TOTAL_LINES)
+      share_fault(port, $sformatf("%0d reads and %0d lines of both masters", reads, lines));
+    master_reads = 0;
+    master_lines = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      master_reads += reads_out[master][p];
+      master_lines += lines_out[master][p];
+    end
+    if (master_reads > MASTER_READS || master_lines > MASTER_LINES)
+      share_fault(port, $sformatf("m_axi%0d at %0d reads and %0d lines", master, master_reads, master_lines));
+    if (reads_out[master][port] <= PORT_READS && lines_out[master][port] <= PORT_LINES) return;
+    past_share[master][port]++;
+    if (reads_before(other, port, cycle - AR_SKEW) > 0)
+      share_fault(port, $sformatf("%0d reads of m_axi%0d while holding reads of m_axi%0d",
+                                  reads_out[master][port], master, other));
+    else if (surely_slow(port))
+      share_fault(port, $sformatf("%0d reads of m_axi%0d while its link was slow", reads_out[master][port],
+                                  master));
+    else past_share_ok[master][port] = 1;
+  endfunction
+
+  function void share_fault(int port, string what);
+    if (share_faults[port] == 0) share_first[port] = $sformatf("%s at cycle %0d", what, cycle);
+    share_faults[port]++;
+  endfunction
+
+  // Reads of a port outstanding on a master whose AR came by a given cycle
+  function int reads_before(int master, int port, longint limit);
+    int count;
+    count = 0;
+    foreach (ar_port[master][id])
+      foreach (ar_port[master][id][k])
+        if (ar_port[master][id][k] == port && ar_cycle[master][id][k] <= limit) count++;
+    return count;
+  endfunction
+
+  // Slow for certain: not running, or before a window can have seen 128
+  // beats taken (of which staging may keep 32 from the pins), or held for
+  // two windows while data waits in the reorder buffer
+  function bit surely_slow(int port);
+    if (disabled_from[port] != 0 && cycle >= disabled_from[port] + AR_SKEW) return 1;
+    if (env.dll[port].tx_beats_total - beats_at_enable[port] < longint'(FAST_BEATS - STAGING_BEATS)) return 1;
+    return held_link[port] >= STOP_CYCLES;
   endfunction
 
   // ==========================================================================
@@ -737,6 +863,7 @@ class trv_tests_rd;
           lines = int'(vif.arlen) + 1;
           ar_port[m][int'(vif.arid)].push_back(port);
           ar_lines[m][int'(vif.arid)].push_back(lines);
+          ar_cycle[m][int'(vif.arid)].push_back(cycle);
           if (port >= 0) begin
             ar_total[m][port]++;
             ar_lines_total[m][port] += lines;
@@ -744,6 +871,7 @@ class trv_tests_rd;
             lines_out[m][port] += lines;
             if (reads_out[m][port] > reads_peak[m][port]) reads_peak[m][port] = reads_out[m][port];
             if (lines_out[m][port] > lines_peak[m][port]) lines_peak[m][port] = lines_out[m][port];
+            check_share(m, port);
           end
         end
         if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 &&
@@ -752,16 +880,59 @@ class trv_tests_rd;
           int lines;
           port = ar_port[m][int'(vif.rid)].pop_front();
           lines = ar_lines[m][int'(vif.rid)].pop_front();
+          void'(ar_cycle[m][int'(vif.rid)].pop_front());
           if (port >= 0) begin
             reads_out[m][port]--;
             lines_out[m][port] -= lines;
+            returned[port]++;
           end
         end
       end
-      foreach (env.dll[p])
+      foreach (env.dll[p]) begin
         if (first_tx_valid[p] == 0 && env.dll[p].vif.tx_valid === 1'b1) first_tx_valid[p] = cycle;
+        watch_link(p);
+      end
     end
   endtask
+
+  // Enable, hold and answered reads of one port's link
+  function void watch_link(int port);
+    virtual trv_dll_if vif;
+    bit taken;
+    vif = env.dll[port].vif;
+    // Reads dropped by a containment are never answered at the pins
+    if (vif.link_disable === 1'b1) begin
+      if (disabled_from[port] == 0) disabled_from[port] = cycle;
+      beats_at_enable[port] = env.dll[port].tx_beats_total;
+      returned[port] = env.sb.reads_done[port];
+    end else disabled_from[port] = 0;
+    taken = vif.tx_valid === 1'b1 && vif.tx_ready === 1'b1;
+    if (taken) held_link[port] = 0;
+    else if (returned[port] - env.sb.reads_done[port] > STAGED_READS) held_link[port]++;
+    else held_link[port] = 0;
+
+    // The last completion of a read carries a byte count within its length
+    if (taken && vif.tx_sop === 1'b1) begin
+      bit [31:0] dw0;
+      bit [31:0] dw1;
+      int bytes;
+      dw0 = vif.tx_data[31:0];
+      dw1 = vif.tx_data[63:32];
+      bytes = (dw0[9:0] == 0) ? 4096 : 4 * int'(dw0[9:0]);
+      cpl_open[port] = (dw0[28:24] == 5'b01010) &&
+          (!dw0[30] || (dw1[11:0] != 0 && int'(dw1[11:0]) <= bytes));
+      cpl_tag[port] = vif.tx_data[79:72];
+    end
+    if (taken && vif.tx_eop === 1'b1 && cpl_open[port]) begin
+      cpl_open[port] = 0;
+      if (vif.tx_nullify !== 1'b1 && tag_master[port][int'(cpl_tag[port])].size() > 0) begin
+        int master;
+        master = tag_master[port][int'(cpl_tag[port])].pop_front();
+        cpl_reads[master][port]++;
+        cpl_lines[master][port] += tag_lines[port][int'(cpl_tag[port])].pop_front();
+      end
+    end
+  endfunction
 
   static function int port_of(bit [15:0] requester);
     for (int p = 0; p < PORTS; p++)
