@@ -43,6 +43,7 @@ class trv_tests_rd;
   localparam int  IN_PHASE        = 0;
   localparam int  SPLIT           = 1;
   localparam int  ALTERNATE       = 2;
+  localparam int  ONE_MASTER      = 3;
 
   // Reads of each port outstanding at the memory models, by ARID in issue order
   int     ar_port[MASTERS][64][$];
@@ -90,6 +91,7 @@ class trv_tests_rd;
       "rd_sb_any_order":       return 20000;
       "r5_stuck_port":         return 200000;
       "r5_half_rate_port":     return 200000;
+      "r5_stuck_after_fast":   return 200000;
       "r6_unaligned_mps512":   return 150000;
       "r7_latency_spread":     return 150000;
       "r8_read_2k_unaligned":  return 100000;
@@ -104,6 +106,7 @@ class trv_tests_rd;
       "rd_sb_any_order":       sb_any_order();
       "r5_stuck_port":         r5_stuck_port();
       "r5_half_rate_port":     r5_half_rate_port();
+      "r5_stuck_after_fast":   r5_stuck_after_fast();
       "r6_unaligned_mps512":   r6_unaligned_mps512();
       "r7_latency_spread":     r7_latency_spread();
       "r8_read_2k_unaligned":  r8_read_2k_unaligned();
@@ -326,6 +329,119 @@ class trv_tests_rd;
     env.drain(80000);
     report_shares("r5_half_rate_port", 0);
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
+  endtask
+
+  // ==========================================================================
+  // r5_stuck_after_fast
+  // ==========================================================================
+  // Port 0 reads from m_axi0 only at link rate until it holds more than its
+  // share there, then holds m_tx_ready low. Ports 1 to 3 read in phase on
+  // both masters from then on. The other ports are measured between the
+  // stop and the containment, and again after it.
+  task r5_stuck_after_fast();
+    localparam int STALL  = 6000;
+    localparam int SETTLE = 1000;
+    int mps[PORTS];
+    int reads_base[PORTS];
+    real rate[PORTS];
+    longint beats_from[PORTS];
+    longint window_end;
+    longint took;
+    longint stop_at;
+    longint held_from;
+    longint contained_at;
+    longint settled_at;
+    longint held_for;
+    bit saw_containing;
+    int peak_at_stop;
+    int waited;
+
+    mps = '{2, 2, 2, 2};
+    env.bring_up(4'b1111, mps);
+    env.reg_write(port_reg(0, REG_STALL_TIMEOUT), 32'(STALL));
+    env.reg_write(port_reg(0, REG_TRIG_EN), 32'(1 << trv_tests_ctn::TRIG_TXSTALL));
+    env.commit(4'b0001, took);
+    env.reg_write(port_reg(0, REG_ERR_STATUS), 32'h1_FFFF);
+    start_monitor();
+    memory_timing(400, 0);
+    env.dll[0].tx_across_down = 1;
+
+    // Port 0 alone on m_axi0, past its ramp and past its share there
+    reads_base[0] = env.sb.reads_done[0];
+    queue_reads(0, 200, 64'h50_0000, 0, ONE_MASTER);
+    waited = 0;
+    while ((env.sb.reads_done[0] - reads_base[0] < FIRST || reads_out[0][0] <= PORT_READS) &&
+           waited < 20000) begin
+      env.cycles(1);
+      waited++;
+    end
+    peak_at_stop = reads_out[0][0];
+    tb_check(peak_at_stop > PORT_READS, $sformatf("port 0 reached only %0d reads of m_axi0", peak_at_stop));
+    tb_check(ar_total[1][0] == 0, "port 0 read from m_axi1");
+    figure("r5_stuck_after_fast.p0_reads_at_stop", real'(peak_at_stop), "reads",
+           $sformatf("(on m_axi0 after %0d cycles of reads, share %0d)", waited, PORT_READS));
+
+    // Link stops, the other ports start
+    env.dll[0].tx_hold = 1;
+    stop_at = cycle;
+    foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
+    for (int p = 1; p < PORTS; p++) queue_reads(p, 750, 64'h50_0000, 0, IN_PHASE);
+
+    // Rate window from the ramp of the other ports to the containment, and
+    // the first cycle of the head that the link no longer takes
+    held_from = 0;
+    settled_at = 0;
+    waited = 0;
+    while (ctn.disable_rise[0] == 0 && waited < 2 * STALL) begin
+      env.cycles(1);
+      waited++;
+      if (held_from == 0 && cycle > env.dll[0].tx_last_beat_cycle && env.dll[0].vif.tx_valid === 1'b1 &&
+          env.dll[0].vif.tx_ready === 1'b0)
+        held_from = cycle;
+      if (cycle == stop_at + SETTLE) begin
+        settled_at = cycle;
+        foreach (beats_from[p]) beats_from[p] = env.dll[p].tx_beats_total;
+      end
+    end
+    tb_check(ctn.disable_rise[0] != 0 && held_from != 0 && settled_at != 0,
+             "port 0 never contained by its transmit stall trigger");
+    if (ctn.disable_rise[0] == 0 || held_from == 0 || settled_at == 0) return;
+    contained_at = ctn.disable_rise[0];
+    for (int p = 1; p < PORTS; p++)
+      figure($sformatf("r5_stuck_after_fast.p%0d_before", p),
+             100.0 * BEAT_CYCLES * real'(env.dll[p].tx_beats_total - beats_from[p]) /
+                 real'(cycle - settled_at), "percent",
+             "(stop to containment, no target stated, not checked)");
+    check_stuck_share("r5_stuck_after_fast", 0);
+
+    // Cycle 0 comes once the head has waited longer than the stall timeout,
+    // and link_disable rises by cycle 3, when the transmit has stopped. One
+    // cycle more is allowed for the sampling of the pins.
+    held_for = contained_at - held_from;
+    figure("r5_stuck_after_fast.stall_cycles", real'(held_for), "cycles",
+           $sformatf("(head held to link_disable, timeout %0d, at most %0d)", STALL, STALL + 5));
+    figure("r5_stuck_after_fast.stop_to_containment", real'(contained_at - stop_at), "cycles", "(no target)");
+    tb_check(held_for >= longint'(STALL) && held_for <= longint'(STALL + 5),
+             $sformatf("port 0 contained %0d cycles after its head was first held, stall timeout %0d",
+                       held_for, STALL));
+    env.sb.contain_port(0, contained_at - 4, contained_at);
+    ctn.owe_error(0);
+    ctn.wait_contained(0, 4000, saw_containing);
+    ctn.check_contained_regs(0, 6'(1 << trv_tests_ctn::TRIG_TXSTALL), 32'(1 << trv_tests_ctn::EV_TX_STALL));
+    env.dll[0].tx_hold = 0;
+    ctn.forget_port(0);
+    foreach (tag_master[0][t]) begin
+      tag_master[0][t].delete();
+      tag_lines[0][t].delete();
+    end
+
+    // Other ports after the containment, measured as the rate tests do
+    foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
+    measure("r5_stuck_after_fast", 4'b1110, reads_base, 60000, rate, window_end);
+    report_rates("r5_stuck_after_fast", 4'b1110, mps, 0, rate, "(after the containment, target at least 90)");
+    env.drain(60000);
+    report_shares("r5_stuck_after_fast", 0);
+    for (int p = 1; p < PORTS; p++) env.check_credits(p);
   endtask
 
   // ==========================================================================
@@ -656,12 +772,14 @@ class trv_tests_rd;
   // 512-byte reads of one port in a region of its own. In phase, every port
   // changes master after eight reads at the same read number. Split, ports 1
   // and 3 start on the other master. Alternating, each read changes master.
+  // One master keeps every read on m_axi0.
   function void queue_reads(int port, int count, bit [63:0] region, bit unaligned, int kind);
     for (int n = 0; n < count; n++) begin
       bit [63:0] addr;
       trv_tlp tlp;
       addr = DMA_BASE + (64'(port) << 24) + region;
       if (kind == ALTERNATE) addr += 64'(n) * 64'h1000 + 64'(n / 2 % 8) * 64'h200;
+      else if (kind == ONE_MASTER) addr += 64'(n / 8) * 64'h2000 + 64'(n % 8) * 64'h200;
       else addr += 64'(n) * 64'h200;
       if (kind == SPLIT) addr += 64'(port % 2) << 12;
       if (unaligned) begin
