@@ -109,7 +109,8 @@ The findings of the first review are given in the following table.
        master only, reach 97.4, 99.9 and 97.3 % of their link beat slots
        (seed 1, as in ``make test``).
        ``r5_half_rate_port`` covers the finding with reads spread over both
-       masters.
+       masters, and ``r5_stuck_after_fast`` a port that passes its share of
+       one master while its link is fast and is then held by its link.
    * - 9
      - Timed-out tags leak while the timeout trigger is disabled.
      - medium
@@ -250,7 +251,16 @@ seed 1.
        ``r5_half_rate_port`` (port 0 paced at half the link rate),
        ``rd_contain_held_lines`` (port 0 contained while it holds reads on
        both masters, after which the four ports reach 64 aligned and 56
-       unaligned reads of each master)
+       unaligned reads of each master),
+       ``r5_stuck_after_fast`` (port 0 reads from m_axi0 only at link rate,
+       passes its share there and is then held by ``m_tx_ready``. It keeps
+       32 reads of m_axi0 outstanding, and ports 1 to 3, reading in phase,
+       take 73.6, 79.6 and 74.0 % of their link beat slots until the
+       transmit stall trigger contains port 0, 6,002 cycles after its head
+       was first held with a stall timeout of 6,000, and 99.99 to 100.02 %
+       after it. No target is stated for the window before the
+       containment, so its figures are not checked, and the weakness stays
+       in the known issues.)
    * - R6
      - Unaligned 512-byte reads at MPS 512 on four ports at 90 % ask 2.08 R
        beats a cycle of two channels that bring 2.0.
