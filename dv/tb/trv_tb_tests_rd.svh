@@ -407,11 +407,17 @@ class trv_tests_rd;
              "port 0 never contained by its transmit stall trigger");
     if (ctn.disable_rise[0] == 0 || held_from == 0 || settled_at == 0) return;
     contained_at = ctn.disable_rise[0];
-    for (int p = 1; p < PORTS; p++)
-      figure($sformatf("r5_stuck_after_fast.p%0d_before", p),
-             100.0 * BEAT_CYCLES * real'(env.dll[p].tx_beats_total - beats_from[p]) /
-                 real'(cycle - settled_at), "percent",
-             "(stop to containment, no target stated, not checked)");
+
+    // A stuck port must leave the other ports the read target, as in
+    // r5_stuck_port, also while it waits for its stall trigger
+    for (int p = 1; p < PORTS; p++) begin
+      real before;
+      before = 100.0 * BEAT_CYCLES * real'(env.dll[p].tx_beats_total - beats_from[p]) / real'(cycle - settled_at);
+      figure($sformatf("r5_stuck_after_fast.p%0d_before", p), before, "percent",
+             "(stop to containment, target at least 90)");
+      tb_check(before >= TARGET, $sformatf("port %0d completions at %0.1f %% of its link beat slots while port 0 is stuck",
+                                           p, before));
+    end
     check_stuck_share("r5_stuck_after_fast", 0);
 
     // Cycle 0 comes once the head has waited longer than the stall timeout,
