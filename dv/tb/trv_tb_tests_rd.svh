@@ -411,12 +411,12 @@ class trv_tests_rd;
     // A stuck port must leave the other ports the read target, as in
     // r5_stuck_port, also while it waits for its stall trigger
     for (int p = 1; p < PORTS; p++) begin
-      real before;
-      before = 100.0 * BEAT_CYCLES * real'(env.dll[p].tx_beats_total - beats_from[p]) / real'(cycle - settled_at);
-      figure($sformatf("r5_stuck_after_fast.p%0d_before", p), before, "percent",
+      real held_rate;
+      held_rate = 100.0 * BEAT_CYCLES * real'(env.dll[p].tx_beats_total - beats_from[p]) / real'(cycle - settled_at);
+      figure($sformatf("r5_stuck_after_fast.p%0d_before", p), held_rate, "percent",
              "(stop to containment, target at least 90)");
-      tb_check(before >= TARGET, $sformatf("port %0d completions at %0.1f %% of its link beat slots while port 0 is stuck",
-                                           p, before));
+      tb_check(held_rate >= TARGET, $sformatf("port %0d completions at %0.1f %% of its link beat slots while port 0 is stuck",
+                                           p, held_rate));
     end
     check_stuck_share("r5_stuck_after_fast", 0);
 
