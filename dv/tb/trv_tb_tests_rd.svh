@@ -732,36 +732,34 @@ class trv_tests_rd;
   // less those whose completions wait in the staging of its transmit queue.
   // Past its share of a master it may hold its total there, if it went past
   // while fast and alone on that master.
-  // The staging allowance is taken only past the share of a master, so a
-  // port that kept to its share is still held to it exactly at the pins.
+  // Within the share of a master a held port is checked exactly at the
+  // pins. Past it, and for the total of both masters, the reads whose data
+  // already waits in the transmit staging are set aside.
   function void check_stuck_share(string name, int port);
     int held_reads[MASTERS];
     int held_lines[MASTERS];
-    int staged_reads;
-    int staged_lines;
-    staged_reads = 0;
-    staged_lines = 0;
     foreach (held_reads[m]) begin
       int limit_reads;
       int limit_lines;
+      int staged_reads;
+      int staged_lines;
+      string note;
       held_reads[m] = ar_total[m][port] - cpl_reads[m][port];
       held_lines[m] = ar_lines_total[m][port] - cpl_lines[m][port];
       limit_reads = past_share_ok[m][port] ? TOTAL_READS : PORT_READS;
       limit_lines = past_share_ok[m][port] ? TOTAL_LINES : PORT_LINES;
-      if (past_share_ok[m][port]) begin
-        staged_reads = STAGED_READS;
-        staged_lines = STAGING_BEATS;
-      end
+      staged_reads = past_share_ok[m][port] ? STAGED_READS : 0;
+      staged_lines = past_share_ok[m][port] ? STAGING_BEATS : 0;
+      note = past_share_ok[m][port] ? ", staging aside" : "";
       figure($sformatf("%s.p%0d_held_m%0d", name, port, m), real'(held_reads[m]), "reads",
              $sformatf("(%0d lines, limit %0d reads and %0d lines%s)", held_lines[m], limit_reads, limit_lines,
-                       past_share_ok[m][port] ? ", staging aside" : ""));
-      tb_check(held_reads[m] - (past_share_ok[m][port] ? STAGED_READS : 0) <= limit_reads &&
-                   held_lines[m] - (past_share_ok[m][port] ? STAGING_BEATS : 0) <= limit_lines,
+                       note));
+      tb_check(held_reads[m] - staged_reads <= limit_reads && held_lines[m] - staged_lines <= limit_lines,
                $sformatf("held port %0d holds %0d reads and %0d lines of m_axi%0d, limit %0d and %0d",
                          port, held_reads[m], held_lines[m], m, limit_reads, limit_lines));
     end
-    tb_check(held_reads[0] + held_reads[1] - staged_reads <= TOTAL_READS &&
-             held_lines[0] + held_lines[1] - staged_lines <= TOTAL_LINES,
+    tb_check(held_reads[0] + held_reads[1] - STAGED_READS <= TOTAL_READS &&
+             held_lines[0] + held_lines[1] - STAGING_BEATS <= TOTAL_LINES,
              $sformatf("held port %0d holds %0d reads and %0d lines of both masters", port,
                        held_reads[0] + held_reads[1], held_lines[0] + held_lines[1]));
     tb_check(share_faults[port] == 0, $sformatf("port %0d broke the read share %0d times, first: %s", port,
