@@ -258,9 +258,8 @@ seed 1.
        take 73.6, 79.6 and 74.0 % of their link beat slots until the
        transmit stall trigger contains port 0, 6,002 cycles after its head
        was first held with a stall timeout of 6,000, and 99.99 to 100.02 %
-       after it. No target is stated for the window before the
-       containment, so its figures are not checked, and the weakness stays
-       in the known issues.)
+       after it. The test holds ports 1 to 3 to the read target until the
+       containment too, so it fails and is a known issue.)
    * - R6
      - Unaligned 512-byte reads at MPS 512 on four ports at 90 % ask 2.08 R
        beats a cycle of two channels that bring 2.0.

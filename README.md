@@ -202,7 +202,7 @@ tests are also listed in `dv/tests/known_failures.txt`.
 
 | Item | Reason |
 |---|---|
-| A drive that stops after its link was fast keeps up to 32 reads and 288 lines of one master | A port whose link keeps up and whose reads all go to one master may hold its whole total there (Interface Specification, section 7). If its drive then stops taking completions, what it holds is freed only when the transmit stall trigger contains the port, and the other ports of that master have 32 reads until then. A drive that is slow or stopped from the start keeps to 18 reads and 144 lines of each master. In `r5_stuck_after_fast` (seed 1, run with `dv/scripts/run_tests.sh` as `make test` runs it), port 0 reaches 32 reads outstanding on m_axi0 after its link stops (36 issued and not answered at the pins, up to four of them in the transmit staging), and ports 1 to 3, reading in phase on both masters, take 73.6, 79.6 and 74.0 % of their link beat slots for the 6,004 cycles until the containment (stall timeout 6,000 cycles), and 99.99 to 100.02 % after it. No target is stated for the window before the containment, so the test does not check it. |
+| `r5_stuck_after_fast` at 73.6 to 79.6 %: a drive that stops after its link was fast keeps up to 32 reads and 288 lines of one master | A port whose link keeps up and whose reads all go to one master may hold its whole total there (Interface Specification, section 7). If its drive then stops taking completions, what it holds is freed only when the transmit stall trigger contains the port, and the other ports of that master have 32 reads until then. A drive that is slow or stopped from the start keeps to 18 reads and 144 lines of each master. In `r5_stuck_after_fast` (seed 1, run with `dv/scripts/run_tests.sh` as `make test` runs it), port 0 reaches 32 reads outstanding on m_axi0 after its link stops (36 issued and not answered at the pins, up to four of them in the transmit staging), and ports 1 to 3, reading in phase on both masters, take 73.6, 79.6 and 74.0 % of their link beat slots for the 6,004 cycles until the containment (stall timeout 6,000 cycles), and 99.99 to 100.02 % after it. The test holds ports 1 to 3 to the read target in that window, as `r5_stuck_port` does for a port stuck from the start, so it fails and is listed in `dv/tests/known_failures.txt`. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | A miss at the boundary: the two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % of link beat slots (Interface Specification, section 6.4). |
 | Three waived mutants against the limit of two | M32, drawn when M05 and M20 left with their lines, resets a register whose value is read only under a flag that reset clears, so no test can kill it. M02, M15 and M32 are equivalent by the reasons given, not by an eqy or mcy proof. |
 | A contained port keeps issuing its queued reads to the masters | Reads taken from the non-posted queue before the trigger are processed (Interface Specification, section 11), and 16 to 17 reads a master were issued after the trigger in `rd_contain_held_lines`. They cost memory bandwidth but no rate of the other ports. |
