@@ -11,6 +11,24 @@ class trv_tests_rd;
   localparam int  MASTER_LINES    = 512;
   localparam int  PORT_READS      = 18;
   localparam int  PORT_LINES      = 144;
+  localparam int  TOTAL_READS     = 32;
+  localparam int  TOTAL_LINES     = 288;
+
+  // Slow flag windows, and the completion staging of a transmit queue
+  localparam int  WINDOW          = 256;
+  localparam int  FAST_BEATS      = 128;
+  localparam int  STAGING_BEATS   = 32;
+
+  // Staging holds parts of at most four completions of a 512-byte read,
+  // whose reorder lines are already free
+  localparam int  STAGED_READS    = 4;
+
+  // An AR reaches the pins a few cycles after the issue that counted it
+  localparam int  AR_SKEW         = 16;
+
+  // Cycles a held link goes without a beat, with data offered, before its
+  // port is slow for certain: the window under way and one more
+  localparam int  STOP_CYCLES     = 2 * WINDOW + 64;
 
   // Rate target, R channel ceiling of unaligned reads at MPS 512, link beat
   localparam real TARGET          = 90.0;
@@ -25,6 +43,7 @@ class trv_tests_rd;
   localparam int  IN_PHASE        = 0;
   localparam int  SPLIT           = 1;
   localparam int  ALTERNATE       = 2;
+  localparam int  ONE_MASTER      = 3;
 
   // Reads of each port outstanding at the memory models, by ARID in issue order
   int     ar_port[MASTERS][64][$];
@@ -36,6 +55,27 @@ class trv_tests_rd;
   int     ar_total[MASTERS][PORTS];
   int     ar_lines_total[MASTERS][PORTS];
   longint first_tx_valid[PORTS];
+
+  // Share rule seen at the pins
+  longint ar_cycle[MASTERS][64][$];
+  int     total_reads_peak[PORTS];
+  int     total_lines_peak[PORTS];
+  int     past_share[MASTERS][PORTS];
+  bit     past_share_ok[MASTERS][PORTS];
+  int     share_faults[PORTS];
+  string  share_first[PORTS];
+  int     returned[PORTS];
+  longint beats_at_enable[PORTS];
+  longint disabled_from[PORTS];
+  int     held_link[PORTS];
+
+  // Reads answered at the pins, by master, matched by tag
+  int     tag_master[PORTS][256][$];
+  int     tag_lines[PORTS][256][$];
+  int     cpl_reads[MASTERS][PORTS];
+  int     cpl_lines[MASTERS][PORTS];
+  bit     cpl_open[PORTS];
+  bit [7:0] cpl_tag[PORTS];
   real    r_busy[MASTERS];
   bit     monitor_started;
   int     fill_round;
@@ -51,6 +91,7 @@ class trv_tests_rd;
       "rd_sb_any_order":       return 20000;
       "r5_stuck_port":         return 200000;
       "r5_half_rate_port":     return 200000;
+      "r5_stuck_after_fast":   return 200000;
       "r6_unaligned_mps512":   return 150000;
       "r7_latency_spread":     return 150000;
       "r8_read_2k_unaligned":  return 100000;
@@ -65,6 +106,7 @@ class trv_tests_rd;
       "rd_sb_any_order":       sb_any_order();
       "r5_stuck_port":         r5_stuck_port();
       "r5_half_rate_port":     r5_half_rate_port();
+      "r5_stuck_after_fast":   r5_stuck_after_fast();
       "r6_unaligned_mps512":   r6_unaligned_mps512();
       "r7_latency_spread":     r7_latency_spread();
       "r8_read_2k_unaligned":  r8_read_2k_unaligned();
@@ -287,6 +329,125 @@ class trv_tests_rd;
     env.drain(80000);
     report_shares("r5_half_rate_port", 0);
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
+  endtask
+
+  // ==========================================================================
+  // r5_stuck_after_fast
+  // ==========================================================================
+  // Port 0 reads from m_axi0 only at link rate until it holds more than its
+  // share there, then holds m_tx_ready low. Ports 1 to 3 read in phase on
+  // both masters from then on. The other ports are measured between the
+  // stop and the containment, and again after it.
+  task r5_stuck_after_fast();
+    localparam int STALL  = 6000;
+    localparam int SETTLE = 1000;
+    int mps[PORTS];
+    int reads_base[PORTS];
+    real rate[PORTS];
+    longint beats_from[PORTS];
+    longint window_end;
+    longint took;
+    longint stop_at;
+    longint held_from;
+    longint contained_at;
+    longint settled_at;
+    longint held_for;
+    bit saw_containing;
+    int peak_at_stop;
+    int waited;
+
+    mps = '{2, 2, 2, 2};
+    env.bring_up(4'b1111, mps);
+    env.reg_write(port_reg(0, REG_STALL_TIMEOUT), 32'(STALL));
+    env.reg_write(port_reg(0, REG_TRIG_EN), 32'(1 << trv_tests_ctn::TRIG_TXSTALL));
+    env.commit(4'b0001, took);
+    env.reg_write(port_reg(0, REG_ERR_STATUS), 32'h1_FFFF);
+    start_monitor();
+    memory_timing(400, 0);
+    env.dll[0].tx_across_down = 1;
+
+    // Port 0 alone on m_axi0, past its ramp and past its share there
+    reads_base[0] = env.sb.reads_done[0];
+    queue_reads(0, 200, 64'h50_0000, 0, ONE_MASTER);
+    waited = 0;
+    while ((env.sb.reads_done[0] - reads_base[0] < FIRST || reads_out[0][0] <= PORT_READS) &&
+           waited < 20000) begin
+      env.cycles(1);
+      waited++;
+    end
+    peak_at_stop = reads_out[0][0];
+    tb_check(peak_at_stop > PORT_READS, $sformatf("port 0 reached only %0d reads of m_axi0", peak_at_stop));
+    tb_check(ar_total[1][0] == 0, "port 0 read from m_axi1");
+    figure("r5_stuck_after_fast.p0_reads_at_stop", real'(peak_at_stop), "reads",
+           $sformatf("(on m_axi0 after %0d cycles of reads, share %0d)", waited, PORT_READS));
+
+    // Link stops, the other ports start
+    env.dll[0].tx_hold = 1;
+    stop_at = cycle;
+    foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
+    for (int p = 1; p < PORTS; p++) queue_reads(p, 750, 64'h50_0000, 0, IN_PHASE);
+
+    // Rate window from the ramp of the other ports to the containment, and
+    // the first cycle of the head that the link no longer takes
+    held_from = 0;
+    settled_at = 0;
+    waited = 0;
+    while (ctn.disable_rise[0] == 0 && waited < 2 * STALL) begin
+      env.cycles(1);
+      waited++;
+      if (held_from == 0 && cycle > env.dll[0].tx_last_beat_cycle && env.dll[0].vif.tx_valid === 1'b1 &&
+          env.dll[0].vif.tx_ready === 1'b0)
+        held_from = cycle;
+      if (cycle == stop_at + SETTLE) begin
+        settled_at = cycle;
+        foreach (beats_from[p]) beats_from[p] = env.dll[p].tx_beats_total;
+      end
+    end
+    tb_check(ctn.disable_rise[0] != 0 && held_from != 0 && settled_at != 0,
+             "port 0 never contained by its transmit stall trigger");
+    if (ctn.disable_rise[0] == 0 || held_from == 0 || settled_at == 0) return;
+    contained_at = ctn.disable_rise[0];
+
+    // A stuck port must leave the other ports the read target, as in
+    // r5_stuck_port, also while it waits for its stall trigger
+    for (int p = 1; p < PORTS; p++) begin
+      real held_rate;
+      held_rate = 100.0 * BEAT_CYCLES * real'(env.dll[p].tx_beats_total - beats_from[p]) / real'(cycle - settled_at);
+      figure($sformatf("r5_stuck_after_fast.p%0d_before", p), held_rate, "percent",
+             "(stop to containment, target at least 90)");
+      tb_check(held_rate >= TARGET, $sformatf("port %0d completions at %0.1f %% of its link beat slots while port 0 is stuck",
+                                           p, held_rate));
+    end
+    check_stuck_share("r5_stuck_after_fast", 0);
+
+    // Cycle 0 comes once the head has waited longer than the stall timeout,
+    // and link_disable rises by cycle 3, when the transmit has stopped. One
+    // cycle more is allowed for the sampling of the pins.
+    held_for = contained_at - held_from;
+    figure("r5_stuck_after_fast.stall_cycles", real'(held_for), "cycles",
+           $sformatf("(head held to link_disable, timeout %0d, at most %0d)", STALL, STALL + 5));
+    figure("r5_stuck_after_fast.stop_to_containment", real'(contained_at - stop_at), "cycles", "(no target)");
+    tb_check(held_for >= longint'(STALL) && held_for <= longint'(STALL + 5),
+             $sformatf("port 0 contained %0d cycles after its head was first held, stall timeout %0d",
+                       held_for, STALL));
+    env.sb.contain_port(0, contained_at - 4, contained_at);
+    ctn.owe_error(0);
+    ctn.wait_contained(0, 4000, saw_containing);
+    ctn.check_contained_regs(0, 6'(1 << trv_tests_ctn::TRIG_TXSTALL), 32'(1 << trv_tests_ctn::EV_TX_STALL));
+    env.dll[0].tx_hold = 0;
+    ctn.forget_port(0);
+    foreach (tag_master[0][t]) begin
+      tag_master[0][t].delete();
+      tag_lines[0][t].delete();
+    end
+
+    // Other ports after the containment, measured as the rate tests do
+    foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
+    measure("r5_stuck_after_fast", 4'b1110, reads_base, 60000, rate, window_end);
+    report_rates("r5_stuck_after_fast", 4'b1110, mps, 0, rate, "(after the containment, target at least 90)");
+    env.drain(60000);
+    report_shares("r5_stuck_after_fast", 0);
+    for (int p = 1; p < PORTS; p++) env.check_credits(p);
   endtask
 
   // ==========================================================================
@@ -567,16 +728,42 @@ class trv_tests_rd;
     return 1;
   endfunction
 
-  // A port whose completions never leave holds every read it has issued
+  // A held port keeps every read it has issued and not answered at the pins,
+  // less those whose completions wait in the staging of its transmit queue.
+  // Past its share of a master it may hold its total there, if it went past
+  // while fast and alone on that master.
+  // Within the share of a master a held port is checked exactly at the
+  // pins. Past it, and for the total of both masters, the reads whose data
+  // already waits in the transmit staging are set aside.
   function void check_stuck_share(string name, int port);
-    foreach (ar_total[m]) begin
-      figure($sformatf("%s.p%0d_held_m%0d", name, port, m), real'(ar_total[m][port]), "reads",
-             $sformatf("(%0d lines, share %0d reads and %0d lines)", ar_lines_total[m][port],
-                       PORT_READS, PORT_LINES));
-      tb_check(ar_total[m][port] <= PORT_READS && ar_lines_total[m][port] <= PORT_LINES,
-               $sformatf("stuck port %0d holds %0d reads and %0d lines of m_axi%0d", port,
-                         ar_total[m][port], ar_lines_total[m][port], m));
+    int held_reads[MASTERS];
+    int held_lines[MASTERS];
+    foreach (held_reads[m]) begin
+      int limit_reads;
+      int limit_lines;
+      int staged_reads;
+      int staged_lines;
+      string note;
+      held_reads[m] = ar_total[m][port] - cpl_reads[m][port];
+      held_lines[m] = ar_lines_total[m][port] - cpl_lines[m][port];
+      limit_reads = past_share_ok[m][port] ? TOTAL_READS : PORT_READS;
+      limit_lines = past_share_ok[m][port] ? TOTAL_LINES : PORT_LINES;
+      staged_reads = past_share_ok[m][port] ? STAGED_READS : 0;
+      staged_lines = past_share_ok[m][port] ? STAGING_BEATS : 0;
+      note = past_share_ok[m][port] ? ", staging aside" : "";
+      figure($sformatf("%s.p%0d_held_m%0d", name, port, m), real'(held_reads[m]), "reads",
+             $sformatf("(%0d lines, limit %0d reads and %0d lines%s)", held_lines[m], limit_reads, limit_lines,
+                       note));
+      tb_check(held_reads[m] - staged_reads <= limit_reads && held_lines[m] - staged_lines <= limit_lines,
+               $sformatf("held port %0d holds %0d reads and %0d lines of m_axi%0d, limit %0d and %0d",
+                         port, held_reads[m], held_lines[m], m, limit_reads, limit_lines));
     end
+    tb_check(held_reads[0] + held_reads[1] - STAGED_READS <= TOTAL_READS &&
+             held_lines[0] + held_lines[1] - STAGING_BEATS <= TOTAL_LINES,
+             $sformatf("held port %0d holds %0d reads and %0d lines of both masters", port,
+                       held_reads[0] + held_reads[1], held_lines[0] + held_lines[1]));
+    tb_check(share_faults[port] == 0, $sformatf("port %0d broke the read share %0d times, first: %s", port,
+                                                share_faults[port], share_first[port]));
   endfunction
 
   function bit reads_answered(int reads_base[PORTS], int count);
@@ -600,18 +787,24 @@ class trv_tests_rd;
   // 512-byte reads of one port in a region of its own. In phase, every port
   // changes master after eight reads at the same read number. Split, ports 1
   // and 3 start on the other master. Alternating, each read changes master.
+  // One master keeps every read on m_axi0.
   function void queue_reads(int port, int count, bit [63:0] region, bit unaligned, int kind);
     for (int n = 0; n < count; n++) begin
       bit [63:0] addr;
+      trv_tlp tlp;
       addr = DMA_BASE + (64'(port) << 24) + region;
       if (kind == ALTERNATE) addr += 64'(n) * 64'h1000 + 64'(n / 2 % 8) * 64'h200;
+      else if (kind == ONE_MASTER) addr += 64'(n / 8) * 64'h2000 + 64'(n % 8) * 64'h200;
       else addr += 64'(n) * 64'h200;
       if (kind == SPLIT) addr += 64'(port % 2) << 12;
       if (unaligned) begin
         addr += 64'(4 * rand_range(1, 15));
         if (addr[11:0] > 12'hE00) addr = {addr[63:12], 12'hE00} - 64'(4 * rand_range(1, 15));
       end
-      env.ib_send(port, trv_tlp::mem_read(addr, 512, device_rid(port), env.tag(port)));
+      tlp = trv_tlp::mem_read(addr, 512, device_rid(port), env.tag(port));
+      tag_master[port][int'(tlp.tag)].push_back(int'(addr[12]));
+      tag_lines[port][int'(tlp.tag)].push_back(int'(((addr + 64'd575) >> 6) - (addr >> 6)));
+      env.ib_send(port, tlp);
     end
   endfunction
 
@@ -690,26 +883,92 @@ class trv_tests_rd;
     end
   endfunction
 
-  // No port holds more than its share of a master's reads and lines. Reads
-  // are counted from AR to the last R beat, and lines as R beats, so these are
-  // lower bounds of what the block holds.
+  // Every AR is checked against the share rule as it is accepted (see
+  // check_share). Reads are counted from AR to the last R beat and lines as
+  // R beats, so these are lower bounds of what the block holds.
   function void report_shares(string name, int port);
-    foreach (reads_peak[m, p]) begin
-      tb_check(reads_peak[m][p] <= PORT_READS,
-               $sformatf("port %0d had %0d reads outstanding on m_axi%0d", p, reads_peak[m][p], m));
-      tb_check(lines_peak[m][p] <= PORT_LINES,
-               $sformatf("port %0d had %0d lines outstanding on m_axi%0d", p, lines_peak[m][p], m));
-    end
+    for (int p = 0; p < PORTS; p++)
+      tb_check(share_faults[p] == 0, $sformatf("port %0d broke the read share %0d times, first: %s", p,
+                                               share_faults[p], share_first[p]));
     foreach (reads_peak[m]) begin
       int most;
       most = 0;
       for (int p = 0; p < PORTS; p++) if (reads_peak[m][p] > reads_peak[m][most]) most = p;
       if (port >= 0) most = port;
       figure($sformatf("%s.p%0d_reads_peak_m%0d", name, most, m), real'(reads_peak[m][most]), "reads",
-             $sformatf("(share %0d)", PORT_READS));
+             $sformatf("(share %0d, total %0d, %0d ARs past the share)", PORT_READS, TOTAL_READS,
+                       past_share[m][most]));
       figure($sformatf("%s.p%0d_lines_peak_m%0d", name, most, m), real'(lines_peak[m][most]), "lines",
-             $sformatf("(share %0d)", PORT_LINES));
+             $sformatf("(share %0d, total %0d)", PORT_LINES, TOTAL_LINES));
     end
+    begin
+      int most;
+      most = 0;
+      for (int p = 0; p < PORTS; p++) if (total_reads_peak[p] > total_reads_peak[most]) most = p;
+      if (port >= 0) most = port;
+      figure($sformatf("%s.p%0d_reads_peak_total", name, most), real'(total_reads_peak[most]), "reads",
+             $sformatf("(%0d lines, total %0d reads and %0d lines)", total_lines_peak[most], TOTAL_READS,
+                       TOTAL_LINES));
+    end
+  endfunction
+
+  // An AR that takes its port past the share of a master must come while the
+  // port holds nothing of the other master and its link may be fast. The
+  // port's total and the master's limits hold for every AR.
+  function void check_share(int master, int port);
+    int other;
+    int reads;
+    int lines;
+    int master_reads;
+    int master_lines;
+    other = 1 - master;
+    reads = reads_out[0][port] + reads_out[1][port];
+    lines = lines_out[0][port] + lines_out[1][port];
+    if (reads > total_reads_peak[port]) total_reads_peak[port] = reads;
+    if (lines > total_lines_peak[port]) total_lines_peak[port] = lines;
+    if (reads > TOTAL_READS || lines > TOTAL_LINES)
+      share_fault(port, $sformatf("%0d reads and %0d lines of both masters", reads, lines));
+    master_reads = 0;
+    master_lines = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      master_reads += reads_out[master][p];
+      master_lines += lines_out[master][p];
+    end
+    if (master_reads > MASTER_READS || master_lines > MASTER_LINES)
+      share_fault(port, $sformatf("m_axi%0d at %0d reads and %0d lines", master, master_reads, master_lines));
+    if (reads_out[master][port] <= PORT_READS && lines_out[master][port] <= PORT_LINES) return;
+    past_share[master][port]++;
+    if (reads_before(other, port, cycle - AR_SKEW) > 0)
+      share_fault(port, $sformatf("%0d reads of m_axi%0d while holding reads of m_axi%0d",
+                                  reads_out[master][port], master, other));
+    else if (surely_slow(port))
+      share_fault(port, $sformatf("%0d reads of m_axi%0d while its link was slow", reads_out[master][port],
+                                  master));
+    else past_share_ok[master][port] = 1;
+  endfunction
+
+  function void share_fault(int port, string what);
+    if (share_faults[port] == 0) share_first[port] = $sformatf("%s at cycle %0d", what, cycle);
+    share_faults[port]++;
+  endfunction
+
+  // Reads of a port outstanding on a master whose AR came by a given cycle
+  function int reads_before(int master, int port, longint limit);
+    int count;
+    count = 0;
+    foreach (ar_port[master][id])
+      foreach (ar_port[master][id][k])
+        if (ar_port[master][id][k] == port && ar_cycle[master][id][k] <= limit) count++;
+    return count;
+  endfunction
+
+  // Slow for certain: not running, or before a window can have seen 128
+  // beats taken (of which staging may keep 32 from the pins), or held for
+  // two windows while data waits in the reorder buffer
+  function bit surely_slow(int port);
+    if (disabled_from[port] != 0 && cycle >= disabled_from[port] + AR_SKEW) return 1;
+    if (env.dll[port].tx_beats_total - beats_at_enable[port] < longint'(FAST_BEATS - STAGING_BEATS)) return 1;
+    return held_link[port] >= STOP_CYCLES;
   endfunction
 
   // ==========================================================================
@@ -737,6 +996,7 @@ class trv_tests_rd;
           lines = int'(vif.arlen) + 1;
           ar_port[m][int'(vif.arid)].push_back(port);
           ar_lines[m][int'(vif.arid)].push_back(lines);
+          ar_cycle[m][int'(vif.arid)].push_back(cycle);
           if (port >= 0) begin
             ar_total[m][port]++;
             ar_lines_total[m][port] += lines;
@@ -744,6 +1004,7 @@ class trv_tests_rd;
             lines_out[m][port] += lines;
             if (reads_out[m][port] > reads_peak[m][port]) reads_peak[m][port] = reads_out[m][port];
             if (lines_out[m][port] > lines_peak[m][port]) lines_peak[m][port] = lines_out[m][port];
+            check_share(m, port);
           end
         end
         if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 &&
@@ -752,16 +1013,59 @@ class trv_tests_rd;
           int lines;
           port = ar_port[m][int'(vif.rid)].pop_front();
           lines = ar_lines[m][int'(vif.rid)].pop_front();
+          void'(ar_cycle[m][int'(vif.rid)].pop_front());
           if (port >= 0) begin
             reads_out[m][port]--;
             lines_out[m][port] -= lines;
+            returned[port]++;
           end
         end
       end
-      foreach (env.dll[p])
+      foreach (env.dll[p]) begin
         if (first_tx_valid[p] == 0 && env.dll[p].vif.tx_valid === 1'b1) first_tx_valid[p] = cycle;
+        watch_link(p);
+      end
     end
   endtask
+
+  // Enable, hold and answered reads of one port's link
+  function void watch_link(int port);
+    virtual trv_dll_if vif;
+    bit taken;
+    vif = env.dll[port].vif;
+    // Reads dropped by a containment are never answered at the pins
+    if (vif.link_disable === 1'b1) begin
+      if (disabled_from[port] == 0) disabled_from[port] = cycle;
+      beats_at_enable[port] = env.dll[port].tx_beats_total;
+      returned[port] = env.sb.reads_done[port];
+    end else disabled_from[port] = 0;
+    taken = vif.tx_valid === 1'b1 && vif.tx_ready === 1'b1;
+    if (taken) held_link[port] = 0;
+    else if (returned[port] - env.sb.reads_done[port] > STAGED_READS) held_link[port]++;
+    else held_link[port] = 0;
+
+    // The last completion of a read carries a byte count within its length
+    if (taken && vif.tx_sop === 1'b1) begin
+      bit [31:0] dw0;
+      bit [31:0] dw1;
+      int bytes;
+      dw0 = vif.tx_data[31:0];
+      dw1 = vif.tx_data[63:32];
+      bytes = (dw0[9:0] == 0) ? 4096 : 4 * int'(dw0[9:0]);
+      cpl_open[port] = (dw0[28:24] == 5'b01010) &&
+          (!dw0[30] || (dw1[11:0] != 0 && int'(dw1[11:0]) <= bytes));
+      cpl_tag[port] = vif.tx_data[79:72];
+    end
+    if (taken && vif.tx_eop === 1'b1 && cpl_open[port]) begin
+      cpl_open[port] = 0;
+      if (vif.tx_nullify !== 1'b1 && tag_master[port][int'(cpl_tag[port])].size() > 0) begin
+        int master;
+        master = tag_master[port][int'(cpl_tag[port])].pop_front();
+        cpl_reads[master][port]++;
+        cpl_lines[master][port] += tag_lines[port][int'(cpl_tag[port])].pop_front();
+      end
+    end
+  endfunction
 
   static function int port_of(bit [15:0] requester);
     for (int p = 0; p < PORTS; p++)

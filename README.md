@@ -264,7 +264,7 @@ tests are also listed in `dv/tests/known_failures.txt`.
 
 | Item | Reason |
 |---|---|
-| A drive that stops after its link was fast keeps up to 32 reads and 288 lines of one master | A port whose link keeps up and whose reads all go to one master may hold its whole total there (Interface Specification, section 7). If its drive then stops taking completions, what it holds is freed only when the transmit stall trigger contains the port, and the other ports of that master have 32 reads until then. A drive that is slow or stopped from the start keeps to 18 reads and 144 lines of each master. No test stops a port after its link was fast. |
+| `r5_stuck_after_fast` at 73.6 to 79.6 %: a drive that stops after its link was fast keeps up to 32 reads and 288 lines of one master | A port whose link keeps up and whose reads all go to one master may hold its whole total there (Interface Specification, section 7). If its drive then stops taking completions, what it holds is freed only when the transmit stall trigger contains the port, and the other ports of that master have 32 reads until then. A drive that is slow or stopped from the start keeps to 18 reads and 144 lines of each master. In `r5_stuck_after_fast` (seed 1, run with `dv/scripts/run_tests.sh` as `make test` runs it), port 0 reaches 32 reads outstanding on m_axi0 after its link stops (36 issued and not answered at the pins, up to four of them in the transmit staging), and ports 1 to 3, reading in phase on both masters, take 73.6, 79.6 and 74.0 % of their link beat slots for the 6,004 cycles until the containment (stall timeout 6,000 cycles), and 99.99 to 100.02 % after it. The test holds ports 1 to 3 to the read target in that window, as `r5_stuck_port` does for a port stuck from the start, so it fails and is listed in `dv/tests/known_failures.txt`. |
 | Unaligned read rate at 86.8 to 89.6 % on one or two ports (`ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2` seed 2014) | Found by the seed sweep. On seed 2002 ports 0 to 3 (MPS 128, 256, 512, 512) reach 99.4, 89.6, 91.1 and 92.6 % of link beat slots, and the two R channels are 98 % busy, which would carry 90 % on every port. On seed 2018 two ports miss while the R channels are 95 % busy, and on `ib_read_rate_unaligned_2` seed 2014 only one port reads at MPS 512. The miss lies in how the R channels are shared between ports, not in their capacity. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | A miss at the boundary: the two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % of link beat slots (Interface Specification, section 6.4). |
 | Three waived mutants against the limit of two | M32, drawn when M05 and M20 left with their lines, resets a register whose value is read only under a flag that reset clears, so no test can kill it. M02, M15 and M32 are equivalent by the reasons given, not by an eqy or mcy proof. |
