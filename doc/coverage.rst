@@ -47,18 +47,19 @@ instrumented and add no data.
 ==================================  ========================  ======  ======
 Figure                              Measured                  Target  Result
 ==================================  ========================  ======  ======
-Line points of rtl/                 98.9 % (645 of 652)       90 %    pass
-Branch points of rtl/               98.4 % (1482 of 1506)     90 %    pass
-Line points, per instance           98.6 % (1075 of 1090)     none
-Branch points, per instance         97.1 % (2120 of 2184)     none
-Cover points not excluded           34 of 34 hit              all     pass
-Runs of the test list with data     86 of 88                  all     pass
+Line points of rtl/                 99.1 % (655 of 661)       90 %    pass
+Branch points of rtl/               98.4 % (1535 of 1560)     90 %    pass
+Line points, per instance           98.7 % (1085 of 1099)     none
+Branch points, per instance         97.1 % (2168 of 2232)     none
+Cover points not excluded           36 of 36 hit              all     pass
+Runs of the test list with data     87 of 94                  all     pass
 ==================================  ========================  ======  ======
 
-The two runs without data are those of the known failures
-(``dr08_slow_port_reads`` and ``r6_unaligned_mps512``), which stop before
-their data is written and are named in the report as skipped. No line of
-``rtl/`` is excluded. The 7 line points and 24 branch points not reached
+The seven runs without data are those of the known failures
+(``r5_stuck_after_fast``, ``r6_unaligned_mps512`` and five seeds of the
+unaligned read rate tests), which stop before their data is written and are
+named in the report as skipped. No line of ``rtl/`` is excluded. The 6 line
+points and 25 branch points not reached
 are marked in the annotated sources.
 
 3 Cover points

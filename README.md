@@ -56,7 +56,8 @@ It runs, in this order:
 | `make mutants-ci` | The 30 mutants of the table, each on a copy, against the test that kills it |
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, read from the runs of `make test`, against 90 % of lines and branches and every cover point hit |
 
-On a fresh clone with an empty HOME, `.ci/run` took 19 minutes on 8 cores.
+On a fresh clone with an empty HOME, `.ci/run` took 19 minutes on 8 cores
+(mutants 9 minutes of it).
 The testbench is built once with coverage counting on, and its runs serve
 both `make test` and `make coverage`.
 
@@ -149,13 +150,12 @@ received TLP's routing is held from its sop, proved by 4-step induction.
 `doc/formal.rst` gives each property, its assumptions and its run time.
 
 `make coverage` reads the coverage data that the runs of `make test` write.
-On commit dfb7d62, before the present read share rule, it measured 98.9 % of
-the line points and 98.4 % of the branch points of `rtl/` (target 90 %
-each), with no line excluded, and every cover point of the test plan was
-hit. Six trigger bins that no containment state allows are excluded with
-their reasons, and the two runs of the known failures of that commit, which
-stop before their data is written, were named as skipped. The share rule
-added two cover points, and `make coverage` has not been run since.
+On this commit it measured 99.1 % of the line points and 98.4 % of the
+branch points of `rtl/` (target 90 % each), with no line excluded, and every
+cover point of the test plan was hit. Six trigger bins that no containment
+state allows are excluded with their reasons, and the seven runs of the
+known failures, which stop before their data is written, are named as
+skipped.
 `doc/coverage.rst` gives the method, the cover points and the exclusions.
 
 The Murphi models (`make model`) explore 2.26 million states (message level)
