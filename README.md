@@ -96,7 +96,8 @@ the memory and the completer, and the backpressure. The four random traffic
 tests (`main_mix`, `main_mix_errors`, `commit_random` and `ctn_random`) run
 on seeds 2001 to 2032 and every other test of the suite on seeds 2001 to
 2004, 364 runs in all. `dr08_slow_port_reads` and `r6_unaligned_mps512` are
-left out, because they miss a rate target on every seed. The seeds were
+left out, because they missed a rate target on every seed when the list was
+made (`dr08_slow_port_reads` passes since the present read share rule). The seeds were
 taken in order and fixed before the first run. Over its 32 seeds
 `ctn_random` fires every trigger kind and makes every port the victim at
 least once (ERR_FATAL 12 runs, ERR_NONFATAL 6, completion timeout 5,
@@ -105,12 +106,17 @@ run through the cycle watchdog of the testbench, and a run still going
 after 900 s is stopped and fails.
 
 The sweep gave the results in the following table, with `TEST_JOBS=2` on a
-shared 8-core machine and the build of the testbench included in the time.
+shared 8-core machine unless stated, and the build of the testbench included
+in the time. The first two runs were made before the read share rule of the
+Interface Specification, section 7, and the area changes of trv_ord and
+trv_obreq, and the third on this commit. The failure that stays is
+`ib_read_rate_unaligned_0` seed 2002, with the same figures in all three.
 
 | Sweep | Runs | Passed | Failed | Time |
 |---|---|---|---|---|
 | First run | 364 | 361 | 3 | 36 min |
 | After the two testbench fixes below | 364 | 363 | 1, listed as known | 27 min |
+| On this commit, with `TEST_JOBS=5` | 364 | 363 | 1, listed as known | 10 min |
 
 The three failures of the first run and their causes are given in the
 following table.
