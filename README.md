@@ -127,7 +127,7 @@ following table.
 | `dr03_long_credit_run` seed 2001 | Checker. `a_trig_nonfatal` required the trigger and the event of an error message in one cycle, but trv_tlrx raises the trigger ahead of the event while its line stage waits (149 cycles here). | Fixed. Each trigger is paired with one event in the same or a later cycle. |
 | `ib_read_rate_unaligned_0` seed 2002 | Design. Port 1 reaches 89.6 % of its link beat slots. | Added to `dv/tests/tests.txt` and to the known issues. |
 
-Further seeds were run once outside the list, with `dv/scripts/run_tests.sh`
+Further seeds were run once outside the list, before the read share rule, with `dv/scripts/run_tests.sh`
 and `TEST_JOBS=2`, as given in the following table. The four failures are
 misses of the read rate of the same kind as seed 2002, and they are in
 `dv/tests/tests.txt` and the known issues as well.
