@@ -143,8 +143,16 @@ of the header that follows its prefix.
 The two exceptions are the following.
 
 * A TLP whose Fmt and Type name no class returns no credits.
-* A TLP cut or discarded by containment need not return its credits,
-  because the advertisement starts again at the next link-up.
+* A TLP that a port receives or discards while its ``link_disable`` is
+  high, from a trigger until its link is down, need not return its
+  credits, because the advertisement starts again at the next link-up.
+
+Every other TLP discarded by containment returns its credits at its
+disposal, as a dropped TLP does. This holds for a TLP received after
+LINK_CTRL.EN is set and before the commit that makes the port RUNNING (a
+message sent by the drive right after link-up, for example), and for a
+peer write toward a port that is not RUNNING, whose credits belong to the
+port that received it.
 
 All increments are zero while ``link_up`` is low. A receiver that checks the
 block (the DLL model) must flag any TLP the DLL sends beyond its credits as
@@ -307,12 +315,44 @@ number of bytes still to be returned including this completion, and lower
 address is the address of the first enabled byte of this completion (bits
 6:0).
 
+Reads of the four ports share the two R channels by link need. A port
+whose completions already fill its link gives its turn to issue a read to a
+port whose completions fall short of its link, so the R channels are
+divided in proportion to what each link can take, not equally between
+ports.
+
 The read rate is bounded by the two R channels, which bring one 64-byte
-beat a cycle each. An unaligned 512-byte read needs 9 R beats and, at MPS
-512, 9 link beats. With such reads on all four ports at 90 % of their link
-beat slots the ports ask 2.08 R beats a cycle, so the rate of this case is
-capped at 86.5 % of link beat slots. Aligned reads at every MPS and RCB, and
-unaligned reads at MPS 128 or 256, stay within the two channels.
+beat a cycle each. A read of 512 bytes that starts inside a 64-byte block
+needs 9 R beats, and its completions need 9, 10 or 12 link beats at MPS
+512, 256 or 128, depending on the start offset. The R demand of a port at
+90 % of its link beat slots is therefore 0.9 / 1.73 beats a cycle times
+its R beats per link beat, and the demand of a mix of ports is the sum over
+the ports. The demand of each MPS for unaligned 512-byte reads, with start
+offsets spread evenly over 4 to 60 bytes into a block, is given in the
+following table. Aligned 512-byte reads need 8 R beats for at least 9 link
+beats at every MPS and RCB, so no mix of aligned reads exceeds 1.85 beats a
+cycle.
+
+======= ====================== ================ ========================
+MPS     Link beats a read      R beats a read   R demand at 90 %
+======= ====================== ================ ========================
+512     9                      9                0.520 beats a cycle
+256     10.27 (10 or 11)       9                0.456 beats a cycle
+128     12.27 (12 or 13)       9                0.382 beats a cycle
+======= ====================== ================ ========================
+
+The read target holds for every mix whose demand is at most 2.0 beats a
+cycle. A mix above it reaches at most 90 % times 2.0 divided by its demand,
+its ceiling, on every port. The unaligned mixes above 2.0 are given in the
+following table. Every other mix of MPS 128, 256 and 512 stays within the
+two channels.
+
+=========================== ============== ==================
+MPS of the four ports       R demand       Ceiling
+=========================== ============== ==================
+512, 512, 512, 512          2.081          86.5 %
+512, 512, 512, 256          2.017          89.3 %
+=========================== ============== ==================
 
 An RRESP of SLVERR ends the request with a completion with status CA for the
 remaining bytes, and DECERR with status UR. Data already sent stays valid.
@@ -357,6 +397,15 @@ master can keep 32 of them in flight there. A link that stops after it was
 fast keeps what its port holds, up to 32 reads and 288 lines of one master,
 until its completions leave or the transmit stall trigger contains the port
 (section 11).
+
+The other three ports then have 32 reads of that master. A 512-byte read
+holds its slot for about 430 cycles at a 400-cycle memory latency, and a
+port at 90 % of its link completes one aligned read every 9 x 1.73 / 0.9 =
+17.3 cycles. Three such ports keep about 3 x 430 / 17.3 = 75 reads in
+flight, 37 on each master when their reads are spread evenly. With 32 reads
+of one master they run at about 90 % x 32 / 37 = 77 % of their link beat
+slots. This lasts until the transmit stall trigger contains the stopped
+port, after the stall timeout that software sets (STALL_TIMEOUT).
 
 The block relies on one property of the SoC interconnect: writes with the
 same AWID on one master are observed in memory in the order they were
@@ -599,7 +648,14 @@ the port are dropped. Every outstanding outbound request of the port is
 answered with the port's error response within 100 cycles of cycle 0, and
 these answers take priority on R and B. Requests queued toward the port are
 dropped and answered the same way. Reads of the port already issued on
-m_axi finish there and their completions are dropped. While the port is not
+m_axi finish there and their completions are dropped. A read of the port
+that has not begun to issue by cycle 3 is dropped, owing nothing, and
+presents no AR. A read that has begun to issue presents every AR of its
+split, each held until ARREADY as AXI requires, and its data is dropped as
+it returns. Its ARID is not reused until that data has returned. One read at
+a time is split into ARs, and each master queues up to two ARs, so at most
+five reads of the port present an AR for the first time after cycle 3.
+While the port is not
 RUNNING, requests to it are answered at once, and peer writes toward it are
 dropped as accepted. The port's INTx levels are cleared on entry to
 CONTAINING and again on entry to CONTAINED, and INTx messages released while
