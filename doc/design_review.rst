@@ -292,3 +292,89 @@ On the single-bank read engine, ``r8_read_2k_unaligned`` and
 ``r6_unaligned_mps512``, ``r7_latency_spread`` and
 ``rd_contain_held_lines`` fail, each with its figures in the known
 failures.
+
+4 Review of Fair Read Issue and Contained Reads
+===============================================
+
+Two later changes were reviewed with the requirements and the architecture
+only: the read issue arbiter, which shares the R channels between ports by
+link need, and the drop of a contained port's queued reads at the issue
+stage. The rate measure and the two-class round robin of the arbiter fit
+one cycle at 425 MHz, ports at equal rates do not lock each other out, and
+the 3-cycle transmit stop and the 100-cycle answer bound of containment
+are unchanged. The cases found are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R9
+     - Port 0 reads from one master only while its link keeps up, so it may
+       hold its whole total of 32 reads there, and then its drive stops
+       taking completions. Ports 1 to 3, reading in phase, need 36 to 44
+       reads of that master, get 32 until the transmit stall trigger
+       contains port 0, and fall to 74 to 80 % of their link beat slots.
+     - high
+     - None. A port reading from one master needs 26 to 29 reads in flight
+       and three ports in phase up to 44, more than 64 together, so the
+       total on one master is kept for normal streaming. The loss lasts
+       until the stall timeout that software sets, and the Interface
+       Specification, section 7, gives the rate in that window.
+     - ``r5_stuck_after_fast``, which fails against the read target and
+       stays in the suite as a known failure
+   * - R10
+     - A read of port 2 has won issue and holds reorder slot 17, and its AR
+       waits for ARREADY when the trigger fires. Dropping the read either
+       lowers ARVALID before the handshake, which AXI forbids, or gives
+       slot 17 to port 3 while ARID 17 is still presented, so that the
+       data of port 2 returns as completions of port 3.
+     - high
+     - Only reads that the issue arbiter has not taken are dropped. A taken
+       read presents every AR of its split and its data is dropped as it
+       returns, and only that return frees its slot, lines and entry.
+     - ``r10_contain_ar_held`` (trigger while ARREADY is low and a read of
+       another port waits on the same master, with every AR handshake
+       checked and no ARID reused while outstanding),
+       ``rd_contain_deep_queue``
+   * - R11
+     - A 2 KB read is split into four ARs, and the trigger fires after two
+       were accepted while the third waits. Releasing the whole read frees
+       two slots and 16 lines a second time when the accepted ARs return,
+       and a counter that wraps hangs the port after its release. Freeing
+       the entry at once lets returning data land on a reused entry.
+     - medium
+     - As for R10, a read once taken issues all its ARs, and its data is
+       dropped as it returns.
+     - ``r11_contain_split_read`` (trigger between the ARs of a split read,
+       then the release and reads at the target on the same port)
+   * - R12
+     - Port 0 writes into the window of port 1 while port 1 is contained,
+       and the write is discarded. If the credit is withheld, port 0 stays
+       up and loses posted header credits for good. Likewise, a drive that
+       sends a message after ``link_up`` rises and before the commit has
+       it discarded, and its credit is lost until the next link-down.
+     - medium
+     - Only TLPs cut or discarded on the contained port's own stream while
+       its link goes down keep their credits. Every other discarded TLP
+       returns its credits at its disposal (Interface Specification,
+       section 4.1).
+     - ``r12_peer_write_contained`` and ``r12_message_before_commit``, each
+       checking the credit totals after the commit
+   * - R13
+     - An unaligned 512-byte read takes 9 R beats and 9, 10 or 12 link beats
+       at MPS 512, 256 or 128. Four ports at MPS 512, 512, 512 and 256 ask
+       about 2.02 R beats a cycle at 90 % of their links, more than the two
+       channels carry, yet only the mix of four ports at MPS 512 was listed
+       as a ceiling. No issue rule can make up the difference.
+     - medium
+     - The Interface Specification, section 6.4, gives the R demand of
+       each MPS and the ceiling of every mix above 2.0 beats a cycle, and
+       the read target binds the mixes at or below it.
+     - ``r13_unaligned_mix`` (the unaligned mix of MPS 512, 512, 512 and
+       256), and every read rate test, which prints the R demand of its
+       mix beside its rate
