@@ -1,9 +1,44 @@
 ==========================================
-Torrevieja-RC Coverage
+Torrevieja-RC Verification and Coverage
 ==========================================
 
-1 Method
-========
+1 Tests and Seeds
+=================
+
+``make test`` runs the golden image check, the unit testbenches and every
+top-level test of ``dv/tests/tests.txt`` on its fixed seed, with
+assertions on. The seed sets the random initial state of the design
+(``+verilator+rand+reset+2``) and the contents of idle buses in every test,
+and in most tests also the traffic, the timing of the memory and the
+completer, and the backpressure. A run passes when the test prints its pass
+line and the simulator exits cleanly. A hang fails its run through the
+cycle watchdog of the testbench, and a run still going after 900 s is
+stopped and fails. A failing run listed in ``dv/tests/known_failures.txt``
+is reported as known, and a listed run that passes fails the target, so
+that the list is taken down when a failure is fixed.
+
+``ctn_random`` draws its victim port and trigger kind from the seed. Its
+seeds in the test list were chosen so that every trigger kind fires and
+every port is the victim at least once. The first line that each of these
+runs printed on main commit 2432c17 gives the draw shown in the following
+table.
+
+====  ====  ==================
+Seed  Port  Trigger
+====  ====  ==================
+1     0     surprise link-down
+2     3     malformed TLP
+3     0     transmit stall
+4     2     transmit stall
+5     3     surprise link-down
+6     1     ERR_NONFATAL
+8     0     completion timeout
+11    3     ERR_FATAL
+22    1     transmit stall
+====  ====  ==================
+
+2 Coverage Method
+=================
 
 Coverage is taken from the top-level testbench build, which Verilator
 compiles with ``--coverage-line`` and ``--coverage-user``. The same build
@@ -37,11 +72,12 @@ A line point is a block of statements and a branch point is one arm of an
 annotated sources are written to ``build/coverage/annotated``. The script
 also prints the figures without the merge of instances, for information.
 
-2 Results
-=========
+3 Coverage Results
+==================
 
-The figures of ``make coverage`` in a full ``.ci/run`` on a fresh clone are
-given in the following table. The unit testbenches of ``make test`` are not
+The figures of ``make coverage`` in a full ``.ci/run`` on a fresh clone of
+main commit 3d92671 are given in the following table. The RTL and the
+testbench have not changed since that commit. The unit testbenches of ``make test`` are not
 instrumented and add no data.
 
 ==================================  ========================  ======  ======
@@ -62,7 +98,7 @@ named in the report as skipped. No line of ``rtl/`` is excluded. The 6 line
 points and 25 branch points not reached
 are marked in the annotated sources.
 
-3 Cover points
+4 Cover Points
 ==============
 
 The cover points of the test plan are covergroups and cover properties in
@@ -132,7 +168,7 @@ Test                          What it does
                               bytes with both read completion boundaries
 ============================  ==========================================================
 
-4 Exclusions
+5 Exclusions
 ============
 
 Every exclusion is a line of ``dv/tests/coverage_exclusions.tsv`` with its
@@ -159,3 +195,134 @@ Point or line                          Reason
 ``cg_trigger.cp_txstall.contained``    The transmit queues of a port that is not running drop every
                                        TLP at once, so no queue head waits for credits.
 =====================================  ==============================================================
+
+6 Second Seeds
+==============
+
+``make test-seed2`` runs every top-level test of the list once more, outside
+CI, with its seed raised by 1000 (``SEED2_OFFSET``). Before the read share
+rule of the Interface Specification, section 7, took its present form, 86
+of its 88 runs passed, and the two that failed were
+``dr08_slow_port_reads`` and ``r6_unaligned_mps512``. The whole run has not
+been repeated since. With the present rule, ``ib_read``, the three unaligned
+``ib_read_rate`` tests, ``dr08_slow_port_reads``, ``r5_stuck_port``,
+``r5_half_rate_port`` and ``r7_latency_spread`` were run on seed 1001 and
+pass, the lowest read rate among them being 93.8 % of link beat slots.
+
+7 Seed Sweep
+============
+
+7.1 Method
+----------
+
+``make test-sweep``, also outside CI, runs the tests of
+``dv/tests/sweep.txt`` on seeds from 2001 up, which no other test target
+used before the sweep. The seeds were taken in order and fixed before the
+first run. The four random traffic tests (``main_mix``,
+``main_mix_errors``, ``commit_random`` and ``ctn_random``) run on seeds
+2001 to 2032, and every other test of the list on seeds 2001 to 2004, 364
+runs in all. ``dr08_slow_port_reads`` and ``r6_unaligned_mps512`` are left
+out, because both missed a rate target on every seed when the list was
+made. ``dr08_slow_port_reads`` passes since the present read share rule.
+A run passes and fails as in ``make test``.
+
+Over its 32 seeds ``ctn_random`` fires every trigger kind and makes every
+port the victim at least once. The runs of each trigger kind are given in
+the following table.
+
+==================  ====
+Trigger             Runs
+==================  ====
+ERR_FATAL           12
+ERR_NONFATAL        6
+completion timeout  5
+transmit stall      4
+malformed TLP       3
+surprise link-down  2
+==================  ====
+
+7.2 Results
+-----------
+
+The sweeps are given in the following table. They ran with ``TEST_JOBS=2``
+on a shared 8-core machine unless stated, and the time includes the build
+of the testbench. The first two ran before the read share rule of the
+Interface Specification, section 7, and the area changes of trv_ord and
+trv_obreq, and the third on main commit 3d92671, whose RTL and testbench
+are those of this document. The failure that stays is
+``ib_read_rate_unaligned_0`` on seed 2002, with the same figures in all
+three sweeps.
+
+=====================================  ====  ======  ==================  ======
+Sweep                                  Runs  Passed  Failed              Time
+=====================================  ====  ======  ==================  ======
+First run                              364   361     3                   36 min
+After the two testbench fixes below    364   363     1, a known failure  27 min
+Main commit 3d92671, ``TEST_JOBS=5``   364   363     1, a known failure  10 min
+=====================================  ====  ======  ==================  ======
+
+The three failures of the first run and their causes are given in the
+following table.
+
+=================================  ======================================================  =====================================
+Run                                Cause                                                   Outcome
+=================================  ======================================================  =====================================
+``ctn_random`` seed 2032           Testbench. The requests still queued at the release     Fixed. They are registered while the
+                                   were registered with the scoreboard only after the      commit is pending, when ``s_axi``
+                                   commit was seen done, so a configuration read taken     takes no request.
+                                   just after the commit reached the port unexpected.
+``dr03_long_credit_run`` seed      Checker. ``a_trig_nonfatal`` required the trigger and   Fixed. Each trigger is paired with
+2001                               the event of an error message in one cycle, but         one event in the same or a later
+                                   trv_tlrx raises the trigger ahead of the event while    cycle.
+                                   its line stage waits (149 cycles here).
+``ib_read_rate_unaligned_0`` seed  Design. Port 1 reaches 89.6 % of its link beat slots.   Added to the test list and to the
+2002                                                                                       known failures.
+=================================  ======================================================  =====================================
+
+7.3 Further Seeds
+-----------------
+
+Further seeds were run once outside the sweep list, before the read share
+rule, with ``dv/scripts/run_tests.sh`` and ``TEST_JOBS=2``. They are given
+in the following table. The four failures miss the read rate in the same
+way as seed 2002, and they are in the test list and the known failures as
+well.
+
+=========================================================  ============  ====  ======  ======  =====
+Tests                                                      Seeds         Runs  Passed  Failed  Time
+=========================================================  ============  ====  ======  ======  =====
+The four random traffic tests                              2033 to 2064  128   128     0       12 min
+``ib_read``, ``reset_mid_traffic``, the four ``cpl_``      2005 to 2012  112   112     0       4 min
+tests, ``ob_read``, ``ob_write``, ``ib_write``,
+``dr03_long_credit_run``, ``ctn_each_trigger``,
+``ctn_linkdown_split_read``, ``r7_latency_spread``,
+``ib_read_rate_unaligned_1``
+``ib_read_rate_unaligned_0`` and                           2005 to 2020  32    28      4       1 min
+``ib_read_rate_unaligned_2``
+=========================================================  ============  ====  ======  ======  =====
+
+7.4 Unaligned Read Rate
+-----------------------
+
+The read rate misses of the sweep are known failures. Their figures,
+measured with ``dv/scripts/run_tests.sh`` on main commit 2432c17, are given
+in the following table in percent of link beat slots. The maximum payload
+sizes of ports 0 to 3 are 128, 256, 512 and 512 in
+``ib_read_rate_unaligned_0``, and 512, 128, 256 and 256 in
+``ib_read_rate_unaligned_2``.
+
+==============================  =====  ======  ======  ======  ======
+Test                            Seed   Port 0  Port 1  Port 2  Port 3
+==============================  =====  ======  ======  ======  ======
+``ib_read_rate_unaligned_0``    2002   99.4    89.6    91.1    92.6
+``ib_read_rate_unaligned_0``    2006   98.8    88.2    96.3    90.4
+``ib_read_rate_unaligned_0``    2018   97.5    87.2    94.2    89.1
+``ib_read_rate_unaligned_0``    2020   97.6    93.2    86.8    93.1
+``ib_read_rate_unaligned_2``    2014   95.2    98.8    97.2    89.5
+==============================  =====  ======  ======  ======  ======
+
+On seed 2002 the two R channels are 98 % busy, which would carry 90 % on
+every port, and on seed 2018 two ports miss while the channels are 95 %
+busy. In ``ib_read_rate_unaligned_2`` only one port reads at MPS 512. The
+miss therefore lies in how the R channels are shared between the ports,
+not in their capacity.
