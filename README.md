@@ -33,11 +33,13 @@ interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
   Ordering. Epoch counters hold a read, a completion or an MSI-range write
   until every earlier strongly ordered write has its B response, across
   both masters.
-- DMA writes on two AXI4 512-bit masters, 128 outstanding on each, with the
-  Requester ID in AWUSER. MSI and MSI-X pass through as ordered writes.
-- DMA reads with 64 outstanding on each master and a 32 KB reorder buffer
-  each, completions split on the read completion boundary with exact byte
-  count and lower address, and a share of each master per port so that a
+- DMA on two AXI4 512-bit masters interleaved on 4 KB, with the Requester
+  ID in AWUSER and ARUSER for the IOMMU.
+- DMA writes with 128 outstanding on each master, covering a 300-cycle B
+  latency at full rate. MSI and MSI-X pass through as ordered writes.
+- DMA reads with 64 outstanding and a 32 KB reorder buffer on each master,
+  completions split on the read completion boundary with exact byte count
+  and lower address, and a share of each master per port so that a
   slow drive cannot take the reads of the others.
 - Outbound memory and configuration requests from one AXI4 512-bit slave,
   with the ECAM window, Type 0 and Type 1 configuration, 32 tags per port,
