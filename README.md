@@ -71,7 +71,7 @@ beats in percent of the link beat slots of each port.
 | Read throughput, unaligned 512-byte reads | At least 90 % of each link | 92.3 to 100.0 % | met | `make test`: `ib_read_rate_unaligned_0:1` to `_2:1` |
 | Read throughput next to a slow, stuck, half-rate or contained port, or with latency spread over 300 to 520 cycles | At least 90 % of each healthy link | 97.0 to 100.0 % | met | `make test`: `dr08_slow_port_reads:1`, `r5_stuck_port:1`, `r5_half_rate_port:1`, `rd_contain_held_lines:1`, `r7_latency_spread:1` |
 | Read throughput, unaligned, further seeds of the sweep | At least 90 % of each link | 86.8 to 89.6 % on one or two ports | miss | `make test`: `ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2:2014` |
-| Read throughput, unaligned at MPS 512 on four ports | At least 90 %, above the 86.5 % ceiling of the R channels (Interface Specification, section 6.4) | 86.3 to 86.7 % | miss | `make test`: `r6_unaligned_mps512:1` |
+| Read throughput, unaligned at MPS 512 on four ports | At least 90 % of each link, where the R channels set a ceiling of 86.5 % (Interface Specification, section 6.4) | 86.3 to 86.7 % | miss | `make test`: `r6_unaligned_mps512:1` |
 | Read throughput while a port stopped after a fast link waits for containment | At least 90 % of each healthy link | 73.6 to 79.6 % for 6,004 cycles, 99.99 to 100.02 % after | miss | `make test`: `r5_stuck_after_fast:1` |
 | MMIO latency, 4-byte read, AR to first TLP beat | At most 10 cycles | 7 cycles | met | `make test`: `ob_read:1` |
 | MMIO latency, last completion beat to R | At most 8 cycles | 7 cycles | met | `make test`: `ob_read:1` |
