@@ -342,8 +342,11 @@ MPS     Link beats a read      R beats a read   R demand at 90 %
 ======= ====================== ================ ========================
 
 The read target holds for every mix whose demand is at most 2.0 beats a
-cycle. A mix above it reaches at most 90 % times 2.0 divided by its demand,
-its ceiling, on every port. The unaligned mixes above 2.0 are given in the
+cycle. A mix above it cannot reach the target on every port. Shared in
+proportion to link need, every port would reach 90 % times 2.0 divided by
+the demand, the ceiling of the mix. Once the channels are full, the block
+no longer divides them exactly by need, so some ports run below the ceiling
+and others above it. The unaligned mixes above 2.0 are given in the
 following table. Every other mix of MPS 128, 256 and 512 stays within the
 two channels.
 
@@ -660,7 +663,10 @@ RUNNING, requests to it are answered at once, and peer writes toward it are
 dropped as accepted. The port's INTx levels are cleared on entry to
 CONTAINING and again on entry to CONTAINED, and INTx messages released while
 the port is not RUNNING change nothing. The port reaches CONTAINED when
-nothing is owed and its buffers are empty. The other ports keep running.
+nothing is owed and its buffers are empty. Posted writes of the port that
+were processed are not owed, so a write still waiting for its order can
+reach m_axi after the port reads CONTAINED, in its normal order and with its
+normal outcome. The other ports keep running.
 
 12 Registers
 ============
