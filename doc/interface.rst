@@ -663,10 +663,10 @@ RUNNING, requests to it are answered at once, and peer writes toward it are
 dropped as accepted. The port's INTx levels are cleared on entry to
 CONTAINING and again on entry to CONTAINED, and INTx messages released while
 the port is not RUNNING change nothing. The port reaches CONTAINED when
-nothing is owed. Posted writes of the port that
-were processed are not owed, so a write still waiting for its order can
-reach m_axi after the port reads CONTAINED, in its normal order and with its
-normal outcome. The other ports keep running.
+nothing is owed and its buffers are empty, so processed posted writes of
+the port have left its buffer by then. The W beats of a write whose AW was
+accepted can still be presented after the port reads CONTAINED, as AXI
+requires. The other ports keep running.
 
 12 Registers
 ============
