@@ -664,9 +664,9 @@ dropped as accepted. The port's INTx levels are cleared on entry to
 CONTAINING and again on entry to CONTAINED, and INTx messages released while
 the port is not RUNNING change nothing. The port reaches CONTAINED when
 nothing is owed and its buffers are empty, so processed posted writes of
-the port have left its buffer by then. The W beats of a write whose AW was
-accepted can still be presented after the port reads CONTAINED, as AXI
-requires. The other ports keep running.
+the port have left its buffer by then. A write whose data has left the
+buffer can still complete its AW and W handshakes on m_axi after the port
+reads CONTAINED. The other ports keep running.
 
 12 Registers
 ============
