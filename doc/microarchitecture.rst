@@ -370,14 +370,11 @@ stays until its data leaves, so a drive that stops after its link was fast
 can keep 32 slots of one master until the transmit stall trigger contains
 the port.
 
-The arbiter is round-robin per read within two groups. Ports whose completion
+The arbiter serves eligible ports in two groups. Ports whose completion
 stream is held by the transmit queue (``backed_up``) are served only when no
-other port is eligible, because they already have data waiting for their link.
-A port at MPS 512 asks for more reads per cycle than a port with smaller
-completions. A plain round-robin, fair per read, let ports held by their
-links take equal shares of the line pool and left the MPS 512 port of
-``ib_read_rate_unaligned_1`` at 79.0 % (seed 1, completions still in request
-order).
+other port is eligible, because they already have data waiting for their
+link. Within a group the ports with the most link credit are served first,
+round robin among equals (4.5.2).
 
 A port that is held by its link and has 128 or more lines arrived and not yet
 read issues no new read (``backed_up`` and the park limit). The held state is set when ``txc_valid`` is high and
@@ -388,7 +385,76 @@ issuing. Holding at a lower count opens a gap in the port's completions one
 memory latency later. A limit of 32 lines, tried with completions in request
 order, failed all six tests of the read sweep and ``ib_read`` on seed 1.
 
-4.5.2 Reorder buffer banks
+A port that is not running takes and drops every read offered on ``np``,
+and the read held for it is dropped in the first cycle in which
+``port_running`` is low. Neither owes anything. The request to the arbiter is
+masked with ``port_running`` itself, because the registered eligibility is a
+cycle old, so no read of the port is taken from that cycle on, which is
+cycle 3 of a trigger at the latest (section 6). A read already taken stays in
+the AR engine until its last AR is queued, each AR stays in its queue until
+ARREADY, and the planner discards its data as it returns. The line reads of
+the discard return its slots, lines and entries exactly as for a delivered
+read, and nothing is returned at the trigger. A read whose first AR is
+presented after cycle 3 is therefore the read in the engine or one of the
+four entries of the AR queues, at most five reads.
+
+4.5.2 Link credit
+~~~~~~~~~~~~~~~~~
+
+The two R channels are shared by link need (Interface Specification, section
+6.4) through a credit per port, counted in link beats. The credit gains one
+in every cycle in which the port's ``m_tx_ready`` is high while the port is
+running, and pays, when a read of the port is taken, the link beats that the
+completions of the read will take. The registers are given in the following
+table.
+
+============= =================== ===== =========================================
+Register      Width               Reset Content
+============= =================== ===== =========================================
+slot_reg      1 per port          0     ``m_tx_ready`` and ``port_running``, one
+                                        cycle old
+credit_reg    12 per port, signed 0     Credit, held between -1024 and 255 and
+                                        cleared while the port is not running
+ahead_reg     1 per pair of ports 1     Credit of one port not below the other's,
+                                        one cycle old
+hold_beats    10 per port         none  Link beats of the held read
+============= =================== ===== =========================================
+
+The link beats of a held read are formed in the three hold stages, beside the
+chunk and line counts. The first completion ends at the read completion
+boundary at or below the start plus MPS, or at the end of the read. The rest
+is full completions of MPS and a last shorter one, and each completion takes
+its 3-DW header and payload divided into beats of 16 DWs, rounded up. A
+request without data pays one beat.
+
+Among the eligible ports of the group being served, those whose credit is not
+below the credit of any other are passed to the round-robin arbiter. The
+pairwise order of the credits is registered, so the grant path gains one
+AND-OR level of four inputs ahead of the arbiter. The cycle after a take is
+never granted, so the order at the next grant already includes the pay of
+the last read. The pay and the plain gain are both formed before the grant,
+which only selects one of them.
+
+The port with the most credit is the one whose completions fell furthest
+behind its link over its last reads. A grant moves it back by the link beats
+of its read, and it regains them at the rate of its link, so a port at MPS
+128 (12.3 link beats an unaligned read) waits longer for its next turn than a
+port at MPS 512 (9 link beats). Issue turns therefore follow link need, and
+the R beats of the masters go to each port in proportion to what its link
+takes. A port whose drive has stopped gains nothing and falls behind the
+others, and a half-rate link gains at half rate.
+
+A split into ports in credit and the others, served in that order, was
+rejected. When the two R channels cannot carry every port at its link rate,
+every credit climbs to its upper limit, and such a split returns to equal
+turns per read. Ports with
+equal credit are served round robin and the served port falls back by its
+pay, so ports at the same rate alternate and never lock each other out. A
+port with nothing to send keeps ``m_tx_ready`` high and its credit reaches
+255, which bounds the lead of a port that starts reading after an idle period
+to about 28 reads at MPS 512.
+
+4.5.3 Reorder buffer banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The reorder buffer of each master is two banks of 256 lines of 64 bytes. Each
@@ -412,7 +478,7 @@ A slot reports ``done`` with its port and entry when its last beat (RLAST) is
 stored. Its error status (first error beat, SLVERR or DECERR) is kept per slot
 and read by the planner.
 
-4.5.3 Line reads
+4.5.4 Line reads
 ~~~~~~~~~~~~~~~~
 
 Each port has one walker, which reads the lines of the runs that its planner
@@ -428,7 +494,7 @@ returns to its bank's free list at the table read, and the slot returns at
 the table read of its last line. A discarded run (after an RRESP error) reads
 the table only.
 
-4.5.4 Completion order
+4.5.5 Completion order
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each port keeps a ring of 64 entries in issue order, one per AR or per
@@ -459,7 +525,7 @@ header for the remaining bytes instead, and the rest of the AR and the later
 ARs of the request are read and discarded. UR completions and zero-length
 reads are answered from their entries without a line.
 
-4.5.5 Read rate
+4.5.6 Read rate
 ~~~~~~~~~~~~~~~
 
 The bound that the architecture sets on the six ``ib_read_rate`` settings is

@@ -65,6 +65,10 @@
 `define TRV_AR_PORT_TOTAL   32
 `define TRV_LINK_WINDOW     256
 `define TRV_LINK_BEATS      128
+`define TRV_RD_BEATS_W      10
+`define TRV_RD_CREDIT_W     12
+`define TRV_RD_CREDIT_MAX   255
+`define TRV_RD_CREDIT_MIN   (-1024)
 `define TRV_CPL_ENTRIES     64
 `define TRV_CPL_ENTRY_W     6
 `ifndef TRV_WR_OUTSTANDING

@@ -27,6 +27,7 @@ module trv_dmar #(
 
     // Containment
     input  wire [NUM_PORTS-1:0] port_running,
+    input  wire [NUM_PORTS-1:0] link_ready,
     output wire [NUM_PORTS-1:0] idle,
     output wire [NUM_PORTS-1:0] rresp_err,
 
@@ -179,6 +180,7 @@ module trv_dmar #(
       .txc_valid    (txc_valid),
       .txc_ready    (txc_ready),
       .port_running (port_running),
+      .link_ready   (link_ready),
       .idle         (issue_idle)
   );
 

@@ -62,6 +62,9 @@ module trv_dmar_issue #(
     input wire [NUM_PORTS-1:0] txc_ready,
     input wire [NUM_PORTS-1:0] port_running,
 
+    // Transmit ready of each port's link
+    input wire [NUM_PORTS-1:0] link_ready,
+
     // Nothing of the port accepted and not yet released
     output wire [NUM_PORTS-1:0] idle
 );
@@ -83,6 +86,8 @@ module trv_dmar_issue #(
   localparam LINK_WINDOW = `TRV_LINK_WINDOW;
   localparam LINK_BEATS = `TRV_LINK_BEATS;
   localparam LINK_COUNT_W = $clog2(LINK_WINDOW + 1);
+  localparam BEATS_W = `TRV_RD_BEATS_W;
+  localparam BEATS_ALL = NUM_PORTS * BEATS_W;
 
   localparam KIND_MRD = 2'd0;
   localparam KIND_ZERO = 2'd1;
@@ -107,6 +112,11 @@ module trv_dmar_issue #(
   reg  [             2:0] hold_attr_reg     [  0:NUM_PORTS-1];
   reg  [             3:0] hold_chunks_reg   [  0:NUM_PORTS-1];
   reg  [             6:0] hold_lines_reg    [  0:NUM_PORTS-1];
+  reg  [            10:0] hold_cut_reg      [  0:NUM_PORTS-1];
+  reg  [             7:0] hold_whole_reg    [  0:NUM_PORTS-1];
+  reg  [             3:0] hold_head_reg     [  0:NUM_PORTS-1];
+  reg  [            10:0] hold_rest_reg     [  0:NUM_PORTS-1];
+  reg  [     BEATS_W-1:0] hold_beats_reg    [  0:NUM_PORTS-1];
 
   // Reservations
   reg  [             6:0] free_slots_reg    [            0:1];
@@ -151,6 +161,8 @@ module trv_dmar_issue #(
 
   wire [   NUM_PORTS-1:0] eligible;
   wire [   NUM_PORTS-1:0] eager;
+  wire [   NUM_PORTS-1:0] candidate;
+  wire [   NUM_PORTS-1:0] leader;
   wire [   NUM_PORTS-1:0] request;
   wire [   NUM_PORTS-1:0] grant;
   wire                    take;
@@ -173,6 +185,9 @@ module trv_dmar_issue #(
   wire [       ENTRY_W:0] take_entries;
   wire [SHARE_SLOT_W-1:0] take_slots;
   wire [SHARE_LINE_W-1:0] take_lines;
+
+  // Link beats of each port's held read
+  wire [   BEATS_ALL-1:0] beats;
 
   // Selected port
   reg  [             1:0] sel_kind;
@@ -238,7 +253,8 @@ module trv_dmar_issue #(
   // ==========================================================================
   // Acceptance
   // ==========================================================================
-  assign np_ready = (rst_n && run_reg) ? ~hold_valid_reg : {NUM_PORTS{1'b0}};
+  // A port that is not running takes and drops its reads, which owe nothing
+  assign np_ready = (rst_n && run_reg) ? (~hold_valid_reg | ~port_running) : {NUM_PORTS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -261,8 +277,20 @@ module trv_dmar_issue #(
       wire [           3:0] fbe;
       wire [           3:0] lbe;
       wire [           2:0] mps;
+      wire [           1:0] mps_code;
       wire [          10:0] first_limit;
       wire [          10:0] rest;
+      wire [          10:0] cut;
+      wire [          11:0] over;
+      wire [           5:0] whole;
+      wire [           6:0] tail;
+      // Sums divided by a beat of 16 DWs, which drops their low bits
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [           7:0] spare;
+      wire [           7:0] tail_sum;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [           8:0] middle;
+      wire [           3:0] last;
       wire                  master;
       wire [           3:0] entries;
       wire [SHARE_SLOT_W:0] master_slots;
@@ -279,10 +307,15 @@ module trv_dmar_issue #(
       assign fbe = desc[`TRV_IBD_FBE];
       assign lbe = desc[`TRV_IBD_LBE];
       assign mps = cfg[`TRV_CFG_MPS];
+      assign mps_code = (mps > `TRV_MPS_512) ? 2'd2 : mps[1:0];
 
       // Stage one: descriptor fields
       always @(posedge clk) begin
         if (!rst_n) begin
+          hold_valid_reg[port] <= 1'b0;
+          hold_sized_reg[port] <= 1'b0;
+          hold_ready_reg[port] <= 1'b0;
+        end else if (!port_running[port]) begin
           hold_valid_reg[port] <= 1'b0;
           hold_sized_reg[port] <= 1'b0;
           hold_ready_reg[port] <= 1'b0;
@@ -311,14 +344,21 @@ module trv_dmar_issue #(
           hold_end_reg[port]   <= {1'b0, desc[11:2]} + len_dw;
           hold_lead_reg[port]  <= lead_bytes(fbe);
           hold_trail_reg[port] <= (len_dw == 11'd1) ? trail_bytes(fbe) : trail_bytes(lbe);
-          hold_mps_reg[port]   <= (mps > `TRV_MPS_512) ? 2'd2 : mps[1:0];
+          hold_mps_reg[port]   <= mps_code;
           hold_rcb_reg[port]   <= cfg[`TRV_CFG_RCB];
           hold_rid_reg[port]   <= desc[`TRV_IBD_RID];
           hold_tag_reg[port]   <= desc[`TRV_IBD_TAG];
           hold_tc_reg[port]    <= desc[`TRV_IBD_TC];
           hold_attr_reg[port]  <= {desc[`TRV_IBD_IDO], desc[`TRV_IBD_RO], desc[`TRV_IBD_NS]};
+          hold_cut_reg[port]   <= cut;
+          hold_whole_reg[port] <= len_dw[7:0] + 8'd18;
         end
       end
+
+      // First completion boundary after the start, and the link beats of a
+      // read that fits one completion
+      assign cut = ({1'b0, desc[11:2]} + (11'd32 << mps_code)) &
+          (cfg[`TRV_CFG_RCB] ? 11'h7e0 : 11'h7f0);
 
       // Stage two: first chunk and line count
       assign first_limit = chunk_end(
@@ -330,17 +370,39 @@ module trv_dmar_issue #(
           hold_chunk_end_reg[port] <= first_limit;
           hold_lines_reg[port]     <= hold_end_reg[port][10:4] - {1'b0, hold_start_reg[port][9:4]} +
               ((hold_end_reg[port][3:0] != 4'd0) ? 7'd1 : 7'd0);
+          hold_head_reg[port]      <= (over[11] || (over == 12'd0)) ? hold_whole_reg[port][7:4] :
+              spare[7:4];
+          hold_rest_reg[port] <= (over[11] || (over == 12'd0)) ? 11'd0 : over[10:0];
         end
       end
 
+      // Link beats of the first completion, header included, and the rest
+      assign over  = {1'b0, hold_end_reg[port]} - {1'b0, hold_cut_reg[port]};
+      assign spare = hold_cut_reg[port][7:0] - hold_start_reg[port][7:0] + 8'd18;
+
       // Stage three: chunk count
-      assign rest = hold_end_reg[port] - hold_chunk_end_reg[port];
+      assign rest  = hold_end_reg[port] - hold_chunk_end_reg[port];
 
       always @(posedge clk) begin
         if (hold_sized_reg[port] && !hold_ready_reg[port]) begin
           hold_chunks_reg[port] <= 4'd1 + rest[10:7] + {3'b000, (rest[6:0] != 7'd0)};
+          hold_beats_reg[port]  <= (hold_kind_reg[port] == KIND_MRD) ?
+              ({6'd0, hold_head_reg[port]} + {1'b0, middle} + {6'd0, last}) : 10'd1;
         end
       end
+
+      // Full completions of MPS after the first, then the last one
+      assign whole = hold_rest_reg[port][10:5] >> hold_mps_reg[port];
+      assign tail = (hold_mps_reg[port] == 2'd0) ? {2'b00, hold_rest_reg[port][4:0]} :
+          (hold_mps_reg[port] == 2'd1) ? {1'b0, hold_rest_reg[port][5:0]} :
+          hold_rest_reg[port][6:0];
+      assign tail_sum = {1'b0, tail} + 8'd18;
+      assign middle = (hold_mps_reg[port] == 2'd0) ? ({3'd0, whole} + {2'd0, whole, 1'b0}) :
+          (hold_mps_reg[port] == 2'd1) ? ({3'd0, whole} + {1'b0, whole, 2'b00}) :
+          ({3'd0, whole} + {whole, 3'b000});
+      assign last = (tail == 7'd0) ? 4'd0 : tail_sum[7:4];
+
+      assign beats[port*BEATS_W+:BEATS_W] = hold_beats_reg[port];
 
       // Room for the whole request on its master and in the port's entries
       assign master = hold_page_reg[port][0];
@@ -401,7 +463,8 @@ module trv_dmar_issue #(
   end
 
   // Ports whose link holds their completions already have data waiting, so
-  // under contention the others go first. Round robin within each group.
+  // under contention the others go first. Within that group the ports with
+  // the most link credit go first, round robin among equals.
   always @(posedge clk) begin
     if (!rst_n) begin
       held_reg <= {NUM_PORTS{1'b0}};
@@ -411,8 +474,25 @@ module trv_dmar_issue #(
   end
 
   assign eager = eligible_reg & ~held_reg;
-  assign request = cooldown_reg ? {NUM_PORTS{1'b0}} :
-      (eager != {NUM_PORTS{1'b0}}) ? eager : eligible_reg;
+  assign candidate = (eager != {NUM_PORTS{1'b0}}) ? eager : eligible_reg;
+
+  trv_dmar_share #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_share (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_ready  (link_ready),
+      .port_running(port_running),
+      .take        (take),
+      .grant       (grant),
+      .beats       (beats),
+      .candidate   (candidate),
+      .leader      (leader)
+  );
+
+  // A port that stops running is taken no further read, though its
+  // eligibility is a cycle old
+  assign request = cooldown_reg ? {NUM_PORTS{1'b0}} : (leader & port_running);
 
   trv_rr_arb #(
       .N(NUM_PORTS)

@@ -20,6 +20,7 @@ ${TRV_RTL}/trv_dmaw.v
 ${TRV_RTL}/trv_dmar_freelist.v
 ${TRV_RTL}/trv_dmar_bank.v
 ${TRV_RTL}/trv_dmar_rob.v
+${TRV_RTL}/trv_dmar_share.v
 ${TRV_RTL}/trv_dmar_issue.v
 ${TRV_RTL}/trv_dmar_walk.v
 ${TRV_RTL}/trv_dmar_fmt.v

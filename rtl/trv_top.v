@@ -616,6 +616,7 @@ module trv_top #(
       .txc_last_dw   (txc_last_dw),
       .txc_ro        (txc_ro),
       .port_running  (port_running),
+      .link_ready    (m_tx_ready),
       .idle          (dmar_idle),
       .rresp_err     (rresp_err),
       .m_axi0_arid   (m_axi0_arid),

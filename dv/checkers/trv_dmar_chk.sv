@@ -21,6 +21,7 @@ module trv_dmar_chk #(
     input logic [NUM_PORTS*`TRV_LAST_DW_W-1:0] txc_last_dw,
     input logic [               NUM_PORTS-1:0] txc_ro,
     input logic [               NUM_PORTS-1:0] port_running,
+    input logic [               NUM_PORTS-1:0] link_ready,
     input logic [               NUM_PORTS-1:0] idle,
     input logic [               NUM_PORTS-1:0] rresp_err,
     input logic [             `TRV_M_ID_W-1:0] m_axi0_arid,
@@ -498,6 +499,173 @@ module trv_dmar_chk #(
           u_issue.ar_push[master] |-> u_issue.ar_push_ready[master]);
     end
   endgenerate
+
+  // ==========================================================================
+  // Reads of ports that stop, reservation returns
+  // ==========================================================================
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_stop
+      a_take_running :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.take && u_issue.grant[port] |-> port_running[port]);
+
+      a_hold_dropped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !port_running[port] |=> !u_issue.hold_valid_reg[port]);
+
+      a_np_drop_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !port_running[port] && u_issue.run_reg |-> np_ready[port]);
+
+      // Every return of a slot or line meets a reservation of the port
+      for (master = 0; master < 2; master = master + 1) begin : g_back
+        int slots_open;
+        int lines_open;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            slots_open <= 0;
+            lines_open <= 0;
+          end else begin
+            slots_open <= slots_open +
+                int'(u_issue.alloc_valid[master] && u_issue.alloc_port[port]) -
+                int'(u_issue.slot_back[port*2+master]);
+            lines_open <= lines_open +
+                ((u_issue.take_mrd && u_issue.grant[port] && (u_issue.sel_master == master[0])) ?
+                 int'(u_issue.sel_lines) : 0) - int'(u_issue.line_back[port*2+master]);
+          end
+        end
+
+        a_slot_back_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            u_issue.slot_back[port*2+master] |-> (slots_open > 0));
+
+        a_slots_within_reserve :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (slots_open >= 0) && (slots_open <= int'(u_issue.port_slots_reg[port*2+master])));
+
+        a_line_back_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            u_issue.line_back[port*2+master] |-> (lines_open > 0));
+
+        a_lines_match_reserve :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            lines_open == int'(u_issue.port_lines_reg[port*2+master]));
+      end
+
+      a_idle_nothing_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          idle[port] |-> (u_issue.port_slots_reg[port*2] == '0) &&
+          (u_issue.port_slots_reg[port*2+1] == '0) && !u_issue.hold_valid_reg[port]);
+    end
+  endgenerate
+
+  // A taken read emits every AR of its split before the engine takes another
+  a_engine_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_issue.engine_valid_reg && !(u_issue.engine_emit && u_issue.engine_last) |=>
+      u_issue.engine_valid_reg && $stable(u_issue.engine_port_reg) &&
+      $stable(u_issue.engine_end_reg));
+
+  generate
+    for (master = 0; master < 2; master = master + 1) begin : g_alloc
+      a_alloc_free_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.alloc_valid[master] |->
+          !slot_busy[master][u_issue.alloc_slot[master*`TRV_AR_SLOT_W+:`TRV_AR_SLOT_W]]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Link credit
+  // ==========================================================================
+  // Link beats of the completions of a read, from the split rules
+  function automatic int cpl_beats(int start_dw, int end_dw, int mps, int rcb);
+    int cut;
+    int beats;
+    int mps_dw;
+    int rcb_dw;
+    mps_dw = 32 << mps;
+    rcb_dw = rcb ? 32 : 16;
+    beats  = 0;
+    while (start_dw < end_dw) begin
+      cut = ((start_dw + mps_dw) / rcb_dw) * rcb_dw;
+      if (cut > end_dw) cut = end_dw;
+      beats += (3 + cut - start_dw + 15) / 16;
+      start_dw = cut;
+    end
+    return beats;
+  endfunction
+
+  localparam int CREDIT_MAX = `TRV_RD_CREDIT_MAX;
+  localparam int CREDIT_MIN = `TRV_RD_CREDIT_MIN;
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_credit
+      int credit;
+      int expect_beats;
+
+      assign credit = int'(u_issue.u_share.credit_reg[port]);
+      assign expect_beats = (u_issue.hold_kind_reg[port] == 2'd0) ?
+          cpl_beats(int'(u_issue.hold_start_reg[port]), int'(u_issue.hold_end_reg[port]),
+                    int'(u_issue.hold_mps_reg[port]), int'(u_issue.hold_rcb_reg[port])) : 1;
+
+      a_beats_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.hold_ready_reg[port] |-> int'(u_issue.hold_beats_reg[port]) == expect_beats);
+
+      a_credit_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (credit >= CREDIT_MIN) && (credit <= CREDIT_MAX));
+
+      a_credit_stopped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !port_running[port] |=> (u_issue.u_share.credit_reg[port] == '0));
+
+      // Gains one a link beat slot, pays the link beats of each taken read
+      int model;
+      int gained;
+      logic slot_seen_reg;
+
+      assign gained = model + int'(slot_seen_reg && (model < CREDIT_MAX));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          slot_seen_reg <= 1'b0;
+        end else begin
+          slot_seen_reg <= link_ready[port] && port_running[port];
+        end
+        if (!rst_n || !port_running[port]) begin
+          model <= 0;
+        end else if (u_issue.take && u_issue.grant[port]) begin
+          model <= (gained - expect_beats < CREDIT_MIN) ? CREDIT_MIN : gained - expect_beats;
+        end else begin
+          model <= gained;
+        end
+      end
+
+      a_credit_model :
+      assert property (@(posedge clk) disable iff (!rst_n) credit == model);
+
+      // A granted port has no candidate with more credit one cycle earlier
+      a_grant_leads :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_issue.take && u_issue.grant[port] |->
+          (u_issue.candidate[port] &&
+           ((~u_issue.candidate | u_issue.u_share.ahead_reg[port*NUM_PORTS+:NUM_PORTS]) ==
+            '1)));
+    end
+  endgenerate
+
+  a_leader_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_issue.candidate != '0) |-> (u_issue.leader != '0) &&
+      ((u_issue.leader & ~u_issue.candidate) == '0));
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_issue.take |-> ($countones(u_issue.grant) == 1) &&
+      ((u_issue.grant & ~u_issue.request) == '0));
 
   // ==========================================================================
   // Reorder buffers
