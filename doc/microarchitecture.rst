@@ -585,17 +585,16 @@ seeds.
 ============= ========= ==== ====== ====== ====== ======
 Settings      Reads     Seed Port 0 Port 1 Port 2 Port 3
 ============= ========= ==== ====== ====== ====== ======
-``ib_read``   aligned   1    100.00 99.63  99.77  100.00
-``ib_read``   aligned   1001 100.00 99.81  99.77  100.00
-Mix 0         aligned   1    99.99  100.00 99.81  99.99
+``ib_read``   aligned   1    100.00 99.49  99.49  100.00
+Mix 0         aligned   1    99.99  100.00 99.59  100.02
 Mix 1         aligned   1    100.00 100.02 99.99  99.99
-Mix 2         aligned   1    99.91  99.99  100.00 100.00
-Mix 0         unaligned 1    96.59  92.27  94.91  94.84
-Mix 0         unaligned 1001 97.87  94.34  95.39  94.84
-Mix 1         unaligned 1    95.86  96.94  100.02 99.01
-Mix 1         unaligned 1001 96.17  100.02 99.99  100.02
-Mix 2         unaligned 1    99.03  99.98  97.02  95.71
-Mix 2         unaligned 1001 94.84  99.99  95.19  93.77
+Mix 2         aligned   1    100.02 99.99  100.00 100.00
+Mix 0         unaligned 1    95.15  91.20  95.29  96.74
+Mix 0         unaligned 1001 95.39  91.74  94.52  95.91
+Mix 1         unaligned 1    99.30  96.84  99.40  99.32
+Mix 1         unaligned 1001 98.49  98.89  99.99  98.58
+Mix 2         unaligned 1    96.84  96.36  100.00 97.95
+Mix 2         unaligned 1001 96.05  98.32  98.16  98.22
 ============= ========= ==== ====== ====== ====== ======
 
 5 Outbound path
