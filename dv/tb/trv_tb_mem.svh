@@ -88,6 +88,20 @@ class trv_axi_mem;
   bit             count_lines;
   int             line_fetches[bit [63:0]];
 
+  // AR held from the cycle before, and ARID reuse while unique_arid is set
+  bit             ar_waiting;
+  trv_axi_addr_t  ar_held;
+  int             ar_hold_faults;
+  bit             unique_arid;
+  int             arid_reuse_faults;
+
+  // While pace_ar is set, ARREADY rises only the cycle after ARVALID, and
+  // an AR inside the paced range waits unless pass_ars allows it
+  bit             pace_ar;
+  bit [63:0]      paced_first;
+  bit [63:0]      paced_last;
+  int             pass_ars;
+
   function new(virtual trv_mem_if vif_handle, int index);
     vif = vif_handle;
     master = index;
@@ -133,6 +147,7 @@ class trv_axi_mem;
     vif.awready <= 1'($urandom);
     vif.wready <= 1'($urandom);
     vif.arready <= 1'($urandom);
+    ar_waiting = 0;
   endfunction
 
   function void check_addr(string channel, trv_axi_addr_t ax);
@@ -180,6 +195,7 @@ class trv_axi_mem;
       if (first_w_cycle == 0) first_w_cycle = cycle;
       last_w_cycle = cycle;
     end
+    check_ar_hold();
     if (vif.arvalid && vif.arready) begin
       trv_mem_read read = new();
       read.master = master;
@@ -221,7 +237,64 @@ class trv_axi_mem;
 
     vif.awready <= chance(aw_ready_pct);
     vif.wready <= chance(w_ready_pct);
-    vif.arready <= chance(ar_ready_pct);
+    if (pace_ar) vif.arready <= paced_ready();
+    else vif.arready <= chance(ar_ready_pct);
+  endfunction
+
+  function trv_axi_addr_t ar_pins();
+    trv_axi_addr_t ar;
+    ar.id = vif.arid;
+    ar.addr = vif.araddr;
+    ar.len = vif.arlen;
+    ar.size = vif.arsize;
+    ar.burst = vif.arburst;
+    ar.cache = vif.arcache;
+    ar.prot = vif.arprot;
+    ar.user = vif.aruser;
+    return ar;
+  endfunction
+
+  // An AR stays presented and unchanged until taken. A new AR must not
+  // carry the ARID of a read whose last R beat has not been taken, except
+  // in the cycle that takes that beat.
+  function void check_ar_hold();
+    trv_axi_addr_t ar;
+    ar = ar_pins();
+    if (ar_waiting && (vif.arvalid !== 1'b1 || !same_ar(ar, ar_held))) begin
+      ar_hold_faults++;
+      tb_error($sformatf("m_axi%0d AR id %02x at %h changed or dropped before ARREADY", master,
+                         ar_held.id, ar_held.addr));
+    end
+    if (unique_arid && vif.arvalid === 1'b1 && !ar_waiting && arid_busy(ar.id)) begin
+      arid_reuse_faults++;
+      tb_error($sformatf("m_axi%0d AR at %h presents ARID %02x of a read still outstanding", master,
+                         ar.addr, ar.id));
+    end
+    ar_waiting = vif.arvalid === 1'b1 && vif.arready !== 1'b1;
+    ar_held = ar;
+  endfunction
+
+  static function bit same_ar(trv_axi_addr_t a, trv_axi_addr_t b);
+    return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
+        a.cache == b.cache && a.prot == b.prot && a.user == b.user;
+  endfunction
+
+  function bit arid_busy(bit [`TRV_M_ID_W-1:0] id);
+    bit ending;
+    ending = vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && vif.rid == id;
+    if (r_pending[id].size() > 0) return 1;
+    return r_current != null && r_current.ar.id == id && !ending;
+  endfunction
+
+  function bit paced_ready();
+    bit paced;
+    if (vif.arvalid !== 1'b1) return 0;
+    paced = vif.araddr <= paced_last && vif.araddr + 64'((int'(vif.arlen) + 1) * 64) > paced_first;
+    if (vif.arready === 1'b1) begin
+      if (paced && pass_ars > 0) pass_ars--;
+      return 0;
+    end
+    return !paced || pass_ars > 0;
   endfunction
 
   function void pair_writes();
