@@ -20,6 +20,7 @@ package trv_tb_pkg;
   `include "trv_tb_tests_rand.svh"
   `include "trv_tb_tests_dr.svh"
   `include "trv_tb_tests_rd.svh"
+  `include "trv_tb_tests_rd2.svh"
   `include "trv_tb_tests_mut.svh"
   `include "trv_tb_tests_cov.svh"
   `include "trv_tb_tests_ctn2.svh"

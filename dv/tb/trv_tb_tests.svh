@@ -21,6 +21,7 @@ class trv_tests;
       "ob_write":               return 80000;
       "ob_read":                return 80000;
       "ecam_hdr":               return 60000;
+      "r13_unaligned_mix":      return 150000;
       default: begin
         if (name.len() >= 12 && name.substr(0, 11) == "ib_read_rate") return 150000;
         return area_budget(name);
@@ -40,6 +41,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_rd::budget_of(name);
     if (cycles == 0) cycles = trv_tests_cov::budget_of(name);
     if (cycles == 0) cycles = trv_tests_ctn2::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_rd2::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -51,6 +53,7 @@ class trv_tests;
     trv_tests_dr dr_tests;
     trv_tests_rd rd_tests;
     trv_tests_ctn2 ctn2_tests;
+    trv_tests_rd2 rd2_tests;
     bit handled;
     rand_tests = new(env);
     ord_tests = new(env);
@@ -59,6 +62,7 @@ class trv_tests;
     dr_tests = new(env);
     rd_tests = new(env);
     ctn2_tests = new(env);
+    rd2_tests = new(env);
     rand_tests.run(name, handled);
     if (!handled) ord_tests.run(name, handled);
     if (!handled) out_tests.run(name, handled);
@@ -68,6 +72,7 @@ class trv_tests;
     if (!handled) rd_tests.run(name, handled);
     if (!handled) trv_tests_cov::dispatch(env, name, handled);
     if (!handled) ctn2_tests.run(name, handled);
+    if (!handled) rd2_tests.run(name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
@@ -81,6 +86,8 @@ class trv_tests;
       "ob_write":               ob_write();
       "ob_read":                ob_read();
       "ecam_hdr":               ecam_hdr();
+      "r13_unaligned_mix":      r13_unaligned_mix();
+      "dr08_slow_port_reads":   slow_port_demand(name);
       default: begin
         if (name.len() >= 12 && name.substr(0, 11) == "ib_read_rate") ib_read_rate(name);
         else run_area(name);
@@ -475,6 +482,27 @@ class trv_tests;
     measure_read_rate(name, mps, rcb, unaligned);
   endtask
 
+  // Unaligned reads at MPS 512, 512, 512 and 256, above what the two R
+  // channels carry, measured against the read target all the same
+  task r13_unaligned_mix();
+    int mps[PORTS];
+    bit rcb[PORTS];
+    mps = '{2, 2, 2, 1};
+    rcb = '{0, 1, 0, 1};
+    env.bring_up(4'b1111, mps, rcb);
+    measure_read_rate("r13_unaligned_mix", mps, rcb, 1);
+  endtask
+
+  // The slow port test is kept with the design review tests, and its mix
+  // is read back from the reads its DLL models sent
+  task slow_port_demand(string name);
+    trv_read_demand mix;
+    run_area(name);
+    mix = new(env);
+    foreach (env.dll[p]) foreach (env.dll[p].rx_sent[i]) mix.add(p, env.dll[p].rx_sent[i]);
+    mix.report("dr08_slow_port");
+  endtask
+
   // Every port streams 512-byte reads as fast as its link and credits take
   // them, with a fixed 400-cycle read latency on both masters. Each port's
   // completion beats are counted between its 60th and 240th read answered,
@@ -492,8 +520,10 @@ class trv_tests;
     bit [PORTS-1:0] sampled;
     int jitter;
     int waited;
+    trv_read_demand mix;
 
     if (!$value$plusargs("READ_JITTER=%d", jitter)) jitter = 0;
+    mix = new(env);
     foreach (env.mem[m]) begin
       env.mem[m].r_valid_pct = 100;
       env.mem[m].ar_ready_pct = 100;
@@ -507,12 +537,15 @@ class trv_tests;
     for (int n = 0; n < READS; n++) begin
       for (int p = 0; p < PORTS; p++) begin
         bit [63:0] addr;
+        trv_tlp tlp;
         addr = DMA_BASE + (64'(p) << 24) + 64'h50_0000 + 64'(n) * 64'h200 + (64'(p % 2) << 12);
         if (unaligned) begin
           addr += 64'(4 * rand_range(1, 15));
           if (addr[11:0] > 12'hE00) addr = {addr[63:12], 12'hE00} - 64'(4 * rand_range(1, 15));
         end
-        env.ib_send(p, trv_tlp::mem_read(addr, 512, device_rid(p), env.tag(p)));
+        tlp = trv_tlp::mem_read(addr, 512, device_rid(p), env.tag(p));
+        mix.add(p, tlp);
+        env.ib_send(p, tlp);
       end
     end
 
@@ -539,6 +572,7 @@ class trv_tests;
                                       ~sampled, LAST));
     env.drain(60000);
 
+    mix.report(name);
     for (int p = 0; p < PORTS; p++) begin
       real rate;
       string label;

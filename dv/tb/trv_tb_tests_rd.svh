@@ -2,6 +2,90 @@
 // trv_tb_tests_rd.svh : inbound read path and reorder buffer tests
 // ============================================================================
 
+// ----------------------------------------------------------------------------
+// R channel demand of a read mix
+// ----------------------------------------------------------------------------
+class trv_read_demand;
+  trv_env env;
+  longint r_beats[PORTS];
+  longint link_beats[PORTS];
+  int     reads[PORTS];
+
+  localparam int  HEADER_DWS  = 3;
+  localparam real BEAT_CYCLES = 1.73;
+  localparam real LOAD        = 0.9;
+  localparam real CHANNELS    = 2.0;
+
+  function new(trv_env env_handle);
+    env = env_handle;
+  endfunction
+
+  // R beats are the 64-byte blocks a read touches, link beats those of the
+  // completions that the port's MPS and RCB give it
+  function void add(int port, trv_tlp tlp);
+    bit [63:0] first;
+    bit [63:0] stop;
+    if (!tlp.is_mrd()) return;
+    first = {tlp.addr[63:2], 2'b00};
+    stop = first + 64'(tlp.length_dws() * 4);
+    reads[port]++;
+    r_beats[port] += longint'(((stop + 64'd63) >> 6) - (first >> 6));
+    link_beats[port] += longint'(completion_beats(first, stop, env.model.active[port].mps_bytes(),
+                                                  env.model.active[port].rcb_bytes()));
+  endfunction
+
+  // Largest completions first, each ending on an RCB boundary unless last
+  static function int completion_beats(bit [63:0] first, bit [63:0] stop, int mps, int rcb);
+    bit [63:0] from;
+    bit [63:0] upto;
+    int beats;
+    beats = 0;
+    from = first;
+    while (from < stop) begin
+      upto = stop;
+      if (stop - from > 64'(mps)) upto = (from + 64'(mps)) / 64'(rcb) * 64'(rcb);
+      beats += (HEADER_DWS + int'((upto - from) >> 2) + `TRV_DW_PER_BEAT - 1) / `TRV_DW_PER_BEAT;
+      from = upto;
+    end
+    return beats;
+  endfunction
+
+  // A port counts at 90 % of the beat rate its DLL model is paced to, so a
+  // held link asks nothing and a full-rate link 0.9 / 1.73 beats a cycle
+  function real link_rate(int port);
+    if (env.dll[port].tx_hold) return 0.0;
+    return real'(env.dll[port].tx_rate_num) / real'(env.dll[port].tx_rate_den);
+  endfunction
+
+  function real demand();
+    real total;
+    total = 0.0;
+    for (int p = 0; p < PORTS; p++)
+      if (link_beats[p] > 0) total += LOAD * link_rate(p) * real'(r_beats[p]) / real'(link_beats[p]);
+    return total;
+  endfunction
+
+  // Every port that sent reads is counted, at the pace of its link
+  function void report(string name);
+    real asked;
+    string beats;
+    asked = demand();
+    beats = "";
+    for (int p = 0; p < PORTS; p++) begin
+      if (reads[p] == 0) continue;
+      beats = {beats, $sformatf(" p%0d %0.2f/%0.2f", p, real'(r_beats[p]) / real'(reads[p]),
+                                real'(link_beats[p]) / real'(reads[p]))};
+      if (link_rate(p) * BEAT_CYCLES < 0.99) beats = {beats, $sformatf(" at %0.0f %% pace", 100.0 * link_rate(p) * BEAT_CYCLES)};
+    end
+    tb_check(asked > 0.0, $sformatf("%s: no reads counted for the R demand", name));
+    figure($sformatf("%s.r_demand", name), asked, "beats a cycle",
+           $sformatf("(%0.3f, the two R channels carry 2.0, R/link beats a read:%s)", asked, beats));
+    if (asked > CHANNELS)
+      figure($sformatf("%s.r_ceiling", name), 100.0 * LOAD * CHANNELS / asked, "percent",
+             "(90 x 2.0 / demand, on every port)");
+  endfunction
+endclass
+
 class trv_tests_rd;
   trv_env       env;
   trv_tests_ctn ctn;
@@ -80,9 +164,14 @@ class trv_tests_rd;
   bit     monitor_started;
   int     fill_round;
 
+  // Reads of the stream being measured, and the test that fills the masters
+  trv_read_demand mix;
+  string  fill_name = "rd_contain_held_lines";
+
   function new(trv_env env_handle);
     env = env_handle;
     ctn = new(env);
+    mix = new(env);
   endfunction
 
   // Cycle budget of each test for the watchdog, 0 for a name not kept here
@@ -384,6 +473,7 @@ class trv_tests_rd;
     // Link stops, the other ports start
     env.dll[0].tx_hold = 1;
     stop_at = cycle;
+    mix = new(env);
     foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
     for (int p = 1; p < PORTS; p++) queue_reads(p, 750, 64'h50_0000, 0, IN_PHASE);
 
@@ -413,6 +503,7 @@ class trv_tests_rd;
     for (int p = 1; p < PORTS; p++) begin
       real held_rate;
       held_rate = 100.0 * BEAT_CYCLES * real'(env.dll[p].tx_beats_total - beats_from[p]) / real'(cycle - settled_at);
+      if (p == 1) mix.report("r5_stuck_after_fast.before");
       figure($sformatf("r5_stuck_after_fast.p%0d_before", p), held_rate, "percent",
              "(stop to containment, target at least 90)");
       tb_check(held_rate >= TARGET, $sformatf("port %0d completions at %0.1f %% of its link beat slots while port 0 is stuck",
@@ -715,7 +806,7 @@ class trv_tests_rd;
       waited++;
     end
     peak = env.mem[master].max_reads_out;
-    figure($sformatf("rd_contain_held_lines.m%0d_%s_peak", master, kind),
+    figure($sformatf("%s.m%0d_%s_peak", fill_name, master, kind),
            real'(peak), "reads", $sformatf("(expected %0d)", expected));
     tb_check(peak >= expected, $sformatf("m_axi%0d reached %0d %s reads outstanding, expected %0d", master,
                                          peak, kind, expected));
@@ -804,6 +895,7 @@ class trv_tests_rd;
       tlp = trv_tlp::mem_read(addr, 512, device_rid(port), env.tag(port));
       tag_master[port][int'(tlp.tag)].push_back(int'(addr[12]));
       tag_lines[port][int'(tlp.tag)].push_back(int'(((addr + 64'd575) >> 6) - (addr >> 6)));
+      mix.add(port, tlp);
       env.ib_send(port, tlp);
     end
   endfunction
@@ -874,6 +966,7 @@ class trv_tests_rd;
     string suffix;
     suffix = "";
     if (unaligned) suffix = "_unaligned";
+    mix.report(name);
     for (int p = 0; p < PORTS; p++) begin
       if (!ports[p]) continue;
       figure($sformatf("%s.p%0d_mps%0d%s", name, p, 128 << mps[p], suffix),
