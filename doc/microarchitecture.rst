@@ -413,6 +413,8 @@ Register      Width               Reset Content
 ============= =================== ===== =========================================
 slot_reg      1 per port          0     ``m_tx_ready`` and ``port_running``, one
                                         cycle old
+level_reg     1                   0     Every port that may be granted is in
+                                        credit, one cycle old
 credit_reg    12 per port, signed 0     Credit, held between -1024 and 255 and
                                         cleared while the port is not running
 ahead_reg     1 per pair of ports 1     Credit of one port not below the other's,
@@ -435,6 +437,11 @@ never granted, so the order at the next grant already includes the pay of
 the last read. The pay and the plain gain are both formed before the grant,
 which only selects one of them.
 
+Only the differences between the credits order the ports. While every port
+that may be granted has a credit above zero, every credit drops by one in
+the next cycle (``level_reg``), which keeps the credits of the competing
+ports near zero and away from the limits, where they would tie.
+
 The port with the most credit is the one whose completions fell furthest
 behind its link over its last reads. A grant moves it back by the link beats
 of its read, and it regains them at the rate of its link, so a port at MPS
@@ -446,8 +453,10 @@ others, and a half-rate link gains at half rate.
 
 A split into ports in credit and the others, served in that order, was
 rejected. When the two R channels cannot carry every port at its link rate,
-every credit climbs to its upper limit, and such a split returns to equal
-turns per read. Ports with
+every port gains more than it pays, and such a split returns to equal turns
+per read once all of them are in credit. For the same reason the common
+step is needed. Without it ``r13_unaligned_mix`` (seed 1) ran its MPS 256
+port at 95.4 % of link beat slots and two MPS 512 ports at 87.3 %. Ports with
 equal credit are served round robin and the served port falls back by its
 pay, so ports at the same rate alternate and never lock each other out. A
 port with nothing to send keeps ``m_tx_ready`` high and its credit reaches

@@ -35,6 +35,8 @@ module trv_dmar_share #(
   reg        [          NUM_PORTS-1:0] slot_reg;
   reg signed [           CREDIT_W-1:0] credit_reg[0:NUM_PORTS-1];
   reg        [NUM_PORTS*NUM_PORTS-1:0] ahead_reg;
+  reg                                  level_reg;
+  wire       [          NUM_PORTS-1:0] positive;
 
   // ==========================================================================
   // Credit
@@ -49,15 +51,32 @@ module trv_dmar_share #(
     end
   end
 
+  // Every credit drops by one while all ports that may be granted are in
+  // credit. Only the differences between the credits order the ports, and
+  // without this common step every credit of a mix that the R channels
+  // cannot carry would sit at the upper limit, where the ports tie.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_reg <= 1'b0;
+    end else begin
+      level_reg <= (candidate != {NUM_PORTS{1'b0}}) && ((candidate & ~positive) == {NUM_PORTS{1'b0}});
+    end
+  end
+
   genvar port;
   genvar other;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_credit
+      wire                       up;
+      wire                       down;
       wire signed [CREDIT_W-1:0] gained;
       wire signed [CREDIT_W-1:0] paid;
 
-      assign gained = (slot_reg[port] && (credit_reg[port] < CREDIT_MAX)) ?
-          credit_reg[port] + {{(CREDIT_W - 1) {1'b0}}, 1'b1} : credit_reg[port];
+      assign positive[port] = (credit_reg[port] > $signed({CREDIT_W{1'b0}}));
+      assign up = slot_reg[port] && (credit_reg[port] < CREDIT_MAX);
+      assign down = level_reg && (credit_reg[port] > CREDIT_MIN);
+      assign gained = (up && !down) ? credit_reg[port] + {{(CREDIT_W - 1) {1'b0}}, 1'b1} :
+          (down && !up) ? credit_reg[port] - {{(CREDIT_W - 1) {1'b0}}, 1'b1} : credit_reg[port];
       assign paid = gained - $signed({{(CREDIT_W - BEATS_W) {1'b0}}, beats[port*BEATS_W+:BEATS_W]});
 
       always @(posedge clk) begin

@@ -600,12 +600,16 @@ module trv_dmar_chk #(
   localparam int CREDIT_MAX = `TRV_RD_CREDIT_MAX;
   localparam int CREDIT_MIN = `TRV_RD_CREDIT_MIN;
 
+  int   credit_all[NUM_PORTS];
+  logic level_seen_reg;
+
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_credit
       int credit;
       int expect_beats;
 
       assign credit = int'(u_issue.u_share.credit_reg[port]);
+      assign credit_all[port] = credit;
       assign expect_beats = (u_issue.hold_kind_reg[port] == 2'd0) ?
           cpl_beats(int'(u_issue.hold_start_reg[port]), int'(u_issue.hold_end_reg[port]),
                     int'(u_issue.hold_mps_reg[port]), int'(u_issue.hold_rcb_reg[port])) : 1;
@@ -622,12 +626,14 @@ module trv_dmar_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           !port_running[port] |=> (u_issue.u_share.credit_reg[port] == '0));
 
-      // Gains one a link beat slot, pays the link beats of each taken read
+      // Gains one a link beat slot, pays the link beats of each taken read,
+      // and steps down with every port while all candidates are in credit
       int model;
       int gained;
       logic slot_seen_reg;
 
-      assign gained = model + int'(slot_seen_reg && (model < CREDIT_MAX));
+      assign gained = model + int'(slot_seen_reg && (model < CREDIT_MAX)) -
+          int'(level_seen_reg && (model > CREDIT_MIN));
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -656,6 +662,17 @@ module trv_dmar_chk #(
             '1)));
     end
   endgenerate
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_seen_reg <= 1'b0;
+    end else begin
+      level_seen_reg <= (u_issue.candidate != '0);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (u_issue.candidate[p] && (credit_all[p] <= 0)) level_seen_reg <= 1'b0;
+      end
+    end
+  end
 
   a_leader_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
