@@ -598,13 +598,30 @@ Settings      Reads     Seed Port 0 Port 1 Port 2 Port 3
 Mix 0         aligned   1    99.99  100.00 99.59  100.02
 Mix 1         aligned   1    100.00 100.02 99.99  99.99
 Mix 2         aligned   1    100.02 99.99  100.00 100.00
-Mix 0         unaligned 1    95.15  91.20  95.29  96.74
-Mix 0         unaligned 1001 95.39  91.74  94.52  95.91
+Mix 0         unaligned 1    95.55  97.25  95.82  95.62
+Mix 0         unaligned 1001 95.28  90.57  95.78  94.46
 Mix 1         unaligned 1    99.30  96.84  99.40  99.32
 Mix 1         unaligned 1001 98.49  98.89  99.99  98.58
-Mix 2         unaligned 1    96.84  96.36  100.00 97.95
-Mix 2         unaligned 1001 96.05  98.32  98.16  98.22
+Mix 2         unaligned 1    96.84  96.07  100.00 97.95
+Mix 2         unaligned 1001 96.05  96.29  97.86  96.68
 ============= ========= ==== ====== ====== ====== ======
+
+The seeds of the sweep that missed the target while the arbiter gave equal
+turns per read, and the mix above the two R channels, are given in the
+following table with the link credit in place. The mix of
+``r13_unaligned_mix`` (MPS 512, 512, 512, 256, unaligned) asks 2.017 R beats
+a cycle and has a ceiling of 89.3 % (Interface Specification, section 6.4).
+
+============================ ==== ====== ====== ====== ======
+Test                         Seed Port 0 Port 1 Port 2 Port 3
+============================ ==== ====== ====== ====== ======
+``ib_read_rate_unaligned_0`` 2002 96.01  96.84  95.62  95.10
+``ib_read_rate_unaligned_0`` 2006 95.58  96.65  95.52  95.49
+``ib_read_rate_unaligned_0`` 2018 96.95  96.61  95.65  95.20
+``ib_read_rate_unaligned_0`` 2020 96.32  92.52  95.62  93.92
+``ib_read_rate_unaligned_2`` 2014 96.77  97.14  99.19  98.39
+``r13_unaligned_mix``        1    89.86  89.14  88.44  89.53
+============================ ==== ====== ====== ====== ======
 
 5 Outbound path
 ===============

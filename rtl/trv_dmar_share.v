@@ -41,8 +41,6 @@ module trv_dmar_share #(
   // ==========================================================================
   // Credit
   // ==========================================================================
-  // The pay of a read and the plain gain are both formed ahead of the grant,
-  // which only selects between them.
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_reg <= {NUM_PORTS{1'b0}};
@@ -79,6 +77,8 @@ module trv_dmar_share #(
           (down && !up) ? credit_reg[port] - {{(CREDIT_W - 1) {1'b0}}, 1'b1} : credit_reg[port];
       assign paid = gained - $signed({{(CREDIT_W - BEATS_W) {1'b0}}, beats[port*BEATS_W+:BEATS_W]});
 
+      // The pay and the plain gain are both formed ahead of the grant, which
+      // only selects between them
       always @(posedge clk) begin
         if (!rst_n || !port_running[port]) begin
           credit_reg[port] <= {CREDIT_W{1'b0}};
