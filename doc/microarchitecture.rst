@@ -594,7 +594,8 @@ seeds.
 ============= ========= ==== ====== ====== ====== ======
 Settings      Reads     Seed Port 0 Port 1 Port 2 Port 3
 ============= ========= ==== ====== ====== ====== ======
-``ib_read``   aligned   1    100.00 99.49  99.49  100.00
+``ib_read``   aligned   1    100.00 99.52  99.56  100.00
+``ib_read``   aligned   1001 100.00 99.56  99.49  100.00
 Mix 0         aligned   1    99.99  100.00 99.59  100.02
 Mix 1         aligned   1    100.00 100.02 99.99  99.99
 Mix 2         aligned   1    100.02 99.99  100.00 100.00
