@@ -259,13 +259,16 @@ class trv_axi_mem;
   // in the cycle that takes that beat.
   function void check_ar_hold();
     trv_axi_addr_t ar;
+    string problem;
+    bit ending;
     ar = ar_pins();
-    if (ar_waiting && (vif.arvalid !== 1'b1 || !same_ar(ar, ar_held))) begin
+    problem = hold_problem(ar_waiting, ar_held, vif.arvalid === 1'b1, ar);
+    if (problem != "") begin
       ar_hold_faults++;
-      tb_error($sformatf("m_axi%0d AR id %02x at %h changed or dropped before ARREADY", master,
-                         ar_held.id, ar_held.addr));
+      tb_error($sformatf("m_axi%0d %s", master, problem));
     end
-    if (unique_arid && vif.arvalid === 1'b1 && !ar_waiting && arid_busy(ar.id)) begin
+    ending = vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && vif.rid == ar.id;
+    if (unique_arid && vif.arvalid === 1'b1 && !ar_waiting && arid_busy(ar.id, ending)) begin
       arid_reuse_faults++;
       tb_error($sformatf("m_axi%0d AR at %h presents ARID %02x of a read still outstanding", master,
                          ar.addr, ar.id));
@@ -274,14 +277,20 @@ class trv_axi_mem;
     ar_held = ar;
   endfunction
 
+  static function string hold_problem(bit waiting, trv_axi_addr_t held, bit valid, trv_axi_addr_t now);
+    if (!waiting) return "";
+    if (!valid) return $sformatf("AR id %02x at %h dropped before ARREADY", held.id, held.addr);
+    if (!same_ar(now, held)) return $sformatf("AR id %02x at %h changed before ARREADY", held.id, held.addr);
+    return "";
+  endfunction
+
   static function bit same_ar(trv_axi_addr_t a, trv_axi_addr_t b);
     return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
         a.cache == b.cache && a.prot == b.prot && a.user == b.user;
   endfunction
 
-  function bit arid_busy(bit [`TRV_M_ID_W-1:0] id);
-    bit ending;
-    ending = vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && vif.rid == id;
+  // A read is outstanding until its last R beat is taken
+  function bit arid_busy(bit [`TRV_M_ID_W-1:0] id, bit ending);
     if (r_pending[id].size() > 0) return 1;
     return r_current != null && r_current.ar.id == id && !ending;
   endfunction

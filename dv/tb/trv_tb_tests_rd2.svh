@@ -222,7 +222,38 @@ class trv_tests_rd2 extends trv_tests_rd;
     env.drain(60000);
     report_shares(name, PORT);
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
+    check_ar_rules(name);
   endtask
+
+  // The AR checks of the memory model refuse a dropped or changed AR and a
+  // busy ARID, shown on made-up pins once the masters are idle
+  function void check_ar_rules(string name);
+    trv_axi_addr_t held;
+    trv_axi_addr_t moved;
+    trv_mem_read fake;
+    held.id = 6'h11;
+    held.addr = DMA_BASE + 64'h1000;
+    held.len = 8'd7;
+    held.size = 3'd6;
+    held.burst = `TRV_AXI_BURST_INCR;
+    held.cache = 4'b0011;
+    held.prot = 3'b000;
+    held.user = device_rid(PORT);
+    tb_check(trv_axi_mem::hold_problem(1, held, 1, held) == "", $sformatf("%s: a held AR is refused", name));
+    tb_check(trv_axi_mem::hold_problem(1, held, 0, held) != "", $sformatf("%s: a dropped ARVALID is taken", name));
+    moved = held;
+    moved.addr = held.addr + 64'h40;
+    tb_check(trv_axi_mem::hold_problem(1, held, 1, moved) != "", $sformatf("%s: a changed ARADDR is taken", name));
+    moved = held;
+    moved.id = 6'h12;
+    tb_check(trv_axi_mem::hold_problem(1, held, 1, moved) != "", $sformatf("%s: a changed ARID is taken", name));
+    tb_check(!env.mem[0].arid_busy(held.id, 0), $sformatf("%s: ARID %02x busy on an idle master", name, held.id));
+    fake = new();
+    fake.ar = held;
+    env.mem[0].r_pending[held.id].push_back(fake);
+    tb_check(env.mem[0].arid_busy(held.id, 0), $sformatf("%s: an outstanding ARID is free", name));
+    void'(env.mem[0].r_pending[held.id].pop_back());
+  endfunction
 
   task sample_history(ref longint history[PORTS][$]);
     env.cycles(1);
