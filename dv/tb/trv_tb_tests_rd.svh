@@ -820,35 +820,35 @@ class trv_tests_rd;
   endfunction
 
   // A held port keeps every read it has issued and not answered at the pins,
-  // less those whose completions wait in the staging of its transmit queue.
-  // Past its share of a master it may hold its total there, if it went past
-  // while fast and alone on that master.
-  // Within the share of a master a held port is checked exactly at the
-  // pins. Past it, and for the total of both masters, the reads whose data
-  // already waits in the transmit staging are set aside.
+  // less those whose completions wait in the staging of its transmit queue,
+  // because their reorder lines are already free. The staging is shared by
+  // both masters, so what the port holds above its limits on the two masters
+  // together is at most four reads and 32 lines. Past its share of a master
+  // it may hold its total there, if it went past while fast and alone on
+  // that master.
   function void check_stuck_share(string name, int port);
     int held_reads[MASTERS];
     int held_lines[MASTERS];
+    int over_reads;
+    int over_lines;
+    over_reads = 0;
+    over_lines = 0;
     foreach (held_reads[m]) begin
       int limit_reads;
       int limit_lines;
-      int staged_reads;
-      int staged_lines;
-      string note;
       held_reads[m] = ar_total[m][port] - cpl_reads[m][port];
       held_lines[m] = ar_lines_total[m][port] - cpl_lines[m][port];
       limit_reads = past_share_ok[m][port] ? TOTAL_READS : PORT_READS;
       limit_lines = past_share_ok[m][port] ? TOTAL_LINES : PORT_LINES;
-      staged_reads = past_share_ok[m][port] ? STAGED_READS : 0;
-      staged_lines = past_share_ok[m][port] ? STAGING_BEATS : 0;
-      note = past_share_ok[m][port] ? ", staging aside" : "";
+      if (held_reads[m] > limit_reads) over_reads += held_reads[m] - limit_reads;
+      if (held_lines[m] > limit_lines) over_lines += held_lines[m] - limit_lines;
       figure($sformatf("%s.p%0d_held_m%0d", name, port, m), real'(held_reads[m]), "reads",
-             $sformatf("(%0d lines, limit %0d reads and %0d lines%s)", held_lines[m], limit_reads, limit_lines,
-                       note));
-      tb_check(held_reads[m] - staged_reads <= limit_reads && held_lines[m] - staged_lines <= limit_lines,
-               $sformatf("held port %0d holds %0d reads and %0d lines of m_axi%0d, limit %0d and %0d",
-                         port, held_reads[m], held_lines[m], m, limit_reads, limit_lines));
+             $sformatf("(%0d lines, limit %0d reads and %0d lines, staging aside)", held_lines[m], limit_reads,
+                       limit_lines));
     end
+    tb_check(over_reads <= STAGED_READS && over_lines <= STAGING_BEATS,
+             $sformatf("held port %0d holds %0d reads and %0d lines of m_axi0 and %0d and %0d of m_axi1, %0d and %0d above its limits",
+                       port, held_reads[0], held_lines[0], held_reads[1], held_lines[1], over_reads, over_lines));
     tb_check(held_reads[0] + held_reads[1] - STAGED_READS <= TOTAL_READS &&
              held_lines[0] + held_lines[1] - STAGING_BEATS <= TOTAL_LINES,
              $sformatf("held port %0d holds %0d reads and %0d lines of both masters", port,
