@@ -435,7 +435,10 @@ pairwise order of the credits is registered, so the grant path gains one
 AND-OR level of four inputs ahead of the arbiter. The cycle after a take is
 never granted, so the order at the next grant already includes the pay of
 the last read. The pay and the plain gain are both formed before the grant,
-which only selects one of them.
+which only selects one of them. In the synthesis of trv_dmar alone (ASAP7, slow
+corner, 425 MHz, 700 ps on every input), the worst path through the grant
+runs from ``port_running`` to the free slot count and has 676 ps of setup
+slack, and the worst path into a credit has 692 ps.
 
 Only the differences between the credits order the ports. While every port
 that may be granted has a credit above zero, every credit drops by one in
