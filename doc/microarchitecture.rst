@@ -370,14 +370,11 @@ stays until its data leaves, so a drive that stops after its link was fast
 can keep 32 slots of one master until the transmit stall trigger contains
 the port.
 
-The arbiter is round-robin per read within two groups. Ports whose completion
+The arbiter serves eligible ports in two groups. Ports whose completion
 stream is held by the transmit queue (``backed_up``) are served only when no
-other port is eligible, because they already have data waiting for their link.
-A port at MPS 512 asks for more reads per cycle than a port with smaller
-completions. A plain round-robin, fair per read, let ports held by their
-links take equal shares of the line pool and left the MPS 512 port of
-``ib_read_rate_unaligned_1`` at 79.0 % (seed 1, completions still in request
-order).
+other port is eligible, because they already have data waiting for their
+link. Within a group the ports with the most link credit are served first,
+round robin among equals (4.5.2).
 
 A port that is held by its link and has 128 or more lines arrived and not yet
 read issues no new read (``backed_up`` and the park limit). The held state is set when ``txc_valid`` is high and
@@ -388,7 +385,88 @@ issuing. Holding at a lower count opens a gap in the port's completions one
 memory latency later. A limit of 32 lines, tried with completions in request
 order, failed all six tests of the read sweep and ``ib_read`` on seed 1.
 
-4.5.2 Reorder buffer banks
+A port that is not running takes and drops every read offered on ``np``,
+and the read held for it is dropped in the first cycle in which
+``port_running`` is low. Neither owes anything. The request to the arbiter is
+masked with ``port_running`` itself, because the registered eligibility is a
+cycle old, so no read of the port is taken from that cycle on, which is
+cycle 3 of a trigger at the latest (section 6). A read already taken stays in
+the AR engine until its last AR is queued, each AR stays in its queue until
+ARREADY, and the planner discards its data as it returns. The line reads of
+the discard return its slots, lines and entries exactly as for a delivered
+read, and nothing is returned at the trigger. A read whose first AR is
+presented after cycle 3 is therefore the read in the engine or one of the
+four entries of the AR queues, at most five reads.
+
+4.5.2 Link credit
+~~~~~~~~~~~~~~~~~
+
+The two R channels are shared by link need (Interface Specification, section
+6.4) through a credit per port, counted in link beats. The credit gains one
+in every cycle in which the port's ``m_tx_ready`` is high while the port is
+running, and pays, when a read of the port is taken, the link beats that the
+completions of the read will take. The registers are given in the following
+table.
+
+============= =================== ===== =========================================
+Register      Width               Reset Content
+============= =================== ===== =========================================
+slot_reg      1 per port          0     ``m_tx_ready`` and ``port_running``, one
+                                        cycle old
+level_reg     1                   0     Every port that may be granted is in
+                                        credit, one cycle old
+credit_reg    12 per port, signed 0     Credit, held between -1024 and 255 and
+                                        cleared while the port is not running
+ahead_reg     1 per pair of ports 1     Credit of one port not below the other's,
+                                        one cycle old
+hold_beats    10 per port         none  Link beats of the held read
+============= =================== ===== =========================================
+
+The link beats of a held read are formed in the three hold stages, beside the
+chunk and line counts. The first completion ends at the read completion
+boundary at or below the start plus MPS, or at the end of the read. The rest
+is full completions of MPS and a last shorter one, and each completion takes
+its 3-DW header and payload divided into beats of 16 DWs, rounded up. A
+request without data pays one beat.
+
+Among the eligible ports of the group being served, those whose credit is not
+below the credit of any other are passed to the round-robin arbiter. The
+pairwise order of the credits is registered, so the grant path gains one
+AND-OR level of four inputs ahead of the arbiter. The cycle after a take is
+never granted, so the order at the next grant already includes the pay of
+the last read. The pay and the plain gain are both formed before the grant,
+which only selects one of them. In the synthesis of trv_dmar alone (ASAP7, slow
+corner, 425 MHz, 700 ps on every input), the worst path through the grant
+runs from ``port_running`` to the free slot count and has 676 ps of setup
+slack, and the worst path into a credit has 692 ps.
+
+Only the differences between the credits order the ports. While every port
+that may be granted has a credit above zero, every credit drops by one in
+the next cycle (``level_reg``), which keeps the credits of the competing
+ports near zero and away from the limits, where they would tie.
+
+The port with the most credit is the one whose completions fell furthest
+behind its link over its last reads. A grant moves it back by the link beats
+of its read, and it regains them at the rate of its link, so a port at MPS
+128 (12.3 link beats an unaligned read) waits longer for its next turn than a
+port at MPS 512 (9 link beats). Issue turns therefore follow link need, and
+the R beats of the masters go to each port in proportion to what its link
+takes. A port whose drive has stopped gains nothing and falls behind the
+others, and a half-rate link gains at half rate.
+
+A split into ports in credit and the others, served in that order, was
+rejected. When the two R channels cannot carry every port at its link rate,
+every port gains more than it pays, and such a split returns to equal turns
+per read once all of them are in credit. For the same reason the common
+step is needed. Without it ``r13_unaligned_mix`` (seed 1) ran its MPS 256
+port at 95.4 % of link beat slots and two MPS 512 ports at 87.3 %. Ports with
+equal credit are served round robin and the served port falls back by its
+pay, so ports at the same rate alternate and never lock each other out. A
+port with nothing to send keeps ``m_tx_ready`` high and its credit reaches
+255, which bounds the lead of a port that starts reading after an idle period
+to about 28 reads at MPS 512.
+
+4.5.3 Reorder buffer banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The reorder buffer of each master is two banks of 256 lines of 64 bytes. Each
@@ -412,7 +490,7 @@ A slot reports ``done`` with its port and entry when its last beat (RLAST) is
 stored. Its error status (first error beat, SLVERR or DECERR) is kept per slot
 and read by the planner.
 
-4.5.3 Line reads
+4.5.4 Line reads
 ~~~~~~~~~~~~~~~~
 
 Each port has one walker, which reads the lines of the runs that its planner
@@ -428,7 +506,7 @@ returns to its bank's free list at the table read, and the slot returns at
 the table read of its last line. A discarded run (after an RRESP error) reads
 the table only.
 
-4.5.4 Completion order
+4.5.5 Completion order
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each port keeps a ring of 64 entries in issue order, one per AR or per
@@ -459,7 +537,7 @@ header for the remaining bytes instead, and the rest of the AR and the later
 ARs of the request are read and discarded. UR completions and zero-length
 reads are answered from their entries without a line.
 
-4.5.5 Read rate
+4.5.6 Read rate
 ~~~~~~~~~~~~~~~
 
 The bound that the architecture sets on the six ``ib_read_rate`` settings is
@@ -519,18 +597,35 @@ seeds.
 ============= ========= ==== ====== ====== ====== ======
 Settings      Reads     Seed Port 0 Port 1 Port 2 Port 3
 ============= ========= ==== ====== ====== ====== ======
-``ib_read``   aligned   1    100.00 99.63  99.77  100.00
-``ib_read``   aligned   1001 100.00 99.81  99.77  100.00
-Mix 0         aligned   1    99.99  100.00 99.81  99.99
+``ib_read``   aligned   1    100.00 99.52  99.56  100.00
+``ib_read``   aligned   1001 100.00 99.56  99.49  100.00
+Mix 0         aligned   1    99.99  100.00 99.59  100.02
 Mix 1         aligned   1    100.00 100.02 99.99  99.99
-Mix 2         aligned   1    99.91  99.99  100.00 100.00
-Mix 0         unaligned 1    96.59  92.27  94.91  94.84
-Mix 0         unaligned 1001 97.87  94.34  95.39  94.84
-Mix 1         unaligned 1    95.86  96.94  100.02 99.01
-Mix 1         unaligned 1001 96.17  100.02 99.99  100.02
-Mix 2         unaligned 1    99.03  99.98  97.02  95.71
-Mix 2         unaligned 1001 94.84  99.99  95.19  93.77
+Mix 2         aligned   1    100.02 99.99  100.00 100.00
+Mix 0         unaligned 1    95.55  97.25  95.82  95.62
+Mix 0         unaligned 1001 95.28  90.57  95.78  94.46
+Mix 1         unaligned 1    99.30  96.84  99.40  99.32
+Mix 1         unaligned 1001 98.49  98.89  99.99  98.58
+Mix 2         unaligned 1    96.84  96.07  100.00 97.95
+Mix 2         unaligned 1001 96.05  96.29  97.86  96.68
 ============= ========= ==== ====== ====== ====== ======
+
+The seeds of the sweep that missed the target while the arbiter gave equal
+turns per read, and the mix above the two R channels, are given in the
+following table with the link credit in place. The mix of
+``r13_unaligned_mix`` (MPS 512, 512, 512, 256, unaligned) asks 2.017 R beats
+a cycle and has a ceiling of 89.3 % (Interface Specification, section 6.4).
+
+============================ ==== ====== ====== ====== ======
+Test                         Seed Port 0 Port 1 Port 2 Port 3
+============================ ==== ====== ====== ====== ======
+``ib_read_rate_unaligned_0`` 2002 96.01  96.84  95.62  95.10
+``ib_read_rate_unaligned_0`` 2006 95.58  96.65  95.52  95.49
+``ib_read_rate_unaligned_0`` 2018 96.95  96.61  95.65  95.20
+``ib_read_rate_unaligned_0`` 2020 96.32  92.52  95.62  93.92
+``ib_read_rate_unaligned_2`` 2014 96.77  97.14  99.19  98.39
+``r13_unaligned_mix``        1    89.86  89.14  88.44  89.53
+============================ ==== ====== ====== ====== ======
 
 5 Outbound path
 ===============
