@@ -82,7 +82,7 @@ class trv_read_demand;
            $sformatf("(%0.3f, the two R channels carry 2.0, R/link beats a read:%s)", asked, beats));
     if (asked > CHANNELS)
       figure($sformatf("%s.r_ceiling", name), 100.0 * LOAD * CHANNELS / asked, "percent",
-             "(90 x 2.0 / demand, on every port)");
+             "(90 x 2.0 / demand, shared by link need)");
   endfunction
 endclass
 
