@@ -578,6 +578,14 @@ module trv_ord_tb;
   int                pb_alloc            [P];
   int                peer_open           [P];
   bit                ibd_busy            [P];
+  int                ibd_id              [P];
+
+  // Timed read: its port, record, and the cycles it was taken and shown
+  bit                probe_req           [P];
+  int                probe_port = -1;
+  int                probe_id = -1;
+  int                probe_take = -1;
+  int                probe_show = -1;
 
   // Credits bound posted and non-posted TLPs, tags bound completions, and
   // the INTx queue holds four; a kind without room is not offered
@@ -735,17 +743,29 @@ module trv_ord_tb;
       logic [IBD_W-1:0] d;
       int id;
       int kind;
+      bit offer;
       if (abort) ibd_busy[gp] = 0;
       if (ibd_valid[gp] && !ibd_ready[gp]) ibd_held[gp]++;
       if (ibd_valid[gp] && ibd_ready[gp]) begin
         ibd_busy[gp] = 0;
         rx_made[gp]++;
+        if (gp == probe_port && ibd_id[gp] == probe_id) probe_take = cycle;
       end
       kind = pick_kind(gp);
-      if (!ibd_busy[gp] && rx_traffic_on && gp != pulled && rx_made[gp] < RX_TLPS && $urandom_range(
-              0, 3
-          ) == 0 && kind >= 0) begin
+      offer = !ibd_busy[gp] && rx_traffic_on && gp != pulled && rx_made[gp] < RX_TLPS
+          && $urandom_range(0, 3) == 0 && kind >= 0;
+      if (!ibd_busy[gp] && probe_req[gp]) begin
+        kind  = K_RD;
+        offer = 1;
+      end
+      if (offer) begin
         d = make_desc(gp, kind, r);
+        if (probe_req[gp]) begin
+          d[`TRV_IBD_KIND] = `TRV_NK_MRD;
+          d[`TRV_IBD_DATA] = 1'b0;
+          d[`TRV_IBD_LEN]  = 10'd1;
+          d[`TRV_IBD_PD]   = 6'd0;
+        end
         id = rec[gp].size();
         r.id = id;
         rec[gp].push_back(r);
@@ -774,6 +794,11 @@ module trv_ord_tb;
             exp_cpl_id[gp].push_back(id);
           end
         endcase
+        if (probe_req[gp]) begin
+          probe_id = id;
+          probe_req[gp] = 0;
+        end
+        ibd_id[gp]   = id;
         ibd_busy[gp] = 1;
         ibd_valid[gp] <= 1'b1;
         ibd[gp*IBD_W+:IBD_W] <= d;
@@ -838,6 +863,8 @@ module trv_ord_tb;
       if (wr1_valid[gp] && exp_wr_id[gp][1].size() != 0)
         check_release(gp, exp_wr_id[gp][1][0], "write m1");
       if (np_valid[gp] && exp_np_id[gp].size() != 0) check_release(gp, exp_np_id[gp][0], "read");
+      if (np_valid[gp] && gp == probe_port && probe_show < 0 && exp_np_id[gp].size() != 0)
+        if (exp_np_id[gp][0] == probe_id) probe_show = cycle;
       if (intx_valid[gp] && exp_intx_id[gp].size() != 0)
         check_release(gp, exp_intx_id[gp][0], "INTx");
 
@@ -1049,6 +1076,20 @@ module trv_ord_tb;
       fail($sformatf("phase %0d: inbound traffic stopped moving with %0d left", phase, left));
   endtask
 
+  // Offer one read on a port and wait until it shows on np_valid
+  task automatic wait_probe(input string what, output int latency);
+    int waited = 0;
+    while (probe_show < 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    latency = probe_show - probe_take;
+    if (probe_take < 0 || probe_show < 0) begin
+      fail($sformatf("%s: timed read never reached np_valid", what));
+      latency = -1;
+    end
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -1247,6 +1288,44 @@ module trv_ord_tb;
       if (!idle[p]) fail($sformatf("reset: port %0d not idle", p));
     end
     $display("reset: transmit total %0d", tx_checked);
+
+    // Release time of a read into an empty unit, first in the cycle after a
+    // reset and then with the unit idle. The release condition reads only
+    // old, cur and the counts, which hold the same values in both cases.
+    begin
+      int reset_cycle, first_latency, idle_latency;
+      rst_n <= 1'b0;
+      port_running <= '0;
+      repeat (2) @(posedge clk);
+      clear_scoreboard();
+      probe_port   = 0;
+      probe_take   = -1;
+      probe_show   = -1;
+      probe_req[0] = 1;
+      repeat (3) @(posedge clk);
+      reset_cycle = cycle;
+      rst_n <= 1'b1;
+      port_running <= '1;
+      wait_probe("first cycle after reset", first_latency);
+      if (probe_take != reset_cycle + 1)
+        fail($sformatf(
+             "timed read taken in cycle %0d, not in the first cycle after reset (%0d)",
+             probe_take,
+             reset_cycle + 1
+             ));
+      repeat (100) @(posedge clk);
+      probe_take   = -1;
+      probe_show   = -1;
+      probe_req[0] = 1;
+      wait_probe("idle unit", idle_latency);
+      $display(
+          "release: read shown %0d cycles after it was taken in the first cycle after reset, %0d when idle",
+          first_latency, idle_latency);
+      if (first_latency != idle_latency)
+        fail("a read taken in the first cycle after reset is released later than in an idle unit");
+      repeat (50) @(posedge clk);
+      if (inbound_left() != 0) fail("release: timed reads left in the queues");
+    end
 
     if (errors == 0 && tx_checked > 0) $display("PASS %s", BENCH);
     else $display("FAIL %s: %0d errors", BENCH, errors);
