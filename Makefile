@@ -345,6 +345,42 @@ mutants-ci:
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh $(ALL_UNITS)
 
+# Waived survivors proved equivalent by eqy, outside CI. Each mutant is
+# applied to a copy (gate/) beside a clean copy (gold/), and a proof passes
+# only when eqy reports PASS, so FAIL, UNKNOWN, ERROR or a time-out fail it.
+MUTANT_PROOFS  := M15 M32
+MUTANT_EQY      = $(abspath $(BUILD))/mutants/eqy
+EQY_TIMEOUT    ?= 1800
+EQY_JOBS       ?= 2
+
+.PHONY: mutants-eqy
+
+mutants-eqy:
+	@rm -rf $(MUTANT_EQY)
+	@failed=""; \
+	for id in $(MUTANT_PROOFS); do \
+	  dir=$(MUTANT_EQY)/$$id; \
+	  mkdir -p $$dir; \
+	  cp -r rtl $$dir/gold; \
+	  cp -r rtl $$dir/gate; \
+	  row=$$(awk -F'\t' -v id=$$id '$$1 == id' dv/mutants/mutants.tsv); \
+	  file=$$(printf '%s\n' "$$row" | cut -f3); \
+	  line=$$(printf '%s\n' "$$row" | cut -f4); \
+	  old=$$(printf '%s\n' "$$row" | cut -f7); \
+	  new=$$(printf '%s\n' "$$row" | cut -f8); \
+	  if ! python3 dv/mutants/apply.py "$$dir/gate/$${file#rtl/}" "$$line" "$$old" "$$new"; then \
+	    echo "mutants-eqy $$id: line not found"; failed="$$failed $$id"; continue; \
+	  fi; \
+	  start=$$(date +%s); \
+	  (cd $$dir && timeout $(EQY_TIMEOUT) eqy -j $(EQY_JOBS) -f -d run $(CURDIR)/dv/mutants/$$id.eqy) >$$dir/eqy.log 2>&1; \
+	  status=NONE; \
+	  for result in PASS FAIL UNKNOWN ERROR TIMEOUT; do [ -f $$dir/run/$$result ] && status=$$result; done; \
+	  echo "mutants-eqy $$id $$status $$(( $$(date +%s) - start )) s, log in $$dir/eqy.log"; \
+	  [ "$$status" = PASS ] || failed="$$failed $$id"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "mutants-eqy: FAILED:$$failed"; exit 1; fi; \
+	echo "mutants-eqy: all proofs passed"
+
 # ----------------------------------------------------------------------------
 # Protocol models
 # ----------------------------------------------------------------------------
