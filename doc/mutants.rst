@@ -1,0 +1,205 @@
+=====================
+Torrevieja-RC Mutants
+=====================
+
+1 Design of the mutant runs
+===========================
+
+1.1 Drawing
+-----------
+
+A mutant is a one-line fault in the RTL. It is applied to a copy of
+``rtl/`` and never to the product, and the test named beside it must fail on
+that copy. ``dv/mutants/draw.py`` lists every candidate line of the eight
+units, leaving out comments, directives, declarations and generate loops,
+and gives each line the first operator of a fixed list that applies to it.
+The candidates are shuffled with ``shuf`` from a fixed seed, and the first
+15 control lines and the first 15 data lines are taken. A line is a control
+line when it holds a condition or names a valid, ready, state, grant,
+pending, stall, flush, enable, full or empty signal.
+
+The operators are tried in the order of the following table.
+
+==============  ==========================================
+Operator        Change
+==============  ==========================================
+``eq-ne``       ``==`` becomes ``!=``
+``ne-eq``       ``!=`` becomes ``==``
+``and-or``      ``&&`` becomes ``||``
+``or-and``      ``||`` becomes ``&&``
+``lt-le``       ``<`` becomes ``<=``
+``ge-gt``       ``>=`` becomes ``>``
+``plus-minus``  ``+ 1'b1`` becomes ``- 1'b1``
+``one-zero``    ``1'b1`` becomes ``1'b0``
+``zero-one``    ``1'b0`` becomes ``1'b1``
+``drop-not``    the first ``!`` is removed
+``band-bor``    ``&`` becomes ``|``
+==============  ==========================================
+
+The table ``dv/mutants/mutants.tsv`` holds each mutant's unit, file, line,
+class, operator, old text, new text and killing test. It is committed before
+any run. A row leaves it only when it does not build or its line is gone,
+and a later draw only adds rows, of the class of the row that left.
+
+1.2 Application and run
+-----------------------
+
+``dv/mutants/apply.py`` finds the old text in the copied file at the line
+nearest the recorded one, since lines move as the RTL changes, and replaces
+that line with the new text at the same indent. It fails when the old text
+is gone. ``dv/mutants/run.sh`` first builds an unmutated copy, which fills
+the compiler cache, and runs every named test on it. A test that fails there
+fails the run, because its kills would mean nothing. Each mutant is then
+built and run in its own copy, two compile jobs to a copy.
+
+Each mutant ends with one of the results in the following table. Only
+KILLED and WAIVED count as caught.
+
+============  ================================================================
+Result        Meaning
+============  ================================================================
+KILLED        The testbench reported a failure, its cycle watchdog included.
+WAIVED        The test passed and ``dv/mutants/waived.txt`` lists the mutant.
+SURVIVED      The test passed and the mutant is not waived.
+TIMEOUT       The run passed 600 s of wall-clock time.
+NOBUILD       The mutated copy did not build.
+GONE          The old text was not found.
+NORESULT      The run ended with neither a pass nor a reported failure.
+============  ================================================================
+
+2 The table
+===========
+
+The 30 rows of the table are spread over the units as given in the
+following table. M05 and M20 left with their lines, and M32 and M33 were
+drawn in their classes.
+
+=============  =======  ====  =====
+Unit           Control  Data  Total
+=============  =======  ====  =====
+trv_tlrx       1        1     2
+trv_ord        6        6     12
+trv_dmaw       0        1     1
+trv_dmar       1        1     2
+trv_obreq      3        2     5
+trv_fc         1        2     3
+trv_ctn        1        1     2
+trv_regs       2        1     3
+All            15       15    30
+=============  =======  ====  =====
+
+Every mutant is killed except M15 and M32, which are waived. M02 was waived
+before and is now killed by the ordering bench (section 3.4).
+
+3 Waivers and their proofs
+==========================
+
+3.1 Method
+----------
+
+Each waiver is checked with eqy, the mutated copy (gate) against a clean
+copy of the RTL (gold), at the module that holds the line. Both are read
+with ``read_slang`` from their own copy of ``rtl/``, so the include files
+``trv_defs.vh`` and ``trv_obreq_defs.vh`` come from that copy. Parameters are
+those of the instance in the product. trv_top is built with
+``NUM_PORTS = 4`` and passes it through trv_ord to ``u_peer`` and through
+trv_obreq and trv_obreq_wr to ``u_park``, so both proofs use 4.
+
+eqy matches the nets of the two copies by name and cuts the design at every
+matched net, so each partition is proved with its matched inputs shared. A
+register that differs only in its reset value must not be matched, or its
+next-state logic would be compared and would differ during reset. It is left
+inside the partitions instead, with the nets that read it, and the
+sequential strategy (``sby``) proves those partitions by k-induction. A gold
+register without a reset starts unknown, and an unknown gold value is a
+don't-care, while the gate starts from any value. Every port is compared.
+A proof passes only when every partition passes. A failed, unknown or
+timed-out partition fails it.
+
+3.2 Results
+-----------
+
+The results from ``make mutants-eqy`` are given in the following table. The
+run time is wall-clock for the whole eqy run, with two partitions at a time,
+on a machine loaded by other work.
+
+======  ================  =========================  ==========  ========  ======
+Mutant  Module            Strategy and engine        Depth       Run time  Result
+======  ================  =========================  ==========  ========  ======
+M15     trv_ord_peer      ``sat`` (Yosys SAT)        induction   TBD       pass
+                                                     at step 1
+M32     trv_obreq_wrpark  ``sby``, smtbmc yices      induction   TBD       fail
+                                                     at depth 4
+======  ================  =========================  ==========  ========  ======
+
+3.3 M15 (trv_ord_peer)
+----------------------
+
+The loop of ``port_onehot`` runs once more and writes bit ``NUM_PORTS`` of a
+``NUM_PORTS``-bit result, which Verilog drops. Every register is matched, so
+the one partition (all matched nets are collected into it) is
+combinational, and the SAT induction at step 1 is a complete proof. The
+waiver stands, with the proof.
+
+3.4 M02 (trv_ord_epoch), killed
+-------------------------------
+
+M02 resets the oldest-epoch pointer ``old`` to 255 instead of 0. ``old`` is
+a port of trv_ord_epoch (``old_seq``), so the mutant differs at that module
+in the first cycle after reset, and no proof can hold there. The difference
+reaches the ports of trv_ord. A barrier enqueued in the first cycle after
+reset has its boundary at 0, and by the release condition of the Ordering
+Specification, section 3.3, it waits for nothing. trv_ord_rx releases an
+entry as it enters only when its boundary equals ``old``, so with 255 the
+barrier is released one cycle later, after ``old`` has retired the empty
+epoch.
+
+The ordering bench therefore offers a read during reset, so that it is taken
+in the first cycle after it, and then the same read with the unit idle. The
+release condition reads only ``old``, ``cur`` and the counts, which hold the
+same values in both cases, so the read must show on ``np_valid`` after the
+same number of cycles. On the product both take 2 cycles. On M02 the first
+takes 3, and the bench fails. The waiver was removed.
+
+3.5 M32 (trv_obreq_wrpark), waived without a full proof
+-------------------------------------------------------
+
+M32 resets the park's pick register to 3 instead of 0. The pick register,
+the turn flag, the pick and the removal logic are left unmatched, and the
+valid outputs carry their logic into every partition that reads them
+(``amend``), so the solver sees both registers leave reset together. eqy
+then proves every register of the park and every port other than the
+request fields equal. The request-field ports (``cfg_kind``, ``cfg_resp``,
+``cfg_id``, ``cfg_type1``, ``cfg_port``, ``cfg_reg``, ``cfg_data``,
+``cfg_strb`` and ``b_id``) fail. They follow the pick in every
+cycle, so in the first cycle after reset they show entry 3 instead of entry
+0, while ``cfg_valid`` and ``b_valid`` are low.
+
+trv_obreq_wr reads the ``cfg_`` fields only while the turn flag is set, but
+it passes ``b_id`` on as its port ``run_b_id`` with ``run_b_valid``, so the
+difference is also at the ports of trv_obreq_wr. trv_obreq_bresp loads
+``run_id`` only in a cycle in which its arbiter grants the run source, which
+needs ``run_valid``. The claim therefore holds at the ports of trv_obreq,
+and a proof there (trv_obreq_wr, its park and trv_obreq_bresp flattened,
+the other sub-modules as black boxes, and the request-field nets unmatched)
+has not been made. No test at trv_obreq or above can kill M32, because its
+ports do not differ. M32 stays waived with this reason, and ``make
+mutants-eqy`` fails on it until the proof at trv_obreq is made.
+
+4 Make targets
+==============
+
+The targets that run the mutants are given in the following table.
+
+===============  ======  =======================================================
+Target           In CI   Action
+===============  ======  =======================================================
+``mutants-ci``   yes     The mutants of the units in ``MUTANT_UNITS`` (all by
+                         default) through ``run.sh``, results in
+                         ``build/mutants/results.txt``.
+``mutants``      no      The mutants of every unit through ``run.sh``.
+``mutants-eqy``  no      The eqy proof of each mutant in ``MUTANT_PROOFS``
+                         (M15 and M32) against a clean copy, logs in
+                         ``build/mutants/eqy``. ``EQY_JOBS`` partitions run at a
+                         time, within ``EQY_TIMEOUT`` seconds each.
+===============  ======  =======================================================
