@@ -88,8 +88,11 @@ trv_regs       2        1     3
 All            15       15    30
 =============  =======  ====  =====
 
-Every mutant is killed except M15 and M32, which are waived. M02 was waived
-before and is now killed by the ordering bench (section 3.4).
+The last full ``make mutants-ci`` killed 27 mutants and waived M02, M15 and
+M32. M02 is now killed by the ordering bench (section 3.4). The mutants of
+trv_ord were run again with it: 11 were killed, M02 among them, and M15 was
+waived, in 1601 s with two copies at a time. The other units were not run
+again, since nothing they use has changed.
 
 3 Waivers and their proofs
 ==========================
@@ -121,16 +124,18 @@ timed-out partition fails it.
 
 The results from ``make mutants-eqy`` are given in the following table. The
 run time is wall-clock for the whole eqy run, with two partitions at a time,
-on a machine loaded by other work.
+on a machine loaded by other work. The SAT call of M15 took 632 s of
+wall-clock time for 193 s of processor time, and about 150 s when run alone.
 
-======  ================  =========================  ==========  ========  ======
-Mutant  Module            Strategy and engine        Depth       Run time  Result
-======  ================  =========================  ==========  ========  ======
-M15     trv_ord_peer      ``sat`` (Yosys SAT)        induction   TBD       pass
-                                                     at step 1
-M32     trv_obreq_wrpark  ``sby``, smtbmc yices      induction   TBD       fail
-                                                     at depth 4
-======  ================  =========================  ==========  ========  ======
+======  ================  ======================  ===========  ==========  ========  ======
+Mutant  Module            Strategy and engine     Depth        Partitions  Run time  Result
+======  ================  ======================  ===========  ==========  ========  ======
+M15     trv_ord_peer      ``sat`` (Yosys SAT)     induction    2           639 s     pass
+                                                  at step 1
+M32     trv_obreq_wrpark  ``sby``, smtbmc yices   k-induction  178         301 s     fail
+                                                  at depth 4                         (8 of
+                                                                                     178)
+======  ================  ======================  ===========  ==========  ========  ======
 
 3.3 M15 (trv_ord_peer)
 ----------------------
@@ -179,11 +184,19 @@ trv_obreq_wr reads the ``cfg_`` fields only while the turn flag is set, but
 it passes ``b_id`` on as its port ``run_b_id`` with ``run_b_valid``, so the
 difference is also at the ports of trv_obreq_wr. trv_obreq_bresp loads
 ``run_id`` only in a cycle in which its arbiter grants the run source, which
-needs ``run_valid``. The claim therefore holds at the ports of trv_obreq,
-and a proof there (trv_obreq_wr, its park and trv_obreq_bresp flattened,
-the other sub-modules as black boxes, and the request-field nets unmatched)
-has not been made. No test at trv_obreq or above can kill M32, because its
-ports do not differ. M32 stays waived with this reason, and ``make
+needs ``run_valid``, so the claim is expected to hold at the ports of
+trv_obreq. A proof there was tried and is not finished. It flattened
+trv_obreq_wr, its park, trv_obreq_bresp and its arbiter, left the other
+sub-modules as black boxes and the request-field nets unmatched, and split
+into 2805 partitions. All but 51 passed. 50 stayed unknown at depth 4, and
+``out_id_reg`` of trv_obreq_bresp failed on a trace in which the arbiter's
+internal ``double_grant``, a matched net and so a free input of the
+partition, grants the run source without its request. That trace is not a
+behaviour of the design, and the arbiter's nets must be left unmatched
+before the proof can decide.
+
+No test at trv_obreq or above can kill M32 if the claim holds, because its
+ports would not differ. M32 stays waived with this reason, and ``make
 mutants-eqy`` fails on it until the proof at trv_obreq is made.
 
 4 Make targets
