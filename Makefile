@@ -345,7 +345,7 @@ mutants-ci:
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh $(ALL_UNITS)
 
-# Waived survivors proved equivalent by eqy, outside CI. Each mutant is
+# Equivalence proofs of the waived survivors by eqy, outside CI. Each mutant is
 # applied to a copy (gate/) beside a clean copy (gold/), and a proof passes
 # only when eqy reports PASS, so FAIL, UNKNOWN, ERROR or a time-out fail it.
 MUTANT_PROOFS  := M15 M32

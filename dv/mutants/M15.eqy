@@ -12,7 +12,7 @@ prep -top trv_ord_peer
 read_slang -I gate -y gate --top trv_ord_peer -G NUM_PORTS=4 gate/trv_ord_peer.v
 prep -top trv_ord_peer
 
-# One partition, cut at the matched registers, so one SAT call decides it
+# All matched nets go into one partition, far faster than one partition a net
 [collect *]
 group *
 
