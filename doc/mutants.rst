@@ -176,13 +176,13 @@ valid outputs carry their logic into every partition that reads them
 then proves every register of the park and every port other than the
 request fields equal. The request-field ports (``cfg_kind``, ``cfg_resp``,
 ``cfg_id``, ``cfg_type1``, ``cfg_port``, ``cfg_reg``, ``cfg_data``,
-``cfg_strb`` and ``b_id``) fail. They follow the pick in every
-cycle, so in the first cycle after reset they show entry 3 instead of entry
-0, while ``cfg_valid`` and ``b_valid`` are low.
+``cfg_strb`` and ``b_id``) fail. They follow the pick in every cycle, so in
+the first cycle after reset they show entry 3 instead of entry 0, while
+``cfg_valid`` and ``b_valid`` are low.
 
-trv_obreq_wr reads the ``cfg_`` fields only while the turn flag is set, but
-it passes ``b_id`` on as its port ``run_b_id`` with ``run_b_valid``, so the
-difference is also at the ports of trv_obreq_wr. trv_obreq_bresp loads
+In the RTL, trv_obreq_wr reads the ``cfg_`` fields only while the turn flag
+is set, but it passes ``b_id`` on as its port ``run_b_id`` with
+``run_b_valid``, so the difference is also at the ports of trv_obreq_wr. trv_obreq_bresp loads
 ``run_id`` only in a cycle in which its arbiter grants the run source, which
 needs ``run_valid``, so the claim is expected to hold at the ports of
 trv_obreq. A proof there was tried and is not finished. It flattened
