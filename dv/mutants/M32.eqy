@@ -3,41 +3,84 @@
 # ============================================================================
 
 # Run from a folder holding gold/ (the RTL) and gate/ (its mutated copy).
-# NUM_PORTS is that of u_park in trv_obreq_wr, which takes it from trv_top.
+# NUM_PORTS is that of u_obreq in trv_top, passed on to u_wr and u_park.
+#
+# The proof is made at trv_obreq. The park's request fields and the B ID
+# that trv_obreq_wr passes on follow the pick in every cycle, so they show
+# the reset value while their valid is low, and only trv_obreq_bresp, which
+# loads the ID under a grant, hides it at a port. The other sub-modules are
+# the same in both copies and are left as black boxes: their outputs are
+# shared free inputs and their inputs are compared.
 [gold]
-read_slang -I gold -y gold --top trv_obreq_wrpark -G NUM_PORTS=4 gold/trv_obreq_wrpark.v
-prep -top trv_obreq_wrpark
+read_slang --keep-hierarchy -I gold -y gold --top trv_obreq -G NUM_PORTS=4 gold/trv_obreq.v
+blackbox trv_fifo* trv_obreq_decode* trv_obreq_idord* trv_obreq_pool* trv_obreq_rdissue* trv_obreq_rdpark* trv_obreq_rresp* trv_obreq_tags* trv_obreq_wemit* trv_obreq_wscan* trv_ram_1r1w*
+hierarchy -top trv_obreq
+prep -top trv_obreq
+flatten
 memory_map
 opt_clean
 
 [gate]
-read_slang -I gate -y gate --top trv_obreq_wrpark -G NUM_PORTS=4 gate/trv_obreq_wrpark.v
-prep -top trv_obreq_wrpark
+read_slang --keep-hierarchy -I gate -y gate --top trv_obreq -G NUM_PORTS=4 gate/trv_obreq.v
+blackbox trv_fifo* trv_obreq_decode* trv_obreq_idord* trv_obreq_pool* trv_obreq_rdissue* trv_obreq_rdpark* trv_obreq_rresp* trv_obreq_tags* trv_obreq_wemit* trv_obreq_wscan* trv_ram_1r1w*
+hierarchy -top trv_obreq
+prep -top trv_obreq
+flatten
 memory_map
 opt_clean
 
-# The pick and turn registers and the nets that read the pick stay inside
-# the partitions, so the solver sees both registers leave reset together
+# The pick, the turn flag and every net that reads the pick before a valid
+# or a grant gates it stay inside the partitions, so the solver sees both
+# registers leave reset together
 [match *]
-gold-nomatch pick_reg
-gate-nomatch pick_reg
-gold-nomatch turn_reg
-gate-nomatch turn_reg
-gold-nomatch pick
-gate-nomatch pick
-gold-nomatch pick_free
-gate-nomatch pick_free
-gold-nomatch remove
-gate-nomatch remove
+gold-nomatch u_wr.u_park.pick_reg
+gate-nomatch u_wr.u_park.pick_reg
+gold-nomatch u_wr.u_park.turn_reg
+gate-nomatch u_wr.u_park.turn_reg
+gold-nomatch u_wr.u_park.pick
+gate-nomatch u_wr.u_park.pick
+gold-nomatch u_wr.u_park.pick_free
+gate-nomatch u_wr.u_park.pick_free
+gold-nomatch u_wr.u_park.remove
+gate-nomatch u_wr.u_park.remove
+gold-nomatch u_wr.u_park.cfg_*
+gate-nomatch u_wr.u_park.cfg_*
+gold-nomatch u_wr.u_park.b_*
+gate-nomatch u_wr.u_park.b_*
+gold-nomatch u_wr.side_*
+gate-nomatch u_wr.side_*
+gold-nomatch u_wr.run_b_*
+gate-nomatch u_wr.run_b_*
+gold-nomatch run_b_*
+gate-nomatch run_b_*
+gold-nomatch u_bresp.run_*
+gate-nomatch u_bresp.run_*
+gold-nomatch u_bresp.request
+gate-nomatch u_bresp.request
+gold-nomatch u_bresp.ready_sources
+gate-nomatch u_bresp.ready_sources
+gold-nomatch u_bresp.grant
+gate-nomatch u_bresp.grant
+gold-nomatch u_bresp.grant_index
+gate-nomatch u_bresp.grant_index
+gold-nomatch u_bresp.load
+gate-nomatch u_bresp.load
+gold-nomatch u_bresp.u_arb.request
+gate-nomatch u_bresp.u_arb.request
+gold-nomatch u_bresp.u_arb.grant
+gate-nomatch u_bresp.u_arb.grant
+gold-nomatch u_bresp.u_arb.double_request
+gate-nomatch u_bresp.u_arb.double_request
+gold-nomatch u_bresp.u_arb.double_grant
+gate-nomatch u_bresp.u_arb.double_grant
 
-# The valid outputs are ports and would cut the removal logic from the
-# turn flag, so every partition that reads them takes their logic along
-[partition *]
-amend cfg_valid
-amend b_valid
-amend cfg_turn
+# SAT induction settles the partitions cut at matched registers, and PDR,
+# which needs no depth, the ones that hold the pick and the turn flag
+[strategy sat]
+use sat
+depth 4
 
 [strategy sby]
 use sby
 depth 4
-engine smtbmc yices
+engine abc pdr
