@@ -101,12 +101,15 @@ again, since nothing they use has changed.
 ----------
 
 Each waiver is checked with eqy, the mutated copy (gate) against a clean
-copy of the RTL (gold), at the module that holds the line. Both are read
+copy of the RTL (gold), at the module that holds the line or, where that
+module's ports show the difference, at the lowest module whose ports hide
+it. Both are read
 with ``read_slang`` from their own copy of ``rtl/``, so the include files
 ``trv_defs.vh`` and ``trv_obreq_defs.vh`` come from that copy. Parameters are
 those of the instance in the product. trv_top is built with
-``NUM_PORTS = 4`` and passes it through trv_ord to ``u_peer`` and through
-trv_obreq and trv_obreq_wr to ``u_park``, so both proofs use 4.
+``NUM_PORTS = 4`` and passes it through trv_ord to ``u_peer`` and to
+trv_obreq, which passes it through trv_obreq_wr to ``u_park``, so both
+proofs use 4.
 
 eqy matches the nets of the two copies by name and cuts the design at every
 matched net, so each partition is proved with its matched inputs shared. A
@@ -123,7 +126,8 @@ timed-out partition fails it.
 -----------
 
 The results from ``make mutants-eqy`` are given in the following table. The
-run time is wall-clock for the whole eqy run, with two partitions at a time,
+run time is wall-clock for the whole eqy run, with two partitions at a time
+(three for M32),
 on a machine loaded by other work. The SAT call of M15 took 632 s of
 wall-clock time for 193 s of processor time, and about 150 s when run alone.
 
@@ -132,9 +136,9 @@ Mutant  Module            Strategy and engine     Depth        Partitions  Run t
 ======  ================  ======================  ===========  ==========  ========  ======
 M15     trv_ord_peer      ``sat`` (Yosys SAT)     induction    2           639 s     pass
                                                   at step 1
-M32     trv_obreq_wrpark  ``sby``, smtbmc yices   k-induction  178         301 s     fail
-                                                  at depth 4                         (8 of
-                                                                                     178)
+M32     trv_obreq         ``sat``, then ``sby``   induction    2791        625 s     pass
+                                                  to depth 4,
+                          with abc pdr            then PDR
 ======  ================  ======================  ===========  ==========  ========  ======
 
 3.3 M15 (trv_ord_peer)
@@ -166,38 +170,35 @@ same values in both cases, so the read must show on ``np_valid`` after the
 same number of cycles. On the product both take 2 cycles. On M02 the first
 takes 3, and the bench fails. The waiver was removed.
 
-3.5 M32 (trv_obreq_wrpark), waived without a full proof
--------------------------------------------------------
+3.5 M32 (trv_obreq_wrpark), proved at trv_obreq
+-----------------------------------------------
 
-M32 resets the park's pick register to 3 instead of 0. The pick register,
-the turn flag, the pick and the removal logic are left unmatched, and the
-valid outputs carry their logic into every partition that reads them
-(``amend``), so the solver sees both registers leave reset together. eqy
-then proves every register of the park and every port other than the
-request fields equal. The request-field ports (``cfg_kind``, ``cfg_resp``,
-``cfg_id``, ``cfg_type1``, ``cfg_port``, ``cfg_reg``, ``cfg_data``,
-``cfg_strb`` and ``b_id``) fail. They follow the pick in every cycle, so in
-the first cycle after reset they show entry 3 instead of entry 0, while
-``cfg_valid`` and ``b_valid`` are low.
+M32 resets the park's pick register to 3 instead of 0. The claim does not
+hold at the park's own ports. With the pick register, the turn flag, the
+pick and the removal logic unmatched, and the valid outputs carrying their
+logic into every partition that reads them (``amend``), eqy proves every
+register of the park and every port other than the request fields equal.
+The request-field ports (``cfg_kind``, ``cfg_resp``, ``cfg_id``,
+``cfg_type1``, ``cfg_port``, ``cfg_reg``, ``cfg_data``, ``cfg_strb`` and
+``b_id``) fail, 8 partitions of 178 in 301 s. They follow the pick in every
+cycle, so in the first cycle after reset they show entry 3 instead of entry
+0, while ``cfg_valid`` and ``b_valid`` are low.
 
 In the RTL, trv_obreq_wr reads the ``cfg_`` fields only while the turn flag
 is set, but it passes ``b_id`` on as its port ``run_b_id`` with
-``run_b_valid``, so the difference is also at the ports of trv_obreq_wr. trv_obreq_bresp loads
-``run_id`` only in a cycle in which its arbiter grants the run source, which
-needs ``run_valid``, so the claim is expected to hold at the ports of
-trv_obreq. A proof there was tried and is not finished. It flattened
-trv_obreq_wr, its park, trv_obreq_bresp and its arbiter, left the other
-sub-modules as black boxes and the request-field nets unmatched, and split
-into 2805 partitions. All but 51 passed. 50 stayed unknown at depth 4, and
-``out_id_reg`` of trv_obreq_bresp failed on a trace in which the arbiter's
-internal ``double_grant``, a matched net and so a free input of the
-partition, grants the run source without its request. That trace is not a
-behaviour of the design, and the arbiter's nets must be left unmatched
-before the proof can decide.
+``run_b_valid``, so the difference also reaches the ports of trv_obreq_wr.
+trv_obreq_bresp loads ``run_id`` only in a cycle in which its arbiter grants
+the run source, which needs ``run_valid``.
 
-No test at trv_obreq or above can kill M32 if the claim holds, because its
-ports would not differ. M32 stays waived with this reason, and ``make
-mutants-eqy`` fails on it until the proof at trv_obreq is made.
+The proof is therefore made at trv_obreq. trv_obreq_wr, its park,
+trv_obreq_bresp and its arbiter are flattened. The other sub-modules are the
+same in both copies and are black boxes, whose outputs are shared free
+inputs and whose inputs are compared. The pick, the turn flag, the removal
+logic, the request-field nets and the arbiter's request and grant nets are
+left unmatched. Every port of trv_obreq is compared. Of the 2791
+partitions, 2731 are proved by SAT induction at a depth of at most 4, and
+the 60 that hold the pick and the turn flag by PDR, which needs no depth.
+The proof passes, and the waiver stands with it.
 
 4 Make targets
 ==============
