@@ -127,9 +127,9 @@ timed-out partition fails it.
 
 The results from ``make mutants-eqy`` are given in the following table. The
 run time is wall-clock for the whole eqy run, with two partitions at a time
-(three for M32),
-on a machine loaded by other work. The SAT call of M15 took 632 s of
-wall-clock time for 193 s of processor time, and about 150 s when run alone.
+for M15 and three for M32, on a machine loaded by other work. The SAT call
+of M15 took 632 s of wall-clock time for 193 s of processor time, and about
+150 s when run alone.
 
 ======  ================  ======================  ===========  ==========  ========  ======
 Mutant  Module            Strategy and engine     Depth        Partitions  Run time  Result
