@@ -103,10 +103,9 @@ again, since nothing they use has changed.
 Each waiver is checked with eqy, the mutated copy (gate) against a clean
 copy of the RTL (gold), at the module that holds the line or, where that
 module's ports show the difference, at the lowest module whose ports hide
-it. Both are read
-with ``read_slang`` from their own copy of ``rtl/``, so the include files
-``trv_defs.vh`` and ``trv_obreq_defs.vh`` come from that copy. Parameters are
-those of the instance in the product. trv_top is built with
+it. Both are read with ``read_slang`` from their own copy of ``rtl/``, so
+the include files ``trv_defs.vh`` and ``trv_obreq_defs.vh`` come from that
+copy. Parameters are those of the instance in the product. trv_top is built with
 ``NUM_PORTS = 4`` and passes it through trv_ord to ``u_peer`` and to
 trv_obreq, which passes it through trv_obreq_wr to ``u_park``, so both
 proofs use 4.
@@ -115,8 +114,8 @@ eqy matches the nets of the two copies by name and cuts the design at every
 matched net, so each partition is proved with its matched inputs shared. A
 register that differs only in its reset value must not be matched, or its
 next-state logic would be compared and would differ during reset. It is left
-inside the partitions instead, with the nets that read it, and the
-sequential strategy (``sby``) proves those partitions by k-induction. A gold
+inside the partitions instead, with the nets that read it, and those
+partitions are proved sequentially, by SAT induction or by SymbiYosys. A gold
 register without a reset starts unknown, and an unknown gold value is a
 don't-care, while the gate starts from any value. Every port is compared.
 A proof passes only when every partition passes. A failed, unknown or
@@ -145,9 +144,9 @@ M32     trv_obreq         ``sat``, then ``sby``   induction    2791        625 s
 ----------------------
 
 The loop of ``port_onehot`` runs once more and writes bit ``NUM_PORTS`` of a
-``NUM_PORTS``-bit result, which Verilog drops. Every register is matched, so
-the one partition (all matched nets are collected into it) is
-combinational, and the SAT induction at step 1 is a complete proof. The
+``NUM_PORTS``-bit result, which Verilog drops. Every register is matched and
+all matched nets are collected into one partition, which is therefore
+combinational, so the SAT induction at step 1 is a complete proof. The
 waiver stands, with the proof.
 
 3.4 M02 (trv_ord_epoch), killed
@@ -155,7 +154,8 @@ waiver stands, with the proof.
 
 M02 resets the oldest-epoch pointer ``old`` to 255 instead of 0. ``old`` is
 a port of trv_ord_epoch (``old_seq``), so the mutant differs at that module
-in the first cycle after reset, and no proof can hold there. The difference
+in the first cycle after reset and cannot be equivalent there. No eqy proof
+was made for it. The difference
 reaches the ports of trv_ord. A barrier enqueued in the first cycle after
 reset has its boundary at 0, and by the release condition of the Ordering
 Specification, section 3.3, it waits for nothing. trv_ord_rx releases an
