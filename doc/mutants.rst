@@ -125,8 +125,9 @@ timed-out partition fails it.
 -----------
 
 The results from ``make mutants-eqy`` are given in the following table. The
-run time is wall-clock for the whole eqy run, with two partitions at a time
-for M15 and three for M32, on a machine loaded by other work. The SAT call
+run time is wall-clock for the whole eqy run, on a machine loaded by other
+work. M15 ran with two partitions at a time, and M32 with three
+(``make mutants-eqy MUTANT_PROOFS=M32 EQY_JOBS=3``). The SAT call
 of M15 took 632 s of wall-clock time for 193 s of processor time, and about
 150 s when run alone.
 
@@ -135,7 +136,7 @@ Mutant  Module            Strategy and engine     Depth        Partitions  Run t
 ======  ================  ======================  ===========  ==========  ========  ======
 M15     trv_ord_peer      ``sat`` (Yosys SAT)     induction    2           639 s     pass
                                                   at step 1
-M32     trv_obreq         ``sat``, then ``sby``   induction    2791        625 s     pass
+M32     trv_obreq         ``sat``, then ``sby``   induction    2791        485 s     pass
                                                   to depth 4,
                           with abc pdr            then PDR
 ======  ================  ======================  ===========  ==========  ========  ======
