@@ -23,6 +23,7 @@ module trv_tlrx #(
     input  wire [NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
     input  wire [           NUM_PORTS-1:0] port_running,
     input  wire                            discard,
+    input  wire                            link_disable,
     input  wire                            commit_pending,
     output wire                            quiesce,
 
@@ -95,6 +96,8 @@ module trv_tlrx #(
   // Receive stage
   reg                         in_tlp_reg;
   reg                         abort_pending_reg;
+  reg                         tlp_discard_reg;
+  wire                        drain;
   reg  [    `TRV_DATA_W-1:32] prev_beat_reg;
   wire                        accept;
   wire                        beat_load;
@@ -166,6 +169,8 @@ module trv_tlrx #(
   wire [                 6:0] beat_index;
   wire [        NLINES_W-1:0] lines_before;
   wire [        NLINES_W-1:0] lines_after;
+  wire                        store_kept;
+  wire                        cpl_store_kept;
   wire                        payload_kept;
   wire                        emit;
   wire                        tail_needed;
@@ -296,17 +301,22 @@ module trv_tlrx #(
   // Receive stage
   // ==========================================================================
 
+  // A port that is not running drains its stream only while its link is
+  // disabled. With the link enabled, its TLPs are parsed and dropped whole,
+  // so that they return their credits.
+  assign drain = discard && link_disable;
+
   // New TLPs wait while a commit is pending, so no sop decode shares a cycle
   // with the commit edge.
   assign sop_blocked = commit_pending && !in_tlp_reg;
   assign lines_ok = (free_count >= LINE_RESERVE);
-  assign s_rx_ready  = rst_n && (discard || (s1_can_take && lines_ok && !abort_pending_reg &&
-                                             !sop_blocked));
+  assign s_rx_ready  = rst_n && (drain || (s1_can_take && lines_ok && !abort_pending_reg &&
+                                           !sop_blocked));
   assign accept = s_rx_valid && s_rx_ready;
 
   // A sop inside a TLP is taken as an ordinary beat, so the TLP fails its
   // length check. A beat outside any TLP is dropped.
-  assign beat_load = accept && !discard && (in_tlp_reg || s_rx_sop);
+  assign beat_load = accept && !drain && (in_tlp_reg || s_rx_sop);
   assign sop_start = beat_load && !in_tlp_reg;
 
   // Every decision that reads cfg_all is taken in the sop cycle and held by
@@ -317,13 +327,17 @@ module trv_tlrx #(
     if (!rst_n) begin
       in_tlp_reg        <= 1'b0;
       abort_pending_reg <= 1'b0;
+      tlp_discard_reg   <= 1'b0;
     end else begin
-      if (discard) begin
+      if (drain) begin
         in_tlp_reg <= 1'b0;
       end else if (beat_load) begin
         in_tlp_reg <= !s_rx_eop;
       end
-      if (discard && in_tlp_reg) begin
+      if (sop_start) begin
+        tlp_discard_reg <= discard;
+      end
+      if (drain && in_tlp_reg) begin
         abort_pending_reg <= 1'b1;
       end else if (abort_fire) begin
         abort_pending_reg <= 1'b0;
@@ -348,7 +362,10 @@ module trv_tlrx #(
 
   assign beat_index = s1_sop_reg ? 7'd0 : beat_count_reg;
   assign lines_before = s1_sop_reg ? {NLINES_W{1'b0}} : line_count_reg;
-  assign payload_kept = tlp_store || tlp_cpl_store;
+  // Nothing of a discarded TLP is stored
+  assign store_kept = tlp_store && !tlp_discard_reg;
+  assign cpl_store_kept = tlp_cpl_store && !tlp_discard_reg;
+  assign payload_kept = store_kept || cpl_store_kept;
   assign emit          = s1_valid_reg && payload_kept &&
                          (s1_sop_reg ? !tlp_lag : (lines_before < tlp_nlines));
   assign lines_after = lines_before + {{(NLINES_W - 1) {1'b0}}, emit};
@@ -367,14 +384,14 @@ module trv_tlrx #(
   // of another.
   assign out_busy = out_valid_reg && !ibd_ready;
   assign cpl_block = (out_valid_reg && out_is_cpl_reg) || fail_end_reg;
-  assign s1_stall = (final_cand && out_busy) || (emit && tlp_cpl_store && cpl_block);
+  assign s1_stall = (final_cand && out_busy) || (emit && cpl_store_kept && cpl_block);
   assign s1_fire = s1_valid_reg && !s1_stall;
   assign final_fire = s1_fire && final_cand;
   assign abort_fire = abort_pending_reg && !s1_valid_reg;
   assign s1_can_take = !s1_valid_reg || (s1_fire && !tail_needed);
 
-  assign pb_write = s1_fire && emit && tlp_store;
-  assign cpl_wr_valid = s1_fire && emit && tlp_cpl_store;
+  assign pb_write = s1_fire && emit && store_kept;
+  assign cpl_wr_valid = s1_fire && emit && cpl_store_kept;
   assign cpl_wr_data = s1_line_reg;
 
   always @(posedge clk) begin
@@ -437,21 +454,25 @@ module trv_tlrx #(
   assign cpl_tag_live       = tlp_cpl_expected && tag_pending[cpl_tag_index] &&
                               (cpl_tag_generation == tlp_tag[`TRV_TAG_W-1:TAG_IDX_W]);
 
-  assign desc_posted = tlp_store && !tlp_malformed && peer_ok;
+  // A discarded TLP is dropped as a malformed one is, without its event. A
+  // non-posted one keeps a drop descriptor for its credits.
+  assign desc_posted = store_kept && !tlp_malformed && peer_ok;
   assign desc_np = tlp_np_desc;
-  assign desc_cpl = cpl_tag_live && !tlp_malformed;
-  assign desc_intx = tlp_intx_msg && !tlp_malformed;
+  assign desc_cpl = cpl_tag_live && !tlp_malformed && !tlp_discard_reg;
+  assign desc_intx = tlp_intx_msg && !tlp_malformed && !tlp_discard_reg;
   assign produce_desc = desc_posted || desc_np || desc_cpl || desc_intx;
 
   assign chain_lines = lines_after;
   assign chain_head = (lines_before == {NLINES_W{1'b0}}) ? free_head : chain_head_reg;
   assign chain_tail = pb_write ? free_head : chain_tail_reg;
-  assign chain_drop = tlp_store && !desc_posted && (chain_lines != {NLINES_W{1'b0}});
+  assign chain_drop = store_kept && !desc_posted && (chain_lines != {NLINES_W{1'b0}});
   assign credit_drop = tlp_is_posted && !desc_posted;
-  assign fail_end = tlp_cpl_store && !desc_cpl && (chain_lines != {NLINES_W{1'b0}});
+  assign fail_end = cpl_store_kept && !desc_cpl && (chain_lines != {NLINES_W{1'b0}});
 
   always @(*) begin
-    if (tlp_malformed) begin
+    if (tlp_discard_reg) begin
+      final_events = {`TRV_EV_W{1'b0}};
+    end else if (tlp_malformed) begin
       final_events                    = {`TRV_EV_W{1'b0}};
       final_events[`TRV_EV_MALFORMED] = 1'b1;
     end else begin
@@ -495,7 +516,7 @@ module trv_tlrx #(
       ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_P;
       ibd_next[`TRV_IBD_KIND]  = tlp_pkind;
       ibd_next[`TRV_IBD_INTX]  = tlp_intx_msg ? tlp_intx : 3'd0;
-      if (tlp_store) begin
+      if (store_kept) begin
         ibd_next[`TRV_IBD_DEST]   = tlp_dest;
         ibd_next[`TRV_IBD_HEAD]   = chain_head;
         ibd_next[`TRV_IBD_TAIL]   = chain_tail;
@@ -510,7 +531,7 @@ module trv_tlrx #(
       ibd_next[`TRV_IBD_FBE]   = tlp_fbe;
       ibd_next[`TRV_IBD_LBE]   = tlp_lbe;
       ibd_next[`TRV_IBD_CLASS] = `TRV_CLASS_NP;
-      ibd_next[`TRV_IBD_KIND]  = tlp_malformed ? `TRV_NK_DROP : tlp_np_kind;
+      ibd_next[`TRV_IBD_KIND]  = (tlp_malformed || tlp_discard_reg) ? `TRV_NK_DROP : tlp_np_kind;
     end
   end
 
@@ -536,7 +557,7 @@ module trv_tlrx #(
   // Completion end
   // ==========================================================================
 
-  assign abort_fail_end = abort_fire && tlp_cpl_store && (line_count_reg != {NLINES_W{1'b0}});
+  assign abort_fail_end = abort_fire && cpl_store_kept && (line_count_reg != {NLINES_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -558,7 +579,7 @@ module trv_tlrx #(
   // Own disposal and credit return
   // ==========================================================================
 
-  assign abort_chain    = abort_fire && tlp_store && (line_count_reg != {NLINES_W{1'b0}});
+  assign abort_chain    = abort_fire && store_kept && (line_count_reg != {NLINES_W{1'b0}});
   assign own_chain_now  = (final_fire && chain_drop) || abort_chain;
   assign own_credit_now = (final_fire && credit_drop) || (abort_fire && tlp_is_posted);
 
@@ -642,9 +663,9 @@ module trv_tlrx #(
       // Triggers are taken from the eop beat's first cycle in the line stage,
       // not from final_fire, so that a tail line or a stall never delays them.
       trig_eop_reg       <= beat_load && s_rx_eop;
-      trig_fatal_reg     <= trig_eop_reg && !tlp_malformed && tlp_msg_fatal;
-      trig_nonfatal_reg  <= trig_eop_reg && !tlp_malformed && tlp_msg_nonfatal;
-      trig_malformed_reg <= trig_eop_reg && tlp_malformed;
+      trig_fatal_reg     <= trig_eop_reg && !tlp_discard_reg && !tlp_malformed && tlp_msg_fatal;
+      trig_nonfatal_reg  <= trig_eop_reg && !tlp_discard_reg && !tlp_malformed && tlp_msg_nonfatal;
+      trig_malformed_reg <= trig_eop_reg && !tlp_discard_reg && tlp_malformed;
     end
   end
 

@@ -342,6 +342,7 @@ module trv_top #(
           .cfg_all         (cfg_all),
           .port_running    (port_running),
           .discard         (rx_discard[port]),
+          .link_disable    (link_disable[port]),
           .commit_pending  (commit_pending),
           .quiesce         (quiesce_rx[port]),
           .ibd_valid       (ibd_valid[port]),

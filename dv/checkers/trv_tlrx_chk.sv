@@ -26,6 +26,7 @@ module trv_tlrx_chk #(
     input wire [NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
     input wire [           NUM_PORTS-1:0] port_running,
     input wire                            discard,
+    input wire                            link_disable,
     input wire                            commit_pending,
     input wire                            quiesce,
 
@@ -83,21 +84,33 @@ module trv_tlrx_chk #(
     input wire                 idle,
 
     // Routing state held from sop
-    input wire       sop_start,
-    input wire       tlp_hdr_malformed,
-    input wire       tlp_store,
-    input wire [2:0] tlp_pkind,
-    input wire [2:0] tlp_dest,
-    input wire       tlp_peer_check,
-    input wire       tlp_np_desc,
-    input wire [          2:0] tlp_np_kind,
-    input wire [`TRV_EV_W-1:0] tlp_ev_mask
+    input wire                  sop_start,
+    input wire                  abort_pending_reg,
+    input wire                  pb_write,
+    input wire                  tlp_discard_reg,
+    input wire                  tlp_is_posted,
+    input wire                  final_fire,
+    input wire                  abort_fire,
+    input wire                  own_credit_now,
+    input wire                  out_load,
+    input wire                  desc_posted,
+    input wire [`TRV_IBD_W-1:0] ibd_next,
+    input wire                  tlp_hdr_malformed,
+    input wire                  tlp_store,
+    input wire [           2:0] tlp_pkind,
+    input wire [           2:0] tlp_dest,
+    input wire                  tlp_peer_check,
+    input wire                  tlp_np_desc,
+    input wire [           2:0] tlp_np_kind,
+    input wire [ `TRV_EV_W-1:0] tlp_ev_mask
 );
 
   // ==========================================================================
   // Stream reference state
   // ==========================================================================
   reg         in_tlp_reg;
+  reg  [31:0] start_count_reg;
+  reg  [31:0] end_count_reg;
   reg  [31:0] eop_count_reg;
   reg  [31:0] desc_count_reg;
   reg         fatal_wait_reg;
@@ -114,17 +127,25 @@ module trv_tlrx_chk #(
   always @(posedge clk) begin
     if (!rst_n) begin
       in_tlp_reg        <= 1'b0;
+      start_count_reg   <= 32'd0;
+      end_count_reg     <= 32'd0;
       eop_count_reg     <= 32'd0;
       desc_count_reg    <= 32'd0;
       fatal_wait_reg    <= 1'b0;
       nonfatal_wait_reg <= 1'b0;
     end else begin
-      if (discard) begin
+      if (discard && link_disable) begin
         in_tlp_reg <= 1'b0;
       end else if (rx_beat && (in_tlp_reg || s_rx_sop)) begin
         in_tlp_reg <= !s_rx_eop;
       end
-      if (rx_beat && !discard && s_rx_eop && (in_tlp_reg || s_rx_sop)) begin
+      if (sop_start) begin
+        start_count_reg <= start_count_reg + 32'd1;
+      end
+      if (final_fire || abort_fire) begin
+        end_count_reg <= end_count_reg + 32'd1;
+      end
+      if (rx_beat && !(discard && link_disable) && s_rx_eop && (in_tlp_reg || s_rx_sop)) begin
         eop_count_reg <= eop_count_reg + 32'd1;
       end
       if (ibd_fire) begin
@@ -247,14 +268,83 @@ module trv_tlrx_chk #(
 
   a_no_sop_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   commit_pending && !in_tlp_reg && !discard |-> !s_rx_ready);
+                   commit_pending && !in_tlp_reg && !(discard && link_disable) |-> !s_rx_ready);
 
   // Routing of a TLP is decided once, from the active set of its sop cycle
   a_route_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !sop_start |=> $stable(
+      {
+        tlp_hdr_malformed,
+        tlp_store,
+        tlp_pkind,
+        tlp_dest,
+        tlp_peer_check,
+        tlp_np_desc,
+        tlp_np_kind,
+        tlp_ev_mask
+      }
+  ));
+
+  // ==========================================================================
+  // Credits of every TLP taken
+  // ==========================================================================
+  // The stream is drained without parsing only while the link is disabled
+  a_sop_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !sop_start |=> $stable(
-      {tlp_hdr_malformed, tlp_store, tlp_pkind, tlp_dest, tlp_peer_check,
-       tlp_np_desc, tlp_np_kind, tlp_ev_mask}
+                   rx_beat && s_rx_sop && !in_tlp_reg && !link_disable |-> sop_start);
+
+  // A TLP is cut only while its link is disabled
+  a_abort_link_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      abort_pending_reg
+  ) |-> $past(
+      link_disable
+  ));
+
+  // Every TLP taken ends once, by disposal or by an abort
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (end_count_reg == start_count_reg) ||
+                   (end_count_reg + 32'd1 == start_count_reg));
+
+  a_end_once_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> end_count_reg == start_count_reg);
+
+  // A posted TLP returns its credits exactly once, by its own return or
+  // through the write engine or peer copy that takes its descriptor
+  a_posted_credit_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (final_fire || abort_fire) && tlp_is_posted |->
+                   own_credit_now != (out_load && desc_posted));
+
+  a_own_credit_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   own_credit_now |-> (final_fire || abort_fire) && tlp_is_posted);
+
+  // A non-posted TLP that ends keeps a descriptor for its credits
+  a_np_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   final_fire && tlp_np_desc |-> out_load &&
+                   (ibd_next[`TRV_IBD_CLASS] == `TRV_CLASS_NP));
+
+  // A discarded TLP stores nothing and has no effect but its credits
+  a_discard_np_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_load && tlp_discard_reg |->
+                   (ibd_next[`TRV_IBD_CLASS] == `TRV_CLASS_NP) &&
+                   (ibd_next[`TRV_IBD_KIND] == `TRV_NK_DROP));
+
+  a_discard_nothing_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tlp_discard_reg |-> !cpl_wr_valid && !pb_write);
+
+  a_discard_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n) final_fire && tlp_discard_reg |=> ev == '0);
+
+  a_discard_no_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trig_fatal || trig_nonfatal || trig_malformed |-> !$past(
+      tlp_discard_reg
   ));
 
   a_idle_empty :
@@ -266,8 +356,9 @@ module trv_tlrx_chk #(
   // ==========================================================================
   // The malformed trigger leads its event when the final stage waits
   a_trig_malformed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   trig_malformed |-> $past(s_rx_valid && s_rx_ready && s_rx_eop, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) trig_malformed |-> $past(
+      s_rx_valid && s_rx_ready && s_rx_eop, 2
+  ));
 
   // An error message triggers from its first cycle in the line stage and
   // logs its event when it leaves, so a waiting stage puts the trigger first.

@@ -39,6 +39,7 @@ module trv_tlrx_tb;
   logic [       P*`TRV_CFG_W-1:0] cfg_all = '0;
   logic [                  P-1:0] port_running = '1;
   logic                           discard = 1'b0;
+  logic                           link_disable = 1'b0;
   logic                           commit_pending = 1'b0;
   logic                           quiesce;
   logic                           ibd_valid;
@@ -89,6 +90,7 @@ module trv_tlrx_tb;
       .cfg_all         (cfg_all),
       .port_running    (port_running),
       .discard         (discard),
+      .link_disable    (link_disable),
       .commit_pending  (commit_pending),
       .quiesce         (quiesce),
       .ibd_valid       (ibd_valid),
@@ -191,6 +193,14 @@ module trv_tlrx_tb;
     t.push_back(32'd0);
   endfunction
 
+  function automatic void completion(ref logic [31:0] t[$], input int len, input logic [7:0] tag);
+    t.delete();
+    t.push_back(dw0(3'b010, 5'b01010, len));
+    t.push_back({16'h0100, 3'b000, 1'b0, 12'(len * 4)});
+    t.push_back({8'h00, 5'(PORT), 3'b000, tag, 8'h00});
+    for (int i = 0; i < len; i++) t.push_back(32'hC0000000 + i);
+  endfunction
+
   function automatic void cfg_write(ref logic [31:0] t[$], input logic [15:0] rid);
     t.delete();
     t.push_back(dw0(3'b010, 5'b00100, 1));
@@ -202,9 +212,10 @@ module trv_tlrx_tb;
   // ==========================================================================
   // Stream driver
   // ==========================================================================
-  // cfg_mid, when set, is applied to port 1 after the sop beat has been taken
+  // cfg_mid, when set, is applied to port 1 after the sop beat has been
+  // taken, and run_mid ends the discard there as a commit would
   task automatic send(logic [31:0] t[$], int extra_beats = 0, bit change_mid = 0,
-                      logic [`TRV_CFG_W-1:0] cfg_mid = '0);
+                      logic [`TRV_CFG_W-1:0] cfg_mid = '0, bit run_mid = 0);
     int beats;
     int total;
     total = t.size();
@@ -218,6 +229,7 @@ module trv_tlrx_tb;
       @(posedge clk);
       while (!s_rx_ready) @(posedge clk);
       if (b == 0 && change_mid) cfg_all[PORT*`TRV_CFG_W+:`TRV_CFG_W] <= cfg_mid;
+      if (b == 0 && run_mid) discard <= 1'b0;
     end
     s_rx_valid <= 1'b0;
     s_rx_sop   <= 1'b0;
@@ -233,6 +245,8 @@ module trv_tlrx_tb;
   logic [    IBD_W-1:0] desc_q                 [$];
   logic [`TRV_EV_W-1:0] ev_seen = '0;
   int                   malformed_triggers = 0;
+  int                   message_triggers = 0;
+  int                   cpl_writes = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -246,6 +260,8 @@ module trv_tlrx_tb;
       pd_sum  = pd_sum + ret_pd;
       ev_seen = ev_seen | ev;
       if (trig_malformed) malformed_triggers = malformed_triggers + 1;
+      if (trig_fatal || trig_nonfatal) message_triggers = message_triggers + 1;
+      if (cpl_wr_valid || cpl_end_valid) cpl_writes = cpl_writes + 1;
       if (ibd_valid && ibd_ready) desc_q.push_back(ibd);
     end
   end
@@ -273,6 +289,8 @@ module trv_tlrx_tb;
     ph_sum = 0;
     pd_sum = 0;
     malformed_triggers = 0;
+    message_triggers = 0;
+    cpl_writes = 0;
   endtask
 
   // One TLP is sent and its outcome compared with the expected one
@@ -309,6 +327,13 @@ module trv_tlrx_tb;
       fail($sformatf("%s: %0d malformed triggers", what, malformed_triggers));
     if (!idle) fail($sformatf("%s: not idle afterwards", what));
     $display("case %-44s done", what);
+  endtask
+
+  // A discarded TLP logs nothing, triggers nothing and writes no completion
+  task automatic expect_discarded(string what);
+    if (ev_seen != '0) fail($sformatf("%s: events %h logged", what, ev_seen));
+    if (message_triggers != 0) fail($sformatf("%s: error message trigger", what));
+    if (cpl_writes != 0) fail($sformatf("%s: completion pool written", what));
   endtask
 
   // ==========================================================================
@@ -357,16 +382,18 @@ module trv_tlrx_tb;
     t[0][15] = 1'b1;
     expect_outcome("CfgWr with TD set", t, `TRV_CLASS_NP, `TRV_NK_DROP, 1, 0, 0, `TRV_EV_MALFORMED);
     cfg_write(t, RID_IN);
-    expect_outcome("CfgWr one beat longer than its header says", t, `TRV_CLASS_NP, `TRV_NK_DROP, 1, 0, 0,
-                   `TRV_EV_MALFORMED, 1);
+    expect_outcome("CfgWr one beat longer than its header says", t, `TRV_CLASS_NP, `TRV_NK_DROP, 1,
+                   0, 0, `TRV_EV_MALFORMED, 1);
     mem_req(t, 0, 64'h1_0000_0000, 1, RID_IN, 4'hF, 4'h0);
     t.push_front(32'h9000_0000);
-    expect_outcome("MRd behind a prefix", t, `TRV_CLASS_NP, `TRV_NK_DROP, 0, 0, 0, `TRV_EV_MALFORMED);
+    expect_outcome("MRd behind a prefix", t, `TRV_CLASS_NP, `TRV_NK_DROP, 0, 0, 0,
+                   `TRV_EV_MALFORMED);
 
     // The length and data flag of a dropped TLP give its data credits
     mem_req(t, 1, 64'h1_0000_0000, 256, RID_IN, 4'hF, 4'hF);
     t[0][28:24] = 5'b01100;
-    expect_outcome("FetchAdd of 256 DW", t, `TRV_CLASS_NP, `TRV_NK_DROP, -1, 0, 0, `TRV_EV_MALFORMED);
+    expect_outcome("FetchAdd of 256 DW", t, `TRV_CLASS_NP, `TRV_NK_DROP, -1, 0, 0,
+                   `TRV_EV_MALFORMED);
     if (desc_q.size() == 1 && (desc_q[0][`TRV_IBD_LEN] != 10'd256 || !desc_q[0][`TRV_IBD_DATA]))
       fail("FetchAdd of 256 DW: LEN or DATA of the dropped descriptor");
 
@@ -415,6 +442,67 @@ module trv_tlrx_tb;
     if (desc_q.size() != 0 || ph_sum != 1 || pd_sum != 16)
       fail("the next MWr is not routed under the new set");
     $display("case %-44s done", "set changed between sop and eop");
+
+    // A port that is not running, with its link enabled, drops every TLP
+    // whole and returns its credits, as after a link-up before the commit
+    configure(1'b1);
+    discard = 1'b1;
+    mem_req(t, 1, 64'h1_0000_0000, 64, RID_IN, 4'hF, 4'hF);
+    expect_outcome("MWr, port not running", t, -1, 0, 0, 1, 16, -1);
+    expect_discarded("MWr, port not running");
+    message(t, 3'b000, `TRV_MSG_ERR_FATAL, RID_IN);
+    expect_outcome("ERR_FATAL, port not running", t, -1, 0, 0, 1, 0, -1);
+    expect_discarded("ERR_FATAL, port not running");
+    message(t, 3'b100, `TRV_MSG_ASSERT_INTA, RID_IN);
+    expect_outcome("Assert_INTA, port not running", t, -1, 0, 0, 1, 0, -1);
+    expect_discarded("Assert_INTA, port not running");
+    mem_req(t, 1, 64'h1_0000_0000, 16, RID_IN, 4'hF, 4'hF);
+    t[0][9:0] = 10'd0;
+    expect_outcome("MWr claiming 1024 DW, port not running", t, -1, 0, 0, 1, 256, -1);
+    expect_discarded("MWr claiming 1024 DW, port not running");
+    mem_req(t, 0, 64'h1_0000_0000, 128, RID_IN, 4'hF, 4'hF);
+    expect_outcome("MRd, port not running", t, `TRV_CLASS_NP, `TRV_NK_DROP, 0, 0, 0, -1);
+    expect_discarded("MRd, port not running");
+    cfg_write(t, RID_IN);
+    expect_outcome("CfgWr, port not running", t, `TRV_CLASS_NP, `TRV_NK_DROP, 1, 0, 0, -1);
+    expect_discarded("CfgWr, port not running");
+    tag_pending[3] = 1'b1;
+    completion(t, 4, 8'h03);
+    expect_outcome("CplD for a pending tag, port not running", t, -1, 0, 0, 0, 0, -1);
+    expect_discarded("CplD for a pending tag, port not running");
+    tag_pending[3] = 1'b0;
+
+    // A peer write toward a port that is not running returns the credits
+    // of the port that received it
+    discard = 1'b0;
+    port_running[2] = 1'b0;
+    mem_req(t, 1, 64'h0000_0000_A000_0100, 8, RID_IN, 4'hF, 4'hF);
+    expect_outcome("peer MWr, target contained", t, -1, 0, 0, 1, 2, `TRV_EV_P2P_DROP);
+    port_running[2] = 1'b1;
+
+    // A TLP begun before the commit is still dropped with its credits
+    discard = 1'b1;
+    clear();
+    mem_req(t, 1, 64'h1_0000_0000, 64, RID_IN, 4'hF, 4'hF);
+    send(t, 0, 1'b0, '0, 1'b1);
+    settle();
+    if (desc_q.size() != 0 || ph_sum != 1 || pd_sum != 16)
+      fail($sformatf(
+           "MWr across the commit: %0d descriptors, credits %0d/%0d", desc_q.size(), ph_sum, pd_sum
+           ));
+    expect_discarded("MWr across the commit");
+    mem_req(t, 1, 64'h1_0000_0000, 64, RID_IN, 4'hF, 4'hF);
+    expect_outcome("MWr after the commit", t, `TRV_CLASS_P, `TRV_PK_MEM, 16, 1, 16, -1);
+
+    // While the link is disabled the stream is drained and nothing returns
+    discard = 1'b1;
+    link_disable = 1'b1;
+    mem_req(t, 1, 64'h1_0000_0000, 64, RID_IN, 4'hF, 4'hF);
+    expect_outcome("MWr, link disabled", t, -1, 0, 0, 0, 0, -1);
+    mem_req(t, 0, 64'h1_0000_0000, 128, RID_IN, 4'hF, 4'hF);
+    expect_outcome("MRd, link disabled", t, -1, 0, 0, 0, 0, -1);
+    discard = 1'b0;
+    link_disable = 1'b0;
 
     if (errors == 0) $display("PASS trv_tlrx_tb");
     else $display("FAIL trv_tlrx_tb: %0d errors", errors);
