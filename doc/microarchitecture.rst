@@ -172,8 +172,9 @@ completion tag check. A TLP without a descriptor that ends while the
 register is full therefore waits at least one cycle. Messages, dropped
 posted TLPs and events never produce a descriptor, except INTx messages
 (posted, kind INTX, no payload). Every non-posted TLP produces one. A
-malformed non-posted TLP gets kind DROP (value 2) and only carries its
-credits through the non-posted queue. Its LEN and DATA fields are those of
+malformed non-posted TLP, and a non-posted TLP of a port that is not
+running, gets kind DROP (value 2) and only carries its credits through the
+non-posted queue. Its LEN and DATA fields are those of
 the header, behind the prefix for a prefixed TLP.
 
 Completions split in two. The payload is written to the port's completion
@@ -787,7 +788,7 @@ Output        Meaning
 ============= ==============================================================
 running       State is RUNNING
 tx_stop       Stop starting TLPs and nullify a TLP in progress
-rx_discard    Discard receive beats
+rx_discard    State is not RUNNING: drop receive TLPs
 flush         State is CONTAINING: answer or drop everything owed
 link_disable  Hold the link down
 state         CONTAINED, RUNNING or CONTAINING
@@ -817,6 +818,31 @@ Completion timeout                    0              1            1
 Transmit stall                        1              1            2
 Surprise link-down                    0              1            1
 ===================================== ============== ============ ===============
+
+While ``rx_discard`` is high, trv_tlrx handles the receive stream in one of
+two ways, chosen by ``link_disable`` as given in the following table.
+
+============ ==================================================================
+link_disable Receive stream
+============ ==================================================================
+High         Drained. Every beat is taken and ignored, and no TLP returns
+             credits.
+Low          Each TLP is parsed and dropped whole at its eop. A posted TLP
+             returns its credits at eop and a non-posted TLP gets a DROP
+             descriptor. Nothing is stored, logged or triggered.
+============ ==================================================================
+
+Parsing with the link enabled covers a TLP that the drive sends after
+link-up and before the commit, whose credits would otherwise stay lost
+while the link is up. Whether a TLP is dropped is decided at its sop and
+held with its header, so a TLP that has begun before the commit is dropped
+whole, and the next one is processed. ``link_disable`` rises with
+``rx_discard`` on a trigger, so a TLP in progress at cycle 3 is cut by the
+drain. trv_tlrx then returns its posted credits at once, and a cut
+non-posted TLP returns none, because the advertisement restarts at the next
+link-up. A peer write toward a port that is not running is dropped by the
+receiving port's trv_tlrx, or by trv_ord_peer when the target stops after
+routing, and its credits return to the receiving port at that disposal.
 
 ``trv_ctn_stop_chk`` checks the specification's bound at the pins for every
 trigger. ``owed_idle`` is the AND of the ``idle`` outputs of trv_tlrx,

@@ -83,6 +83,14 @@ module trv_ctn_chk (
   a_link_disable_containing :
   assert property (@(posedge clk) disable iff (!rst_n) is_containing |-> link_disable);
 
+  // A TLP cut when the receive stream stops belongs to a link going down
+  a_discard_starts_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && rx_discard && !$past(
+      rx_discard
+  ) |-> link_disable);
+
   a_link_disable_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !link_enable |=> link_disable);
 
@@ -98,25 +106,32 @@ module trv_ctn_chk (
                    |=> is_containing && tx_stop && contain_event);
 
   a_disabled_trigger_no_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $past(rst_n) && is_running && !(|(trig_inputs & trig_en))
-                   && !($past(link_up) && !link_up) |-> !tx_stop ##1 is_running);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && is_running && !(|(trig_inputs & trig_en)) && !($past(
+      link_up
+  ) && !link_up) |-> !tx_stop ##1 is_running);
 
   a_contain_event_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   contain_event |-> is_containing && $past(is_running));
+  assert property (@(posedge clk) disable iff (!rst_n) contain_event |-> is_containing && $past(
+      is_running
+  ));
 
   a_release_needs_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   is_contained ##1 is_running |-> $past(commit && link_up));
+  assert property (@(posedge clk) disable iff (!rst_n) is_contained ##1 is_running |-> $past(
+      commit && link_up
+  ));
 
   a_commit_releases :
   assert property (@(posedge clk) disable iff (!rst_n)
                    is_contained && commit && link_up |=> is_running && cause == 0);
 
   a_drain_needs_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   is_containing ##1 is_contained |-> $past(owed_idle) && $past(is_containing, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) is_containing ##1 is_contained |-> $past(
+      owed_idle
+  ) && $past(
+      is_containing, 2
+  ));
 
   a_no_skip_running :
   assert property (@(posedge clk) disable iff (!rst_n) is_contained |=> !is_containing);
@@ -125,21 +140,32 @@ module trv_ctn_chk (
   assert property (@(posedge clk) disable iff (!rst_n) is_running |=> !is_contained);
 
   a_cause_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $past(rst_n) && !(is_running && $past(is_contained)) && !contain_event
-                   |-> $stable(cause));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !(is_running && $past(
+      is_contained
+  )) && !contain_event |-> $stable(
+      cause
+  ));
 
   // ==========================================================================
   // Trigger report
   // ==========================================================================
   a_trig_seen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $past(rst_n) |-> trig_seen[`TRV_TRIG_LINKDOWN-1:0] == $past(trig_inputs));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> trig_seen[`TRV_TRIG_LINKDOWN-1:0] == $past(
+      trig_inputs
+  ));
 
   a_trig_seen_link_down :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $past(rst_n, 2) && trig_seen[`TRV_TRIG_LINKDOWN]
-                   |-> !$past(link_up) && $past(link_up, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && trig_seen[`TRV_TRIG_LINKDOWN] |-> !$past(
+      link_up
+  ) && $past(
+      link_up, 2
+  ));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
