@@ -40,6 +40,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_rd::budget_of(name);
     if (cycles == 0) cycles = trv_tests_cov::budget_of(name);
     if (cycles == 0) cycles = trv_tests_ctn2::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_cr::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -68,6 +69,7 @@ class trv_tests;
     if (!handled) rd_tests.run(name, handled);
     if (!handled) trv_tests_cov::dispatch(env, name, handled);
     if (!handled) ctn2_tests.run(name, handled);
+    if (!handled) trv_tests_cr::dispatch(env, name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
