@@ -213,9 +213,10 @@ module trv_tlrx_tb;
   // Stream driver
   // ==========================================================================
   // cfg_mid, when set, is applied to port 1 after the sop beat has been
-  // taken, and run_mid ends the discard there as a commit would
+  // taken. run_mid ends the discard there as a commit would, and cut_mid
+  // starts it with the link disabled as a trigger would.
   task automatic send(logic [31:0] t[$], int extra_beats = 0, bit change_mid = 0,
-                      logic [`TRV_CFG_W-1:0] cfg_mid = '0, bit run_mid = 0);
+                      logic [`TRV_CFG_W-1:0] cfg_mid = '0, bit run_mid = 0, bit cut_mid = 0);
     int beats;
     int total;
     total = t.size();
@@ -230,6 +231,10 @@ module trv_tlrx_tb;
       while (!s_rx_ready) @(posedge clk);
       if (b == 0 && change_mid) cfg_all[PORT*`TRV_CFG_W+:`TRV_CFG_W] <= cfg_mid;
       if (b == 0 && run_mid) discard <= 1'b0;
+      if (b == 0 && cut_mid) begin
+        discard      <= 1'b1;
+        link_disable <= 1'b1;
+      end
     end
     s_rx_valid <= 1'b0;
     s_rx_sop   <= 1'b0;
@@ -503,6 +508,40 @@ module trv_tlrx_tb;
     expect_outcome("MRd, link disabled", t, -1, 0, 0, 0, 0, -1);
     discard = 1'b0;
     link_disable = 1'b0;
+
+    // A trigger cuts the TLP in progress. Its posted credits return at once,
+    // and a cut non-posted TLP may keep its own.
+    clear();
+    mem_req(t, 1, 64'h1_0000_0000, 64, RID_IN, 4'hF, 4'hF);
+    send(t, 0, 1'b0, '0, 1'b0, 1'b1);
+    settle();
+    if (desc_q.size() != 0 || ph_sum != 1 || pd_sum != 16)
+      fail($sformatf(
+           "MWr cut by a trigger: %0d descriptors, credits %0d/%0d", desc_q.size(), ph_sum, pd_sum
+           ));
+    if (!idle) fail("MWr cut by a trigger: not idle afterwards");
+    $display("case %-44s done", "MWr cut by a trigger");
+    discard = 1'b0;
+    link_disable = 1'b0;
+    clear();
+    mem_req(t, 1, 64'h1_0000_0000, 256, RID_IN, 4'hF, 4'hF);
+    t[0][28:24] = 5'b01100;
+    send(t, 0, 1'b0, '0, 1'b0, 1'b1);
+    settle();
+    if (desc_q.size() != 0 || ph_sum != 0 || pd_sum != 0)
+      fail($sformatf(
+           "FetchAdd cut by a trigger: %0d descriptors, posted credits %0d/%0d",
+           desc_q.size(),
+           ph_sum,
+           pd_sum
+           ));
+    if (!idle) fail("FetchAdd cut by a trigger: not idle afterwards");
+    $display("case %-44s done", "FetchAdd cut by a trigger");
+    discard = 1'b0;
+    link_disable = 1'b0;
+    clear();
+    mem_req(t, 1, 64'h1_0000_0000, 64, RID_IN, 4'hF, 4'hF);
+    expect_outcome("MWr after the cut", t, `TRV_CLASS_P, `TRV_PK_MEM, 16, 1, 16, -1);
 
     if (errors == 0) $display("PASS trv_tlrx_tb");
     else $display("FAIL trv_tlrx_tb: %0d errors", errors);
