@@ -362,7 +362,7 @@ module trv_tlrx #(
 
   assign beat_index = s1_sop_reg ? 7'd0 : beat_count_reg;
   assign lines_before = s1_sop_reg ? {NLINES_W{1'b0}} : line_count_reg;
-  // Nothing of a discarded TLP is stored
+
   assign store_kept = tlp_store && !tlp_discard_reg;
   assign cpl_store_kept = tlp_cpl_store && !tlp_discard_reg;
   assign payload_kept = store_kept || cpl_store_kept;
