@@ -18,12 +18,17 @@ class trv_tests_cr;
   bit     advertised_seen[PORTS][4];
   bit     over_flagged[PORTS][4];
   longint sop_cycles[PORTS][$];
+  longint link_fall[PORTS];
   bit     monitor_started;
 
-  // Background traffic of one port
+  // Background traffic of one port, and its peer writes per phase of the
+  // target as the reference model routes them
   bit     feed_on[PORTS];
   int     feed_sent[PORTS];
   int     peer_target;
+  int     phase;
+  int     peer_copied[4];
+  int     peer_dropped[4];
 
   function new(trv_env env_handle);
     env = env_handle;
@@ -75,6 +80,7 @@ class trv_tests_cr;
         longint increment[4];
         vif = env.dll[p].vif;
         if (vif.link_up !== 1'b1) begin
+          if (up_cycles[p] != 0) link_fall[p] = cycle;
           up_cycles[p] = 0;
           continue;
         end
@@ -179,21 +185,23 @@ class trv_tests_cr;
     idle = env.dll[port].rx_idle();
   endtask
 
-  // Writes, reads and peer writes of a source port, writes alone on the
-  // target, whose read completions would be lost to containment
+  // Writes, reads and peer writes of a source port, writes and reads alone
+  // on the target
   function void send_feed(int port);
     bit [63:0] base;
     int n;
     int kind;
     n = feed_sent[port]++;
     base = DMA_BASE + (64'(port) << 24) + 64'h20_0000 + 64'(n % 512) * 64'h1000;
-    kind = (peer_target >= 0 && port != peer_target) ? int'($urandom % 4) : 2;
+    kind = (peer_target >= 0 && port != peer_target) ? int'($urandom % 4) : 2 + int'($urandom % 2);
     case (kind)
       0, 1: begin
         bit [63:0] addr;
         addr = mem_window(peer_target) + 64'h10_0000 + 64'(n % 1024) * 64'h1000 + 64'($urandom % 16) * 64'h10;
         env.ib_send(port, trv_tlp::mem_write(addr, trv_tests_ctn::pattern(n, rand_range(16, 192)),
                                              device_rid(port), env.tag(port), 3'b010));
+        if (env.sb.wr_hist[port][$].route == ROUTE_PEER) peer_copied[phase]++;
+        else peer_dropped[phase]++;
       end
       2:
       env.ib_send(port, trv_tlp::mem_write(base + 64'($urandom % 8) * 64'h40,
@@ -246,13 +254,13 @@ class trv_tests_cr;
   // ==========================================================================
   // Port 0 writes into the memory window of port 1 while port 1 runs, while
   // ERR_FATAL contains it and while it stays CONTAINED. Port 1 sends its own
-  // writes up to the moment its link goes down.
+  // writes up to the moment its link goes down. Reads held long by the memory
+  // keep port 1 CONTAINING for a while.
   task peer_write_contained();
     localparam int SOURCE = 0;
     localparam int TARGET = 1;
     longint took;
     longint trigger;
-    longint link_fall;
     trv_tlp fatal;
     bit saw_containing;
     bit idle;
@@ -263,6 +271,7 @@ class trv_tests_cr;
 
     start_monitor();
     env.bring_up(4'b1111);
+    env.dll[TARGET].tx_across_down = 1;
     env.reg_write(port_reg(SOURCE, REG_PORT_CTRL), env.model.shadow[SOURCE].port_ctrl() | 32'h400);
     env.reg_write(port_reg(TARGET, REG_TRIG_EN), 32'(1 << TRIG_FATAL));
     env.commit(4'(1 << SOURCE | 1 << TARGET), took);
@@ -281,9 +290,11 @@ class trv_tests_cr;
                                              status, TARGET));
 
     // ERR_FATAL, then writes of port 1 that the link-down cuts
+    foreach (env.mem[m]) env.mem[m].r_latency = 2500;
+    env.cycles(300);
     feed_on[TARGET] = 0;
     env.cycles(2);
-    ctn.link_fall[TARGET] = 0;
+    link_fall[TARGET] = 0;
     fatal = trv_tlp::message(`TRV_MSG_ERR_FATAL, device_rid(TARGET));
     env.ib_send(TARGET, fatal);
     for (int n = 0; n < 8; n++)
@@ -299,6 +310,7 @@ class trv_tests_cr;
     if (fatal.last_cycle == 0) return;
     trigger = fatal.last_cycle;
     env.model.running[TARGET] = 0;
+    phase = 1;
 
     waited = 0;
     while (env.dll[TARGET].link_up && waited < 2000) begin
@@ -306,17 +318,21 @@ class trv_tests_cr;
       waited++;
     end
     tb_check(!env.dll[TARGET].link_up, $sformatf("port %0d link never went down after ERR_FATAL", TARGET));
-    link_fall = ctn.link_fall[TARGET];
     env.dll[TARGET].rx_queue.delete();
+    env.cycles(2);
     cut = 0;
     foreach (sop_cycles[TARGET][i]) if (sop_cycles[TARGET][i] > trigger) cut++;
     $display("r12_peer_write_contained: trigger at %0d, link down at %0d, %0d TLPs of port %0d started in between",
-             trigger, link_fall, cut, TARGET);
+             trigger, link_fall[TARGET], cut, TARGET);
     tb_check(cut > 0, $sformatf("no TLP of port %0d started between ERR_FATAL and its link-down", TARGET));
 
     // Port 1 CONTAINED with its writes before the trigger done
-    ctn.wait_contained(TARGET, 6000, saw_containing);
+    ctn.wait_contained(TARGET, 12000, saw_containing);
+    phase = 2;
+    tb_check(saw_containing, $sformatf("port %0d never read CONTAINING", TARGET));
     env.sb.peer_wait[TARGET].delete();
+    env.sb.rd_wait[TARGET].delete();
+    foreach (env.mem[m]) env.mem[m].r_latency = 400;
     for (int m = 0; m < MASTERS; m++)
       tb_check(env.sb.wr_wait[m][TARGET].size() == 0,
                $sformatf("port %0d CONTAINED with %0d writes received before the trigger not seen on m_axi%0d",
@@ -325,6 +341,13 @@ class trv_tests_cr;
     // Peer writes toward the contained port
     env.cycles(3000);
     feed_on[SOURCE] = 0;
+    for (int i = 0; i < 3; i++)
+      $display("r12_peer_write_contained: port %0d %s: %0d peer writes expected copied, %0d dropped", SOURCE,
+               (i == 0) ? "before the trigger" : (i == 1) ? "while CONTAINING" : "while CONTAINED",
+               peer_copied[i], peer_dropped[i]);
+    tb_check(peer_dropped[1] > 0 && peer_dropped[2] > 0,
+             $sformatf("port %0d sent %0d peer writes while port %0d was CONTAINING and %0d while CONTAINED", SOURCE,
+                       peer_dropped[1], TARGET, peer_dropped[2]));
     wait_rx_idle(SOURCE, 20000, idle);
     env.cycles(SETTLE);
     check_pins(SOURCE, $sformatf("with port %0d CONTAINED", TARGET), "r12_peer_write_contained.contained");
@@ -346,14 +369,15 @@ class trv_tests_cr;
     check_pins(TARGET, "after the release", "r12_peer_write_contained.released");
 
     // Traffic on both ports after the release
-    peers_before = env.sb.ob_tlps_checked;
+    phase = 3;
     start_feed(SOURCE);
     ctn.port_traffic_queue(TARGET, 8, 3);
     env.cycles(3000);
     feed_on[SOURCE] = 0;
     env.drain(40000);
-    tb_check(env.sb.ob_tlps_checked > peers_before,
-             $sformatf("port %0d carried no peer write after its release", TARGET));
+    tb_check(peer_copied[3] > 0 && peer_dropped[3] == 0,
+             $sformatf("port %0d sent %0d peer writes after the release of port %0d, %0d of them predicted dropped",
+                       SOURCE, peer_copied[3] + peer_dropped[3], TARGET, peer_dropped[3]));
     env.cycles(SETTLE);
     for (int p = 0; p < PORTS; p++) begin
       check_pins(p, "at the end");
@@ -375,6 +399,7 @@ class trv_tests_cr;
 
     start_monitor();
     env.bring_up(4'b1011);
+    env.dll[PORT].tx_across_down = 1;
     env.configure_port(PORT);
     early_traffic_commit(PORT, "at bring-up", 0);
 
