@@ -227,6 +227,22 @@ class trv_tests_cr;
     join_none
   endtask
 
+  // Writes received before a trigger still reach memory, also once the port
+  // reads CONTAINED, as ctn_random allows
+  task wait_writes(int port);
+    int waited;
+    int left;
+    waited = 0;
+    do begin
+      left = 0;
+      for (int m = 0; m < MASTERS; m++) left += env.sb.wr_wait[m][port].size();
+      if (left > 0) env.cycles(8);
+      waited += 8;
+    end while (left > 0 && waited < 4000);
+    tb_check(left == 0, $sformatf("port %0d has %0d writes received before its trigger never seen on m_axi",
+                                  port, left));
+  endtask
+
   // Messages and a posted write that reach a port which is not RUNNING, sent
   // past the scoreboard because none of them may have an effect
   function void send_unregistered(int port, int rounds);
@@ -254,8 +270,10 @@ class trv_tests_cr;
   // ==========================================================================
   // Port 0 writes into the memory window of port 1 while port 1 runs, while
   // ERR_FATAL contains it and while it stays CONTAINED. Port 1 sends its own
-  // writes up to the moment its link goes down. Reads held long by the memory
-  // keep port 1 CONTAINING for a while.
+  // writes up to the moment its link goes down. Its link partner stops taking
+  // TLPs shortly before, so that peer writes already routed toward it are
+  // queued at the trigger. Reads held long by the memory keep port 1
+  // CONTAINING for a while.
   task peer_write_contained();
     localparam int SOURCE = 0;
     localparam int TARGET = 1;
@@ -268,6 +286,7 @@ class trv_tests_cr;
     int cut;
     int waited;
     int peers_before;
+    int peers_queued;
 
     start_monitor();
     env.bring_up(4'b1111);
@@ -291,9 +310,12 @@ class trv_tests_cr;
 
     // ERR_FATAL, then writes of port 1 that the link-down cuts
     foreach (env.mem[m]) env.mem[m].r_latency = 2500;
-    env.cycles(300);
+    env.cycles(200);
     feed_on[TARGET] = 0;
-    env.cycles(2);
+    wait_rx_idle(TARGET, 4000, idle);
+    tb_check(idle, $sformatf("port %0d receive queue never drained before the trigger", TARGET));
+    env.dll[TARGET].tx_hold = 1;
+    env.cycles(300);
     link_fall[TARGET] = 0;
     fatal = trv_tlp::message(`TRV_MSG_ERR_FATAL, device_rid(TARGET));
     env.ib_send(TARGET, fatal);
@@ -311,6 +333,12 @@ class trv_tests_cr;
     trigger = fatal.last_cycle;
     env.model.running[TARGET] = 0;
     phase = 1;
+    peers_queued = 0;
+    foreach (env.sb.peer_wait[TARGET][i]) begin
+      longint taken;
+      taken = env.sb.peer_wait[TARGET][i].last_cycle;
+      if (taken != 0 && taken < trigger) peers_queued++;
+    end
 
     waited = 0;
     while (env.dll[TARGET].link_up && waited < 2000) begin
@@ -325,6 +353,9 @@ class trv_tests_cr;
     $display("r12_peer_write_contained: trigger at %0d, link down at %0d, %0d TLPs of port %0d started in between",
              trigger, link_fall[TARGET], cut, TARGET);
     tb_check(cut > 0, $sformatf("no TLP of port %0d started between ERR_FATAL and its link-down", TARGET));
+    $display("r12_peer_write_contained: %0d peer writes taken by port %0d before the trigger not yet sent on port %0d",
+             peers_queued, SOURCE, TARGET);
+    tb_check(peers_queued > 0, $sformatf("no peer write toward port %0d queued in the block at the trigger", TARGET));
 
     // Port 1 CONTAINED with its writes before the trigger done
     ctn.wait_contained(TARGET, 12000, saw_containing);
@@ -333,10 +364,7 @@ class trv_tests_cr;
     env.sb.peer_wait[TARGET].delete();
     env.sb.rd_wait[TARGET].delete();
     foreach (env.mem[m]) env.mem[m].r_latency = 400;
-    for (int m = 0; m < MASTERS; m++)
-      tb_check(env.sb.wr_wait[m][TARGET].size() == 0,
-               $sformatf("port %0d CONTAINED with %0d writes received before the trigger not seen on m_axi%0d",
-                         TARGET, env.sb.wr_wait[m][TARGET].size(), m));
+    wait_writes(TARGET);
 
     // Peer writes toward the contained port
     env.cycles(3000);
@@ -363,6 +391,7 @@ class trv_tests_cr;
                                             SOURCE, status, TARGET));
 
     // Release, counts restart at the rise of link_up
+    env.dll[TARGET].tx_hold = 0;
     ctn.release_port(TARGET);
     env.cycles(SETTLE);
     check_pins(SOURCE, "after the release", "r12_peer_write_contained.released");
@@ -416,6 +445,7 @@ class trv_tests_cr;
     ctn.wait_sent(PORT);
     ctn.owe_error(PORT);
     ctn.wait_contained(PORT, 6000, saw_containing);
+    wait_writes(PORT);
     ctn.forget_port(PORT);
     env.drain(30000);
 
