@@ -425,6 +425,7 @@ class trv_tests_cr;
     longint took;
     bit saw_containing;
     trv_tlp fatal;
+    int pending;
 
     start_monitor();
     env.bring_up(4'b1011);
@@ -432,10 +433,13 @@ class trv_tests_cr;
     env.configure_port(PORT);
     early_traffic_commit(PORT, "at bring-up", 0);
 
-    // Contained by ERR_FATAL behind inbound writes
+    // Contained by ERR_FATAL behind inbound writes. Without RO each write
+    // waits for the B of the one before on the other master, so with slow B
+    // responses the chain outlasts the release.
     env.reg_write(port_reg(PORT, REG_TRIG_EN), 32'(1 << TRIG_FATAL));
     env.commit(4'(1 << PORT), took);
     ctn.port_traffic(PORT, 6, 11);
+    foreach (env.mem[m]) env.mem[m].b_latency = 1500;
     for (int n = 0; n < 6; n++)
       env.ib_send(PORT, trv_tlp::mem_write(DMA_BASE + (64'(PORT) << 24) + 64'hB0_0000 + 64'(n) * 64'h1000,
                                            trv_tests_ctn::pattern(n + 40, 256), device_rid(PORT),
@@ -445,10 +449,15 @@ class trv_tests_cr;
     ctn.wait_sent(PORT);
     ctn.owe_error(PORT);
     ctn.wait_contained(PORT, 6000, saw_containing);
-    wait_writes(PORT);
-    ctn.forget_port(PORT);
-    env.drain(30000);
+    pending = 0;
+    for (int m = 0; m < MASTERS; m++) pending += env.sb.wr_wait[m][PORT].size();
+    $display("r12_message_before_commit: %0d writes received before ERR_FATAL still owed to m_axi at CONTAINED",
+             pending);
+    tb_check(pending > 0, $sformatf("port %0d had no write left at CONTAINED, none is disposed of after the release",
+                                    PORT));
 
+    // Released while those writes finish, their credits must not add to the
+    // new advertisement
     early_traffic_commit(PORT, "at recovery", 1);
     env.check_host_memory();
   endtask
@@ -474,6 +483,7 @@ class trv_tests_cr;
                                            value[3:0], when));
 
     env.commit(4'(1 << port), took);
+    foreach (env.mem[m]) env.mem[m].b_latency = 300;
     env.reg_expect(port_reg(port, REG_LINK_STATUS), 32'h11, $sformatf("port %0d RUNNING %s", port, when), 32'h31);
     check_pins(port, $sformatf("after the commit %s", when),
                $sformatf("r12_message_before_commit.round%0d", round));
