@@ -433,17 +433,14 @@ class trv_tests_cr;
     env.configure_port(PORT);
     early_traffic_commit(PORT, "at bring-up", 0);
 
-    // Contained by ERR_FATAL behind inbound writes. Without RO each write
-    // waits for the B of the one before on the other master, so with slow B
-    // responses the chain outlasts the release.
+    // Contained by ERR_FATAL behind a one-beat write. WREADY held low keeps
+    // that write owed to m_axi past CONTAINED and across the release.
     env.reg_write(port_reg(PORT, REG_TRIG_EN), 32'(1 << TRIG_FATAL));
     env.commit(4'(1 << PORT), took);
     ctn.port_traffic(PORT, 6, 11);
-    foreach (env.mem[m]) env.mem[m].b_latency = 1500;
-    for (int n = 0; n < 6; n++)
-      env.ib_send(PORT, trv_tlp::mem_write(DMA_BASE + (64'(PORT) << 24) + 64'hB0_0000 + 64'(n) * 64'h1000,
-                                           trv_tests_ctn::pattern(n + 40, 256), device_rid(PORT),
-                                           env.tag(PORT)));
+    foreach (env.mem[m]) env.mem[m].w_ready_pct = 0;
+    env.ib_send(PORT, trv_tlp::mem_write(DMA_BASE + (64'(PORT) << 24) + 64'hB0_0000,
+                                         trv_tests_ctn::pattern(40, 64), device_rid(PORT), env.tag(PORT)));
     fatal = trv_tlp::message(`TRV_MSG_ERR_FATAL, device_rid(PORT));
     env.ib_send(PORT, fatal);
     ctn.wait_sent(PORT);
@@ -456,8 +453,8 @@ class trv_tests_cr;
     tb_check(pending > 0, $sformatf("port %0d had no write left at CONTAINED, none is disposed of after the release",
                                     PORT));
 
-    // Released while those writes finish, their credits must not add to the
-    // new advertisement
+    // Released before that write leaves, its credits must not add to the new
+    // advertisement
     early_traffic_commit(PORT, "at recovery", 1);
     env.check_host_memory();
   endtask
@@ -483,11 +480,11 @@ class trv_tests_cr;
                                            value[3:0], when));
 
     env.commit(4'(1 << port), took);
-    foreach (env.mem[m]) env.mem[m].b_latency = 300;
     env.reg_expect(port_reg(port, REG_LINK_STATUS), 32'h11, $sformatf("port %0d RUNNING %s", port, when), 32'h31);
     check_pins(port, $sformatf("after the commit %s", when),
                $sformatf("r12_message_before_commit.round%0d", round));
     env.check_credits(port);
+    foreach (env.mem[m]) env.mem[m].w_ready_pct = 90;
 
     // Normal traffic, messages included
     ctn.port_traffic_queue(port, 8, 5 + round);
