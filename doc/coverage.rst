@@ -181,12 +181,15 @@ the following table.
 =====================================  ==============================================================
 Point or line                          Reason
 =====================================  ==============================================================
-``cg_trigger.cp_fatal.contained``      A CONTAINED port discards every received beat before decode
-                                       (rx_discard), so no error message reaches the trigger.
-``cg_trigger.cp_nonfatal.contained``   A CONTAINED port discards every received beat before decode
-                                       (rx_discard), so no error message reaches the trigger.
-``cg_trigger.cp_malformed.contained``  A CONTAINED port discards every received beat before decode
-                                       (rx_discard), so no TLP is checked.
+``cg_trigger.cp_fatal.contained``      A port that is not running drops every received TLP whole,
+                                       without an event or a trigger, so no error message reaches
+                                       the trigger.
+``cg_trigger.cp_nonfatal.contained``   A port that is not running drops every received TLP whole,
+                                       without an event or a trigger, so no error message reaches
+                                       the trigger.
+``cg_trigger.cp_malformed.contained``  A port that is not running drops every received TLP whole,
+                                       without an event or a trigger, so no malformed TLP reaches
+                                       the trigger.
 ``cg_trigger.cp_timeout.contained``    The flush answers every tag before the port reaches CONTAINED,
                                        and requests to a port that is not running are answered
                                        without a tag, so no timer runs.
