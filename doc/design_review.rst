@@ -304,6 +304,16 @@ one cycle at 425 MHz, ports at equal rates do not lock each other out, and
 the 3-cycle transmit stop and the 100-cycle answer bound of containment
 are unchanged. The cases found are given in the following table.
 
+The arbiter that was built differs from the two classes reviewed. It gives
+each port a credit of link beats and grants, round robin, among the ports
+with the most credit, and every credit steps down while all candidates are
+in credit (Torrevieja-RC Microarchitecture, section 4.5.2). A split into
+ports in credit and the rest was dropped because, once the R channels are
+full, every credit reaches its upper limit and the split gives equal turns
+per read again. The built arbiter has not been through a separate review.
+Its grant path was timed with the unit netlist of trv_dmar (``make
+unit-sta``), with 666 ps of setup slack at WC.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 7 30 29
@@ -376,5 +386,6 @@ are unchanged. The cases found are given in the following table.
        each MPS and the ceiling of every mix above 2.0 beats a cycle, and
        the read target binds the mixes at or below it.
      - ``r13_unaligned_mix`` (the unaligned mix of MPS 512, 512, 512 and
-       256), and every read rate test, which prints the R demand of its
-       mix beside its rate
+       256, a known failure at its ceiling, and run on seeds 2001 to 2004
+       of ``make test-sweep``), and every read rate test, which prints the
+       R demand of its mix beside its rate
