@@ -22,7 +22,10 @@ module trv_ord_peer_chk (
 
     // Disposal
     input wire                        skip,
+    // Only the fields of the posted chain are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [      `TRV_IBD_W-1:0] desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                        pc_free_valid,
     input wire [`TRV_PB_NLINES_W-1:0] pc_free_nlines,
     input wire [                 5:0] pc_free_pd
