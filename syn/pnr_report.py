@@ -82,18 +82,30 @@ def report_section(run, text, title):
 
 
 def worst_path(run, text, title):
-    """Slack, corner, start and end of the worst path of a report_checks section."""
+    """Slack, corner, start and end of the worst path of a report_checks section.
+
+    The section holds the worst path of each path group, one a clock, so the
+    paths captured by the port clock are listed apart from those of clk.
+    """
     body = report_section(run, text, title)
     if body is None:
         return None
-    corner = re.search(r"^Corner: (\S+)", body, re.M)
-    slack = re.search(r"^\s+(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)", body, re.M)
-    start = re.search(r"^Startpoint: (\S+)", body, re.M)
-    end = re.search(r"^Endpoint: (\S+)", body, re.M)
-    if not (corner and slack and start and end):
-        fail(run, f"unparsed path in section '{title}' of 6_finish.rpt")
-        return None
-    return float(slack.group(1)), corner.group(1), start.group(1), end.group(1)
+    worst = None
+    paths = re.split(r"^(?=Startpoint: )", body, flags=re.M)[1:]
+    for path in paths:
+        corner = re.search(r"^Corner: (\S+)", path, re.M)
+        slack = re.search(r"^\s+(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)", path, re.M)
+        start = re.search(r"^Startpoint: (\S+)", path, re.M)
+        end = re.search(r"^Endpoint: (\S+)", path, re.M)
+        if not (corner and slack and start and end):
+            fail(run, f"unparsed path in section '{title}' of 6_finish.rpt")
+            return None
+        figures = (float(slack.group(1)), corner.group(1), start.group(1), end.group(1))
+        if worst is None or figures[0] < worst[0]:
+            worst = figures
+    if worst is None:
+        fail(run, f"no path in section '{title}' of 6_finish.rpt")
+    return worst
 
 
 def route_figures(run, logs, reports):
