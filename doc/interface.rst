@@ -70,6 +70,32 @@ The AXI4 channels carry the usual signals (``awid``, ``awaddr``, ``awlen``,
 and the masters have ``awuser`` and ``aruser`` instead. Region, QoS and
 ``wuser`` are not used.
 
+2.1 Port timing
+---------------
+
+Every port but ``clk`` is timed against ``clk`` at the register of the SoC
+that launches or captures it, not against ``clk`` at the block's own pin. The
+SoC clocks these registers from the same balanced tree as the block, so their
+clock arrives after an insertion delay that lies between the smallest and
+the largest insertion delay of the block's registers. For setup the block
+is timed with the largest of these at a launching register and the smallest
+at a capturing register, and for hold with the reverse. The port delays are given in the
+following table, in ps from the clock edge at that register.
+
+===================  ==========  ==========
+Ports                Max (ps)    Min (ps)
+===================  ==========  ==========
+Inputs, ``rst_n``    700         50
+Outputs              700         50
+===================  ==========  ==========
+
+An input delay is the time from the clock edge at the launching register to
+the change at the block's pin. An output delay is the time that the SoC
+needs from the block's pin to its capturing register. An output launched by
+a clock edge therefore settles 700 ps before the next edge at the capturing
+register, and does not change earlier than 50 ps before the launching edge
+there.
+
 3 TLP Streams
 =============
 
