@@ -30,7 +30,8 @@ Setting                 Value
 Platform                ASAP7, RVT cells
 Clock                   ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
 Port delays             maximum 700 ps and minimum 50 ps on every port but
-                        ``clk``
+                        ``clk``, from the port clock ``clk_port``
+Port clock latency      31.99 ps early and 340.84 ps late (section 2)
 Corners                 WC (SS) and BC (FF), both loaded in every step
 Core utilization        40 %, lower for runs with many port bits
 Aspect ratio            1
@@ -44,13 +45,103 @@ Threads                 ``NUM_CORES``, from ``JOBS`` of the Makefile
 
 The constraint file is the one described in Torrevieja-RC Synthesis,
 section 2. A run puts the same maximum and minimum delays on the ports of
-its own module, which leaves 1603 ps on each side of an unregistered port.
-Paths that cross a run's ports are timed in the block by ``make synth``,
-not by the layout runs. The exception of the constraint file for paths from
-``rst_n`` to registers applies to the timing of synthesis only, so a layout
-run times every path from ``rst_n``.
+its own module. Paths that cross a run's ports are timed in the block by
+``make synth``, not by the layout runs. The exception of the constraint file
+for paths from ``rst_n`` to registers applies to the timing of synthesis
+only, so a layout run times every path from ``rst_n``.
 
-2 Runs
+2 Port timing
+=============
+
+The ports of a run face registers of other units, and the ports of
+``trv_top`` face registers of the SoC (Torrevieja-RC Interface
+Specification, section 2.1). All of them are clocked by the same balanced
+tree as the run's own registers, so a port delay is measured from the clock
+at such a register, after the tree's insertion delay. The constraint file
+therefore times the ports against a virtual clock, ``clk_port``, with the
+period and uncertainty of ``clk``. In layout it carries a source latency
+with an early and a late figure, which OpenSTA applies where each is
+pessimistic. Setup takes the late figure at the launch of an input and the
+early figure at the capture of an output, and hold the reverse. The same
+latency applies to the maximum and the minimum port delays, so what hold
+gains at an input, setup loses, and the reverse at an output. The timing of
+synthesis (``TRV_PRELAYOUT``) sees an ideal clock at every register, and
+there ``clk_port`` has no latency either.
+
+The early figure is the smallest and the late figure the largest clock
+insertion delay that clock tree synthesis built in the layout runs, as the
+following table gives them. The figures are the rising-edge latencies from
+``clk`` to the register and macro clock pins, given by
+``report_clock_latency`` in OpenROAD on the run's ``4_cts.odb`` with its
+``4_cts.sdc``, with propagated clocks and placement parasitics, at each
+corner. The tree of a run does not depend on the port delays, so runs made
+with the earlier constraint file give the same figures.
+
+=================  ========  =====================================  ===========  ===========  ===========  ===========
+Run                Commit    Make target                            WC min (ps)  WC max (ps)  BC min (ps)  BC max (ps)
+=================  ========  =====================================  ===========  ===========  ===========  ===========
+trv_ctn            2432c17   ``make pnr PNR_RUNS=trv_ctn``          62.92        71.08        31.99        35.41
+trv_obreq_bresp    2432c17   ``make pnr PNR_RUNS=trv_obreq_bresp``  64.60        72.69        32.73        36.18
+trv_fc             2432c17   ``make pnr PNR_RUNS=trv_fc``           127.81       146.64       68.91        81.24
+trv_tlrx_port0     8a36bb0   ``make pnr PNR_RUNS=trv_tlrx_port0``   249.64       340.84       166.54       228.82
+=================  ========  =====================================  ===========  ===========  ===========  ===========
+
+Per corner the figures would be 62.92 ps and 340.84 ps at WC and 31.99 ps
+and 228.82 ps at BC. The flow cannot give them so. OpenSTA keeps one set of
+constraints for both corners, which the flow loads together in every step,
+and ``set_clock_latency`` has no corner option. The flow also writes the
+constraints out after synthesis and reads that file in every later step, so
+a make variable cannot choose figures per corner either. The constraint
+file therefore gives the pessimistic pair of both corners, 31.99 ps (BC of
+trv_ctn) early and 340.84 ps (WC of trv_tlrx_port0) late. Setup at WC then
+sees an output captured 30.93 ps earlier than the smallest WC figure, and
+hold at BC an output captured 112.02 ps later than the largest BC figure.
+
+The largest figure is that of the receive unit, whose tree reaches 2,770
+registers and the clock pins of 8 macros, and the smallest that of
+trv_ctn, whose tree reaches 22 registers. A run with a shorter tree than the receive unit's must hold its
+outputs for up to the difference, and a run with a longer tree than
+trv_ctn's must delay its inputs by up to the difference. The flow's hold
+repair after clock tree synthesis inserts the buffers for both.
+
+A virtual clock's latency given without ``-source`` is network latency,
+which OpenSTA drops once the flow propagates all clocks after clock tree
+synthesis, so the constraint file gives source latency only. That the
+latency applies as intended was checked with ``report_checks`` on the
+placement (``3_place.odb``) and the clock tree (``4_cts.odb``) of the
+trv_ctn run of commit 2432c17, read with the present constraint file, for
+the worst path from an input to a register and from a register to an
+output, for setup and for hold, at both corners. The launch and capture
+latencies of each of these paths are given in the following table. Before
+clock tree synthesis the clock of the registers is ideal (0 ps).
+
+======  ======  =====  ==================  ===========  ============  ==========
+Step    Corner  Check  Path                Launch (ps)  Capture (ps)  Slack (ps)
+======  ======  =====  ==================  ===========  ============  ==========
+Placed  WC      Setup  Input to register   340.84       0             1024.92
+Placed  WC      Setup  Register to output  0            31.99         1407.51
+Placed  WC      Hold   Input to register   31.99        0             70.42
+Placed  WC      Hold   Register to output  0            340.84        -225.87
+Placed  BC      Setup  Input to register   340.84       0             1146.45
+Placed  BC      Setup  Register to output  0            31.99         1529.85
+Placed  BC      Hold   Input to register   31.99        0             49.90
+Placed  BC      Hold   Register to output  0            340.84        -285.32
+CTS     WC      Setup  Input to register   340.84       62.99         1032.18
+CTS     WC      Setup  Register to output  69.59        31.99         1319.81
+CTS     WC      Hold   Input to register   31.99        69.47         31.56
+CTS     WC      Hold   Register to output  62.97        340.84        -147.69
+CTS     BC      Setup  Input to register   340.84       32.06         1151.06
+CTS     BC      Setup  Register to output  34.65        31.99         1488.23
+CTS     BC      Hold   Input to register   31.99        34.61         34.07
+CTS     BC      Hold   Register to output  31.99        340.84        -247.20
+======  ======  =====  ==================  ===========  ============  ==========
+
+The negative hold slacks at the outputs are left to the flow's hold repair
+after clock tree synthesis, which comes after these reports. The
+constraint file that the flow writes after synthesis and after clock tree
+synthesis (``1_synth.sdc``, ``4_cts.sdc``) keeps both latencies.
+
+3 Runs
 ======
 
 The make variable ``TRV_RUN`` names a run. A run listed in
@@ -172,7 +263,7 @@ data input pins and the buffers behind them overflow the global router next
 to that edge at 40 %, so its runs are placed at 30 %. This setting has not
 yet been tried in ``make pnr``.
 
-3 Reduced sizes
+4 Reduced sizes
 ===============
 
 A unit past 40,000 cells is run once more with smaller parameters, so that
@@ -207,7 +298,7 @@ own logic of these three units is not placed and routed in any run that
 can be started there. Every sub-module of the three has a run at full
 size.
 
-4 Running the flow
+5 Running the flow
 ==================
 
 ``make pnr`` runs every run of the table one after another, never two at
@@ -266,7 +357,7 @@ given on their own. They are no lower than the worst figure over both
 corners, so a run that has no negative slack over both corners has none at
 either.
 
-5 Results
+6 Results
 =========
 
 The five runs of less than 5,000 cells were laid out by ``make pnr`` with
@@ -315,7 +406,7 @@ trv_obreq_bresp          299         471    82.3       0         0    370.80 WC 
 trv_fc                   2,495       3,370  842.4      0         0    277.93 WC    1.27 BC     8.9      2.1
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 
-Two larger runs were started with the stock flow command of section 4 on
+Two larger runs were started with the stock flow command of section 5 on
 the RTL, configuration and constraint file of main commit dfb7d62, at 40 %
 utilization and with ``NUM_CORES=4``, and neither finished. trv_tlrx_port0
 met setup after clock tree synthesis (4.87 ps at WC) and stopped in global
@@ -330,7 +421,7 @@ points were not examined. Paths from the unit's inputs, which carry a
 minimum delay of 50 ps from the clock at the port, while the registers
 see the clock after the tree's insertion delay, would show such slacks.
 
-6 What was run
+7 What was run
 ==============
 
 ``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=2`` ran on commit 9f64c07

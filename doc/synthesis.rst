@@ -71,6 +71,15 @@ Data inputs          700        50
 Outputs              700        50
 ===================  =========  =========
 
+The port delays are taken from a virtual clock ``clk_port`` of the same
+period and uncertainty, which stands for the clock at the registers behind
+the ports (Torrevieja-RC Interface Specification, section 2.1). In layout it
+carries a source latency of 31.99 ps early and 340.84 ps late, the smallest
+and the largest clock insertion delay that clock tree synthesis gave over
+both corners in the layout runs (Torrevieja-RC Layout, section 2). The
+timing of synthesis sees an ideal clock at every register, and there the
+port clock has no latency either.
+
 The constraint file holds one timing exception, which applies to the
 timing of synthesis only (the block timing of ``make synth`` and
 ``make unit-sta``, which set ``TRV_PRELAYOUT``). Paths from ``rst_n`` to
