@@ -374,8 +374,8 @@ Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 trv_ctn                  87          184    33.4       0         0    662.48 WC    0.36 BC     3.4      1.0
 trv_fc                   2,495       3,378  842.4      0         0    276.87 WC    1.26 BC     20.6     1.7
-trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.2,324
-trv_obreq_decode_write   2,261       3,899  1,875.6    0         0    575.84 WC    1.58 BC     33.8     2.2,344
+trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.2
+trv_obreq_decode_write   2,261       3,899  1,875.6    0         0    575.84 WC    1.58 BC     33.8     2.2
 trv_obreq_bresp          299         468    82.3       0         0    370.91 WC    1.77 BC     4.9      1.1
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 
@@ -420,6 +420,52 @@ registers of the port blocks (``err_status_reg``, ``err_hdr_reg``,
 points were not examined. Paths from the unit's inputs, which carry a
 minimum delay of 50 ps from the clock at the port, while the registers
 see the clock after the tree's insertion delay, would show such slacks.
+
+trv_regs was run again with the port clock, by
+``make pnr PNR_RUNS=trv_regs JOBS=4`` on commit a109b5e. Its clock tree
+reaches 3,853 registers with an insertion delay of 229.59 ps to 264.37 ps at
+WC and 149.79 ps to 178.15 ps at BC, inside the range of the port clock.
+Before the hold repair after clock tree synthesis, 3,390 endpoints violated
+hold. The hold repair then raised the cells from 24,477 to 40,833, of which
+233 are clock buffers and nearly all the rest hold buffers, and it stopped
+with RSZ-0066 (not all violations repaired), which the flow takes as a
+warning. 1,368 endpoints at BC and 4 at WC were left, the worst at
+-72.53 ps (BC), and setup kept 0.08 ps. The hold repair therefore did not
+close without thousands of buffers. The start and end points of the
+violations are given in the following table, grouped by bus, with the
+larger endpoint count of the two corners. The figures before the repair
+come from the flow's clock tree commands repeated on the run's placement,
+which give the same tree, and those after it from the run's ``4_cts.odb``.
+Slacks are the worst of each group.
+
+=================================  ===============================  =========  ==========  ==========  ==========
+Start                              End                              Endpoints  Before WC   Before BC   After BC
+                                                                               (ps)        (ps)        (ps)
+=================================  ===============================  =========  ==========  ==========  ==========
+``rx_ev_hdr``                      ``err_hdr_reg`` of the ports     512        -181.15     -120.64     met
+``rx_ev``                          ``err_status_reg``               46         -180.69     -116.45     -3.98
+``s_apb_pwdata``                   ``req_wdata_reg``                32         -178.60     -118.52     met
+``rx_ev_src_id``                   ``err_src_uncor_reg``            64         -168.29     -113.04     met
+``intx``                           ``intx_level_reg``               14         -163.09     -109.28     -35.20
+``rst_n``                          ``cfg`` of the ports             199        -108.72     -66.88      met
+``cfg_req_data``                   ``shadow_reg``                   338        -92.73      -68.46      met
+``cfg_req_be``                     ``shadow_reg``                   178        -87.83      -72.70      met
+``cfg`` of the ports               ``cfg_all``                      1,240      met         -125.70     -71.84
+``link_enable`` of the ports       ``link_enable``                  4          met         -118.69     -46.55
+``ecam_base``                      ``ecam_base``                    20         met         -116.96     -44.62
+``s_apb_prdata`` register          ``s_apb_prdata``                 32         met         -115.11     -38.62
+``cfg_rsp_data`` register          ``cfg_rsp_data``                 32         met         -114.41     -41.14
+=================================  ===============================  =========  ==========  ==========  ==========
+
+At WC the inputs need up to 181 ps of hold delay, because the port clock
+launches them 31.99 ps after the clock edge and the unit's registers take
+them 229.59 ps to 264.37 ps after it. The repair meets nearly all of them
+with buffers in each input bit's path. At BC the outputs are captured
+340.84 ps after the edge, the WC figure of trv_tlrx_port0, while the
+unit's registers launch them 149.79 ps to 178.15 ps after it, and these
+violations remain. With the BC figure of 228.82 ps, which the flow cannot
+set per corner (section 2), every output would have at least 40 ps of
+slack after the repair.
 
 7 What was run
 ==============
