@@ -422,7 +422,8 @@ minimum delay of 50 ps from the clock at the port, while the registers
 see the clock after the tree's insertion delay, would show such slacks.
 
 trv_regs was run again with the port clock, by
-``make pnr PNR_RUNS=trv_regs JOBS=4`` on commit a109b5e. Its clock tree
+``make pnr PNR_RUNS=trv_regs JOBS=4`` on commit a109b5e, and was stopped
+during global routing, so it has no routed figures. Its clock tree
 reaches 3,853 registers with an insertion delay of 229.59 ps to 264.37 ps at
 WC and 149.79 ps to 178.15 ps at BC, inside the range of the port clock.
 Before the hold repair after clock tree synthesis, 3,390 endpoints violated
