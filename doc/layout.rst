@@ -406,6 +406,21 @@ trv_obreq_bresp          299         471    82.3       0         0    370.80 WC 
 trv_fc                   2,495       3,370  842.4      0         0    277.93 WC    1.27 BC     8.9      2.1
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 
+The three runs were made once more on commit 2432c17, with the same
+constraint file, by ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc"
+JOBS=2``, while a layout run of trv_tlrx_port0 shared the machine, to
+measure their clock trees for section 2. Every figure but the time equals
+the table above, as the following table shows.
+
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
+                         cells              (um2)
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+trv_ctn                  87          189    33.4       0         0    690.25 WC    0.35 BC     3.7      1.0
+trv_obreq_bresp          299         471    82.3       0         0    370.80 WC    1.93 BC     5.3      1.1
+trv_fc                   2,495       3,370  842.4      0         0    277.93 WC    1.27 BC     27.9     1.7
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+
 Two larger runs were started with the stock flow command of section 5 on
 the RTL, configuration and constraint file of main commit dfb7d62, at 40 %
 utilization and with ``NUM_CORES=4``, and neither finished. trv_tlrx_port0
