@@ -11,8 +11,8 @@ set output_max     700
 set output_min     50
 
 # Smallest and largest clock insertion delay of clock tree synthesis over
-# both corners, from make pnr PNR_RUNS="trv_ctn trv_tlrx_port0" (BC of
-# trv_ctn, WC of trv_tlrx_port0)
+# both corners, measured in make pnr PNR_RUNS="trv_ctn trv_tlrx_port0"
+# (trv_ctn at BC on 2432c17, trv_tlrx_port0 at WC on 8a36bb0)
 set insertion_early 31.99
 set insertion_late  340.84
 
