@@ -322,7 +322,10 @@ report script then runs on all runs selected.
 ``syn/pnr_report.py`` prints one row per run and fails when a run, log,
 report or report section is missing, when a figure cannot be parsed, or
 when a run has an unrouted net, a router DRC violation or a negative setup
-or hold slack. The figures and the files they are read from are given in
+or hold slack. For a run that stopped before the final report, it also
+names the step that the run stopped in, with the error code of its log, and
+the worst setup and hold slack and the cells of the last step whose metrics
+give them. The figures and the files they are read from are given in
 the following table. Folders are those of the run.
 
 =======================  =====================================================

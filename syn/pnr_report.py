@@ -161,12 +161,38 @@ def run_time(run, logs):
     return minutes, peak
 
 
+def stopped_step(run, logs):
+    """Step, error and last timing figures of a run that did not reach the final report."""
+    if (logs / "6_report.json").is_file():
+        return
+    steps = sorted(logs.glob("[0-9]_*.log"))
+    if not steps:
+        return
+    step = steps[-1]
+    error = re.findall(r"^\[ERROR (\S+)\]", step.read_text(errors="replace"), re.M)
+    line = f"stopped in {step.stem}" + (f" ({error[-1]})" if error else "")
+    for source in sorted(logs.glob("[0-9]_*.json"), reverse=True):
+        try:
+            metrics = json.loads(source.read_text())
+        except json.JSONDecodeError:
+            continue
+        setup = [value for name, value in metrics.items() if name.endswith("__timing__setup__ws")]
+        hold = [value for name, value in metrics.items() if name.endswith("__timing__hold__ws")]
+        cells = [value for name, value in metrics.items() if name.endswith("__design__instance__count")]
+        if setup and hold and cells:
+            line += (f", after {source.stem}: setup {float(setup[0]):.2f} ps, "
+                     f"hold {float(hold[0]):.2f} ps, {int(cells[0])} cells")
+            break
+    fail(run, line)
+
+
 def read_run(build, run):
     logs = build / "logs" / "asap7" / run / "base"
     reports = build / "reports" / "asap7" / run / "base"
     if not logs.is_dir() or not reports.is_dir():
         fail(run, "run not found")
         return None
+    stopped_step(run, logs)
     figures = {"synth": synth_cells(run, reports)}
 
     metrics = read_metrics(run, logs / "6_report.json")
