@@ -102,7 +102,8 @@ registers and the clock pins of 8 macros, and the smallest that of
 trv_ctn, whose tree reaches 22 registers. A run with a shorter tree than the receive unit's must hold its
 outputs for up to the difference, and a run with a longer tree than
 trv_ctn's must delay its inputs by up to the difference. The flow's hold
-repair after clock tree synthesis inserts the buffers for both.
+repair after clock tree synthesis and global routing is to insert the
+buffers for both, and section 6 gives how far it gets.
 
 A virtual clock's latency given without ``-source`` is network latency,
 which OpenSTA drops once the flow propagates all clocks after clock tree
@@ -485,6 +486,32 @@ unit's registers launch them 149.79 ps to 178.15 ps after it, and these
 violations remain. With the BC figure of 228.82 ps, which the flow cannot
 set per corner (section 2), every output would have at least 40 ps of
 slack after the repair.
+
+With the port clock, ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc"
+JOBS=2`` was run on commit f3f935d, whose configuration and constraint
+file are those of a109b5e. trv_ctn and trv_obreq_bresp, which passed with
+the earlier constraint file, now fail. Their worst hold paths end at
+outputs driven by registers (``trig_seen``, ``contain_event`` and
+``link_disable`` of trv_ctn, ``bq_pop`` of trv_obreq_bresp), which the
+port clock captures 340.84 ps after the clock edge while the run's own
+tree launches them about 32 ps to 72 ps after it. The hold repair after
+clock tree synthesis stopped with RSZ-0066, and the one after global
+routing with RSZ-0060 (the repair's limit of buffers), which ends the run.
+The figures that ``syn/pnr_report.py`` gives for them are those of the
+clock tree step, the last one to finish, in the following table.
+
+=================  ==================  ======  ===========  ==========  =======  ===========
+Run                Stopped in          Cells   Setup (ps)   Hold (ps)   Minutes  Memory (GB)
+=================  ==================  ======  ===========  ==========  =======  ===========
+trv_ctn            5_1_grt, RSZ-0060   298     138.42       -189.55     3.3      0.4
+trv_obreq_bresp    5_1_grt, RSZ-0060   556     67.24        -192.84     3.3      0.4
+=================  ==================  ======  ===========  ==========  =======  ===========
+
+The global routing step found 20 (trv_ctn) and 19 (trv_obreq_bresp) hold
+violations left, at -169.38 ps and -176.73 ps, after 101 and 112 more
+buffers. A run with a short clock tree therefore cannot meet the late
+figure at its outputs with the flow's hold repair, and every run of
+less than 5,000 cells has such a tree.
 
 7 What was run
 ==============
