@@ -509,9 +509,9 @@ trv_obreq_bresp    5_1_grt, RSZ-0060   556     67.24        -192.84     3.3     
 
 The global routing step found 20 (trv_ctn) and 19 (trv_obreq_bresp) hold
 violations left, at -169.38 ps and -176.73 ps, after 101 and 112 more
-buffers. A run with a short clock tree therefore cannot meet the late
-figure at its outputs with the flow's hold repair, and every run of
-less than 5,000 cells has such a tree.
+buffers. A run whose clock tree is far shorter than that of
+trv_tlrx_port0 therefore does not meet the late figure at its
+register-driven outputs with the flow's hold repair.
 
 7 What was run
 ==============
