@@ -74,8 +74,9 @@ following table gives them. The figures are the rising-edge latencies from
 ``clk`` to the register and macro clock pins, given by
 ``report_clock_latency`` in OpenROAD on the run's ``4_cts.odb`` with its
 ``4_cts.sdc``, with propagated clocks and placement parasitics, at each
-corner. The tree of a run does not depend on the port delays, so runs made
-with the earlier constraint file give the same figures.
+corner. Clock tree synthesis builds the tree from the placed registers,
+not from the port delays, so the runs made with the earlier constraint
+file were measured as they are.
 
 =================  ========  =====================================  ===========  ===========  ===========  ===========
 Run                Commit    Make target                            WC min (ps)  WC max (ps)  BC min (ps)  BC max (ps)
@@ -99,9 +100,10 @@ hold at BC an output captured 112.02 ps later than the largest BC figure.
 
 The largest figure is that of the receive unit, whose tree reaches 2,770
 registers and the clock pins of 8 macros, and the smallest that of
-trv_ctn, whose tree reaches 22 registers. A run with a shorter tree than the receive unit's must hold its
-outputs for up to the difference, and a run with a longer tree than
-trv_ctn's must delay its inputs by up to the difference. The flow's hold
+trv_ctn, whose tree reaches 22 registers. A run with a shorter tree than
+the receive unit's must hold its outputs for up to the difference, and a
+run with a longer tree than trv_ctn's must delay its inputs by up to the
+difference. The flow's hold
 repair after clock tree synthesis and global routing is to insert the
 buffers for both, and section 6 gives how far it gets.
 
@@ -520,20 +522,39 @@ register-driven outputs with the flow's hold repair.
 and took 27 minutes, ``make pnr PNR_RUNS=trv_obreq_decode_read JOBS=2`` ran
 on commit 3662e20 and took 29 minutes, and
 ``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_write" JOBS=2`` ran on
-commit c56897a and took 42 minutes. The later changes to the
-configuration and the run table do not touch the settings of these five
-runs, but ``make pnr`` runs them again after any change of
-``syn/config.mk``. A second ``make pnr PNR_RUNS=trv_obreq_decode_read``
-found the run newer than its sources and only printed the report. These
-five runs were made while the constraint file still left the paths from
-``rst_n`` to registers untimed in every step, so their reset paths were not
-timed. ``make pnr`` runs them again with the present constraint file, which
-times them in layout (Torrevieja-RC Synthesis, section 2). The cell
-counts of the reduced sizes, of ``trv_obreq_bresp`` and of the sub-modules
-of trv_dmar come from the flow's synthesis step alone.
+commit c56897a and took 42 minutes. A second
+``make pnr PNR_RUNS=trv_obreq_decode_read`` found the run newer than its
+sources and only printed the report. These five runs were made while the
+constraint file still left the paths from ``rst_n`` to registers untimed
+in every step, so their reset paths were not timed. The cell counts of the
+reduced sizes, of ``trv_obreq_bresp`` and of the sub-modules of trv_dmar
+come from the flow's synthesis step alone.
 
-No other run was laid out. The other 21 runs, all of more than 5,000
-cells, have not been placed or routed, so no figure is given for them, and
+The runs of the port clock and the runs that measured its figures are
+given in the following table. Each was made in a copy of the repository at
+the commit given, one make command per row, and the earlier constraint file
+is that of section 6 before the port clock.
+
+===============================================================  ========  ================  ===========================================
+Make target                                                      Commit    Constraint file   Result
+===============================================================  ========  ================  ===========================================
+``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    2432c17   earlier           all three pass, clock trees of section 2
+``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=4``                      8a36bb0   earlier           not finished, clock tree of section 2
+``make pnr PNR_RUNS=trv_regs JOBS=4``                            a109b5e   port clock        stopped in global routing
+``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    f3f935d   port clock        trv_ctn and trv_obreq_bresp fail, trv_fc open
+===============================================================  ========  ================  ===========================================
+
+The trv_tlrx_port0 run at 30 % utilization passed global routing, which
+had overflowed at 40 %, with 39,838 cells after 3,846 hold buffers of
+the clock tree step and 182 of global routing, 2.00 ps of setup slack and
+-0.13 ps of hold slack. Its detailed routing had not ended, so it has no
+routed figures. Through most of the hold repair of its clock tree step,
+the worst endpoint was a register fed from the unit's inputs
+(``s1_last_dw_reg``), which the earlier constraint file launches with no
+clock latency.
+
+No other run was laid out. The runs of more than 5,000 cells have not been
+placed and routed to the end, so no routed figure is given for them, and
 ``make pnr`` over the whole table fails until each has run and passed. The
 reduced runs of trv_ord, trv_dmar and trv_obreq are refused by
 ``PNR_MAX_CELLS`` on the build machine.
