@@ -515,6 +515,21 @@ buffers. A run whose clock tree is far shorter than that of
 trv_tlrx_port0 therefore does not meet the late figure at its
 register-driven outputs with the flow's hold repair.
 
+trv_fc ran to the end. Every net is routed and the router reports no DRC
+violation, but hold fails, as the following table from ``syn/pnr_report.py``
+shows. The worst hold path runs from the register ``hdr_inf_reg`` of class 2
+to the output ``tx_ok_cpl``, and the hold repairs of clock tree synthesis
+and global routing stopped with RSZ-0066 at -171.38 ps and -160.25 ps. Setup
+went from 277.93 ps to 15.06 ps, on a path from the input ``txfc_npd_limit``
+to the output ``tx_ok_np``, which carries both latency figures.
+
+=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
+Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Minutes  Memory (GB)
+                         cells              (um2)
+=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
+trv_fc                   2,495       3,499  842.4      0         0    15.06 WC     -171.62 BC   21.9     1.7
+=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
+
 7 What was run
 ==============
 
@@ -541,7 +556,7 @@ Make target                                                      Commit    Const
 ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    2432c17   earlier           all three pass, clock trees of section 2
 ``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=4``                      8a36bb0   earlier           not finished, clock tree of section 2
 ``make pnr PNR_RUNS=trv_regs JOBS=4``                            a109b5e   port clock        stopped in global routing
-``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    f3f935d   port clock        trv_ctn and trv_obreq_bresp fail, trv_fc open
+``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    f3f935d   port clock        all three fail hold, trv_fc routed
 ===============================================================  ========  ================  ===========================================
 
 The trv_tlrx_port0 run at 30 % utilization passed global routing, which
