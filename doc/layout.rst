@@ -358,7 +358,9 @@ Time, memory             ``Elapsed time`` and ``Peak memory`` of every step
 
 The final report of the flow times both corners together and gives the
 worst setup path and the worst hold path over both, each with the corner it
-was found at. Setup slack at BC and hold slack at WC are therefore not
+was found at. It gives one path for each path group, that is for each
+capturing clock (``clk`` and ``clk_port``), and the script takes the worst
+of them. Setup slack at BC and hold slack at WC are therefore not
 given on their own. They are no lower than the worst figure over both
 corners, so a run that has no negative slack over both corners has none at
 either.
