@@ -564,8 +564,9 @@ Make target                                                      Commit    Const
 The trv_tlrx_port0 run at 30 % utilization passed global routing, which
 had overflowed at 40 %, with 39,838 cells after 3,846 hold buffers of
 the clock tree step and 182 of global routing, 2.00 ps of setup slack and
--0.13 ps of hold slack. Its detailed routing had not ended, so it has no
-routed figures. Through most of the hold repair of its clock tree step,
+-0.13 ps of hold slack. Its detailed routing left 11,126 violations after
+its first pass of 88 minutes and had not ended, so it has no routed
+figures. Through most of the hold repair of its clock tree step,
 the worst endpoint was a register fed from the unit's inputs
 (``s1_last_dw_reg``), which the earlier constraint file launches with no
 clock latency.
