@@ -30,7 +30,8 @@ Setting                 Value
 Platform                ASAP7, RVT cells
 Clock                   ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
 Port delays             maximum 700 ps and minimum 50 ps on every port but
-                        ``clk``
+                        ``clk``, from the port clock ``clk_port``
+Port clock latency      31.99 ps early and 340.84 ps late (section 2)
 Corners                 WC (SS) and BC (FF), both loaded in every step
 Core utilization        40 %, lower for runs with many port bits
 Aspect ratio            1
@@ -44,13 +45,106 @@ Threads                 ``NUM_CORES``, from ``JOBS`` of the Makefile
 
 The constraint file is the one described in Torrevieja-RC Synthesis,
 section 2. A run puts the same maximum and minimum delays on the ports of
-its own module, which leaves 1603 ps on each side of an unregistered port.
-Paths that cross a run's ports are timed in the block by ``make synth``,
-not by the layout runs. The exception of the constraint file for paths from
-``rst_n`` to registers applies to the timing of synthesis only, so a layout
-run times every path from ``rst_n``.
+its own module. Paths that cross a run's ports are timed in the block by
+``make synth``, not by the layout runs. The exception of the constraint file
+for paths from ``rst_n`` to registers applies to the timing of synthesis
+only, so a layout run times every path from ``rst_n``.
 
-2 Runs
+2 Port timing
+=============
+
+The ports of a run face registers of other units, and the ports of
+``trv_top`` face registers of the SoC (Torrevieja-RC Interface
+Specification, section 2.1). All of them are clocked by the same balanced
+tree as the run's own registers, so a port delay is measured from the clock
+at such a register, after the tree's insertion delay. The constraint file
+therefore times the ports against a virtual clock, ``clk_port``, with the
+period and uncertainty of ``clk``. In layout it carries a source latency
+with an early and a late figure, which OpenSTA applies where each is
+pessimistic. Setup takes the late figure at the launch of an input and the
+early figure at the capture of an output, and hold the reverse. The same
+latency applies to the maximum and the minimum port delays, so what hold
+gains at an input, setup loses, and the reverse at an output. The timing of
+synthesis (``TRV_PRELAYOUT``) sees an ideal clock at every register, and
+there ``clk_port`` has no latency either.
+
+The early figure is the smallest and the late figure the largest clock
+insertion delay that clock tree synthesis built in the layout runs, as the
+following table gives them. The figures are the rising-edge latencies from
+``clk`` to the register and macro clock pins, given by
+``report_clock_latency`` in OpenROAD on the run's ``4_cts.odb`` with its
+``4_cts.sdc``, with propagated clocks and placement parasitics, at each
+corner. Clock tree synthesis builds the tree from the placed registers,
+not from the port delays, so the runs made with the earlier constraint
+file were measured as they are.
+
+=================  ========  =====================================  ===========  ===========  ===========  ===========
+Run                Commit    Make target                            WC min (ps)  WC max (ps)  BC min (ps)  BC max (ps)
+=================  ========  =====================================  ===========  ===========  ===========  ===========
+trv_ctn            2432c17   ``make pnr PNR_RUNS=trv_ctn``          62.92        71.08        31.99        35.41
+trv_obreq_bresp    2432c17   ``make pnr PNR_RUNS=trv_obreq_bresp``  64.60        72.69        32.73        36.18
+trv_fc             2432c17   ``make pnr PNR_RUNS=trv_fc``           127.81       146.64       68.91        81.24
+trv_tlrx_port0     8a36bb0   ``make pnr PNR_RUNS=trv_tlrx_port0``   249.64       340.84       166.54       228.82
+=================  ========  =====================================  ===========  ===========  ===========  ===========
+
+Per corner the figures would be 62.92 ps and 340.84 ps at WC and 31.99 ps
+and 228.82 ps at BC. The flow cannot give them so. OpenSTA keeps one set of
+constraints for both corners, which the flow loads together in every step,
+and ``set_clock_latency`` has no corner option. The flow also writes the
+constraints out after synthesis and reads that file in every later step, so
+a make variable cannot choose figures per corner either. The constraint
+file therefore gives the pessimistic pair of both corners, 31.99 ps (BC of
+trv_ctn) early and 340.84 ps (WC of trv_tlrx_port0) late. Setup at WC then
+sees an output captured 30.93 ps earlier than the smallest WC figure, and
+hold at BC an output captured 112.02 ps later than the largest BC figure.
+
+The largest figure is that of the receive unit, whose tree reaches 2,770
+registers and the clock pins of 8 macros, and the smallest that of
+trv_ctn, whose tree reaches 22 registers. A run with a shorter tree than
+the receive unit's must hold its outputs for up to the difference, and a
+run with a longer tree than trv_ctn's must delay its inputs by up to the
+difference. The flow's hold
+repair after clock tree synthesis and global routing is to insert the
+buffers for both, and section 6 gives how far it gets.
+
+A virtual clock's latency given without ``-source`` is network latency,
+which OpenSTA drops once the flow propagates all clocks after clock tree
+synthesis, so the constraint file gives source latency only. That the
+latency applies as intended was checked with ``report_checks`` on the
+placement (``3_place.odb``) and the clock tree (``4_cts.odb``) of the
+trv_ctn run of commit 2432c17, read with the present constraint file, for
+the worst path from an input to a register and from a register to an
+output, for setup and for hold, at both corners. The launch and capture
+latencies of each of these paths are given in the following table. Before
+clock tree synthesis the clock of the registers is ideal (0 ps).
+
+======  ======  =====  ==================  ===========  ============  ==========
+Step    Corner  Check  Path                Launch (ps)  Capture (ps)  Slack (ps)
+======  ======  =====  ==================  ===========  ============  ==========
+Placed  WC      Setup  Input to register   340.84       0             1024.92
+Placed  WC      Setup  Register to output  0            31.99         1407.51
+Placed  WC      Hold   Input to register   31.99        0             70.42
+Placed  WC      Hold   Register to output  0            340.84        -225.87
+Placed  BC      Setup  Input to register   340.84       0             1146.45
+Placed  BC      Setup  Register to output  0            31.99         1529.85
+Placed  BC      Hold   Input to register   31.99        0             49.90
+Placed  BC      Hold   Register to output  0            340.84        -285.32
+CTS     WC      Setup  Input to register   340.84       62.99         1032.18
+CTS     WC      Setup  Register to output  69.59        31.99         1319.81
+CTS     WC      Hold   Input to register   31.99        69.47         31.56
+CTS     WC      Hold   Register to output  62.97        340.84        -147.69
+CTS     BC      Setup  Input to register   340.84       32.06         1151.06
+CTS     BC      Setup  Register to output  34.65        31.99         1488.23
+CTS     BC      Hold   Input to register   31.99        34.61         34.07
+CTS     BC      Hold   Register to output  31.99        340.84        -247.20
+======  ======  =====  ==================  ===========  ============  ==========
+
+The negative hold slacks at the outputs are left to the flow's hold repair
+after clock tree synthesis, which comes after these reports. The
+constraint file that the flow writes after synthesis and after clock tree
+synthesis (``1_synth.sdc``, ``4_cts.sdc``) keeps both latencies.
+
+3 Runs
 ======
 
 The make variable ``TRV_RUN`` names a run. A run listed in
@@ -172,7 +266,7 @@ data input pins and the buffers behind them overflow the global router next
 to that edge at 40 %, so its runs are placed at 30 %. This setting has not
 yet been tried in ``make pnr``.
 
-3 Reduced sizes
+4 Reduced sizes
 ===============
 
 A unit past 40,000 cells is run once more with smaller parameters, so that
@@ -207,7 +301,7 @@ own logic of these three units is not placed and routed in any run that
 can be started there. Every sub-module of the three has a run at full
 size.
 
-4 Running the flow
+5 Running the flow
 ==================
 
 ``make pnr`` runs every run of the table one after another, never two at
@@ -231,7 +325,10 @@ report script then runs on all runs selected.
 ``syn/pnr_report.py`` prints one row per run and fails when a run, log,
 report or report section is missing, when a figure cannot be parsed, or
 when a run has an unrouted net, a router DRC violation or a negative setup
-or hold slack. The figures and the files they are read from are given in
+or hold slack. For a run that stopped before the final report, it also
+names the step that the run stopped in, with the error code of its log, and
+the worst setup and hold slack and the cells of the last step whose metrics
+give them. The figures and the files they are read from are given in
 the following table. Folders are those of the run.
 
 =======================  =====================================================
@@ -261,12 +358,14 @@ Time, memory             ``Elapsed time`` and ``Peak memory`` of every step
 
 The final report of the flow times both corners together and gives the
 worst setup path and the worst hold path over both, each with the corner it
-was found at. Setup slack at BC and hold slack at WC are therefore not
+was found at. It gives one path for each path group, that is for each
+capturing clock (``clk`` and ``clk_port``), and the script takes the worst
+of them. Setup slack at BC and hold slack at WC are therefore not
 given on their own. They are no lower than the worst figure over both
 corners, so a run that has no negative slack over both corners has none at
 either.
 
-5 Results
+6 Results
 =========
 
 The five runs of less than 5,000 cells were laid out by ``make pnr`` with
@@ -283,8 +382,8 @@ Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 trv_ctn                  87          184    33.4       0         0    662.48 WC    0.36 BC     3.4      1.0
 trv_fc                   2,495       3,378  842.4      0         0    276.87 WC    1.26 BC     20.6     1.7
-trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.2,324
-trv_obreq_decode_write   2,261       3,899  1,875.6    0         0    575.84 WC    1.58 BC     33.8     2.2,344
+trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.2
+trv_obreq_decode_write   2,261       3,899  1,875.6    0         0    575.84 WC    1.58 BC     33.8     2.2
 trv_obreq_bresp          299         468    82.3       0         0    370.91 WC    1.77 BC     4.9      1.1
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 
@@ -315,7 +414,22 @@ trv_obreq_bresp          299         471    82.3       0         0    370.80 WC 
 trv_fc                   2,495       3,370  842.4      0         0    277.93 WC    1.27 BC     8.9      2.1
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 
-Two larger runs were started with the stock flow command of section 4 on
+The three runs were made once more on commit 2432c17, with the same
+constraint file, by ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc"
+JOBS=2``, while a layout run of trv_tlrx_port0 shared the machine, to
+measure their clock trees for section 2. Every figure but the time equals
+the table above, as the following table shows.
+
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
+                         cells              (um2)
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+trv_ctn                  87          189    33.4       0         0    690.25 WC    0.35 BC     3.7      1.0
+trv_obreq_bresp          299         471    82.3       0         0    370.80 WC    1.93 BC     5.3      1.1
+trv_fc                   2,495       3,370  842.4      0         0    277.93 WC    1.27 BC     27.9     1.7
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+
+Two larger runs were started with the stock flow command of section 5 on
 the RTL, configuration and constraint file of main commit dfb7d62, at 40 %
 utilization and with ``NUM_CORES=4``, and neither finished. trv_tlrx_port0
 met setup after clock tree synthesis (4.87 ps at WC) and stopped in global
@@ -330,27 +444,135 @@ points were not examined. Paths from the unit's inputs, which carry a
 minimum delay of 50 ps from the clock at the port, while the registers
 see the clock after the tree's insertion delay, would show such slacks.
 
-6 What was run
+trv_regs was run again with the port clock, by
+``make pnr PNR_RUNS=trv_regs JOBS=4`` on commit a109b5e, and was stopped
+during global routing, so it has no routed figures. Its clock tree
+reaches 3,853 registers with an insertion delay of 229.59 ps to 264.37 ps at
+WC and 149.79 ps to 178.15 ps at BC, inside the range of the port clock.
+Before the hold repair after clock tree synthesis, 3,390 endpoints violated
+hold. The hold repair then raised the cells from 24,477 to 40,833, of which
+233 are clock buffers and nearly all the rest hold buffers, and it stopped
+with RSZ-0066 (not all violations repaired), which the flow takes as a
+warning. 1,368 endpoints at BC and 4 at WC were left, the worst at
+-72.53 ps (BC), and setup kept 0.08 ps. The hold repair therefore did not
+close without thousands of buffers. The start and end points of the
+violations are given in the following table, grouped by bus, with the
+larger endpoint count of the two corners. The figures before the repair
+come from the flow's clock tree commands repeated on the run's placement,
+which give the same tree, and those after it from the run's ``4_cts.odb``.
+Slacks are the worst of each group.
+
+=================================  ===============================  =========  ==========  ==========  ==========
+Start                              End                              Endpoints  Before WC   Before BC   After BC
+                                                                               (ps)        (ps)        (ps)
+=================================  ===============================  =========  ==========  ==========  ==========
+``rx_ev_hdr``                      ``err_hdr_reg`` of the ports     512        -181.15     -120.64     met
+``rx_ev``                          ``err_status_reg``               46         -180.69     -116.45     -3.98
+``s_apb_pwdata``                   ``req_wdata_reg``                32         -178.60     -118.52     met
+``rx_ev_src_id``                   ``err_src_uncor_reg``            64         -168.29     -113.04     met
+``intx``                           ``intx_level_reg``               14         -163.09     -109.28     -35.20
+``rst_n``                          ``cfg`` of the ports             199        -108.72     -66.88      met
+``cfg_req_data``                   ``shadow_reg``                   338        -92.73      -68.46      met
+``cfg_req_be``                     ``shadow_reg``                   178        -87.83      -72.70      met
+``cfg`` of the ports               ``cfg_all``                      1,240      met         -125.70     -71.84
+``link_enable`` of the ports       ``link_enable``                  4          met         -118.69     -46.55
+``ecam_base``                      ``ecam_base``                    20         met         -116.96     -44.62
+``s_apb_prdata`` register          ``s_apb_prdata``                 32         met         -115.11     -38.62
+``cfg_rsp_data`` register          ``cfg_rsp_data``                 32         met         -114.41     -41.14
+=================================  ===============================  =========  ==========  ==========  ==========
+
+At WC the inputs need up to 181 ps of hold delay, because the port clock
+launches them 31.99 ps after the clock edge and the unit's registers take
+them 229.59 ps to 264.37 ps after it. The repair meets nearly all of them
+with buffers in each input bit's path. At BC the outputs are captured
+340.84 ps after the edge, the WC figure of trv_tlrx_port0, while the
+unit's registers launch them 149.79 ps to 178.15 ps after it, and these
+violations remain. With the BC figure of 228.82 ps, which the flow cannot
+set per corner (section 2), every output would have at least 40 ps of
+slack after the repair.
+
+With the port clock, ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc"
+JOBS=2`` was run on commit f3f935d, whose configuration and constraint
+file are those of a109b5e. trv_ctn and trv_obreq_bresp, which passed with
+the earlier constraint file, now fail. Their worst hold paths end at
+outputs driven by registers (``trig_seen``, ``contain_event`` and
+``link_disable`` of trv_ctn, ``bq_pop`` of trv_obreq_bresp), which the
+port clock captures 340.84 ps after the clock edge while the run's own
+tree launches them about 32 ps to 72 ps after it. The hold repair after
+clock tree synthesis stopped with RSZ-0066, and the one after global
+routing with RSZ-0060 (the repair's limit of buffers), which ends the run.
+The figures that ``syn/pnr_report.py`` gives for them are those of the
+clock tree step, the last one to finish, in the following table.
+
+=================  ==================  ======  ===========  ==========  =======  ===========
+Run                Stopped in          Cells   Setup (ps)   Hold (ps)   Minutes  Memory (GB)
+=================  ==================  ======  ===========  ==========  =======  ===========
+trv_ctn            5_1_grt, RSZ-0060   298     138.42       -189.55     3.3      0.4
+trv_obreq_bresp    5_1_grt, RSZ-0060   556     67.24        -192.84     3.3      0.4
+=================  ==================  ======  ===========  ==========  =======  ===========
+
+The global routing step found 20 (trv_ctn) and 19 (trv_obreq_bresp) hold
+violations left, at -169.38 ps and -176.73 ps, after 101 and 112 more
+buffers. A run whose clock tree is far shorter than that of
+trv_tlrx_port0 therefore does not meet the late figure at its
+register-driven outputs with the flow's hold repair.
+
+trv_fc ran to the end. Every net is routed and the router reports no DRC
+violation, but hold fails, as the following table from ``syn/pnr_report.py``
+shows. The worst hold path runs from the register ``hdr_inf_reg`` of class 2
+to the output ``tx_ok_cpl``, and the hold repairs of clock tree synthesis
+and global routing stopped with RSZ-0066 at -171.38 ps and -160.25 ps. Setup
+went from 277.93 ps to 15.06 ps, on a path from the input ``txfc_npd_limit``
+to the output ``tx_ok_np``, which carries both latency figures.
+
+=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
+Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Minutes  Memory (GB)
+                         cells              (um2)
+=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
+trv_fc                   2,495       3,499  842.4      0         0    15.06 WC     -171.62 BC   21.9     1.7
+=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
+
+7 What was run
 ==============
 
 ``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=2`` ran on commit 9f64c07
 and took 27 minutes, ``make pnr PNR_RUNS=trv_obreq_decode_read JOBS=2`` ran
 on commit 3662e20 and took 29 minutes, and
 ``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_write" JOBS=2`` ran on
-commit c56897a and took 42 minutes. The later changes to the
-configuration and the run table do not touch the settings of these five
-runs, but ``make pnr`` runs them again after any change of
-``syn/config.mk``. A second ``make pnr PNR_RUNS=trv_obreq_decode_read``
-found the run newer than its sources and only printed the report. These
-five runs were made while the constraint file still left the paths from
-``rst_n`` to registers untimed in every step, so their reset paths were not
-timed. ``make pnr`` runs them again with the present constraint file, which
-times them in layout (Torrevieja-RC Synthesis, section 2). The cell
-counts of the reduced sizes, of ``trv_obreq_bresp`` and of the sub-modules
-of trv_dmar come from the flow's synthesis step alone.
+commit c56897a and took 42 minutes. A second
+``make pnr PNR_RUNS=trv_obreq_decode_read`` found the run newer than its
+sources and only printed the report. These five runs were made while the
+constraint file still left the paths from ``rst_n`` to registers untimed
+in every step, so their reset paths were not timed. The cell counts of the
+reduced sizes, of ``trv_obreq_bresp`` and of the sub-modules of trv_dmar
+come from the flow's synthesis step alone.
 
-No other run was laid out. The other 21 runs, all of more than 5,000
-cells, have not been placed or routed, so no figure is given for them, and
+The runs of the port clock and the runs that measured its figures are
+given in the following table. Each was made in a copy of the repository at
+the commit given, one make command per row, and the earlier constraint file
+is that of section 6 before the port clock.
+
+===============================================================  ========  ================  ===========================================
+Make target                                                      Commit    Constraint file   Result
+===============================================================  ========  ================  ===========================================
+``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    2432c17   earlier           all three pass, clock trees of section 2
+``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=4``                      8a36bb0   earlier           not finished, clock tree of section 2
+``make pnr PNR_RUNS=trv_regs JOBS=4``                            a109b5e   port clock        stopped in global routing
+``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    f3f935d   port clock        all three fail hold, trv_fc routed
+===============================================================  ========  ================  ===========================================
+
+The trv_tlrx_port0 run at 30 % utilization passed global routing, which
+had overflowed at 40 %, with 39,838 cells after 3,846 hold buffers of
+the clock tree step and 182 of global routing, 2.00 ps of setup slack and
+-0.13 ps of hold slack. Its detailed routing left 11,126 violations after
+its first pass of 88 minutes and had not ended, so it has no routed
+figures. Through most of the hold repair of its clock tree step,
+the worst endpoint was a register fed from the unit's inputs
+(``s1_last_dw_reg``), which the earlier constraint file launches with no
+clock latency.
+
+No other run was laid out. The runs of more than 5,000 cells have not been
+placed and routed to the end, so no routed figure is given for them, and
 ``make pnr`` over the whole table fails until each has run and passed. The
 reduced runs of trv_ord, trv_dmar and trv_obreq are refused by
 ``PNR_MAX_CELLS`` on the build machine.

@@ -82,18 +82,30 @@ def report_section(run, text, title):
 
 
 def worst_path(run, text, title):
-    """Slack, corner, start and end of the worst path of a report_checks section."""
+    """Slack, corner, start and end of the worst path of a report_checks section.
+
+    The section holds the worst path of each path group, one a clock, so the
+    paths captured by the port clock are listed apart from those of clk.
+    """
     body = report_section(run, text, title)
     if body is None:
         return None
-    corner = re.search(r"^Corner: (\S+)", body, re.M)
-    slack = re.search(r"^\s+(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)", body, re.M)
-    start = re.search(r"^Startpoint: (\S+)", body, re.M)
-    end = re.search(r"^Endpoint: (\S+)", body, re.M)
-    if not (corner and slack and start and end):
-        fail(run, f"unparsed path in section '{title}' of 6_finish.rpt")
-        return None
-    return float(slack.group(1)), corner.group(1), start.group(1), end.group(1)
+    worst = None
+    paths = re.split(r"^(?=Startpoint: )", body, flags=re.M)[1:]
+    for path in paths:
+        corner = re.search(r"^Corner: (\S+)", path, re.M)
+        slack = re.search(r"^\s+(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)", path, re.M)
+        start = re.search(r"^Startpoint: (\S+)", path, re.M)
+        end = re.search(r"^Endpoint: (\S+)", path, re.M)
+        if not (corner and slack and start and end):
+            fail(run, f"unparsed path in section '{title}' of 6_finish.rpt")
+            return None
+        figures = (float(slack.group(1)), corner.group(1), start.group(1), end.group(1))
+        if worst is None or figures[0] < worst[0]:
+            worst = figures
+    if worst is None:
+        fail(run, f"no path in section '{title}' of 6_finish.rpt")
+    return worst
 
 
 def route_figures(run, logs, reports):
@@ -149,12 +161,38 @@ def run_time(run, logs):
     return minutes, peak
 
 
+def stopped_step(run, logs):
+    """Step, error and last timing figures of a run that did not reach the final report."""
+    if (logs / "6_report.json").is_file():
+        return
+    steps = sorted(logs.glob("[0-9]_*.log"))
+    if not steps:
+        return
+    step = steps[-1]
+    error = re.findall(r"^\[ERROR (\S+)\]", step.read_text(errors="replace"), re.M)
+    line = f"stopped in {step.stem}" + (f" ({error[-1]})" if error else "")
+    for source in sorted(logs.glob("[0-9]_*.json"), reverse=True):
+        try:
+            metrics = json.loads(source.read_text())
+        except json.JSONDecodeError:
+            continue
+        setup = [value for name, value in metrics.items() if name.endswith("__timing__setup__ws")]
+        hold = [value for name, value in metrics.items() if name.endswith("__timing__hold__ws")]
+        cells = [value for name, value in metrics.items() if name.endswith("__design__instance__count")]
+        if setup and hold and cells:
+            line += (f", after {source.stem}: setup {float(setup[0]):.2f} ps, "
+                     f"hold {float(hold[0]):.2f} ps, {int(cells[0])} cells")
+            break
+    fail(run, line)
+
+
 def read_run(build, run):
     logs = build / "logs" / "asap7" / run / "base"
     reports = build / "reports" / "asap7" / run / "base"
     if not logs.is_dir() or not reports.is_dir():
         fail(run, "run not found")
         return None
+    stopped_step(run, logs)
     figures = {"synth": synth_cells(run, reports)}
 
     metrics = read_metrics(run, logs / "6_report.json")
