@@ -135,9 +135,9 @@ set leaf_cells [get_cells -hierarchical -filter "ref_name !~ trv_*" *]
 puts $output "cells [llength $leaf_cells]"
 puts $output "units [dict size $units]"
 
-set worst [find_timing_paths -path_delay max -corner WC -group_path_count 1]
+set worst [find_timing_paths -path_delay max -corner WC -group_path_count 1 -sort_by_slack]
 puts $output [format "setup_wc %.1f" [get_property [lindex $worst 0] slack]]
-set worst [find_timing_paths -path_delay min -corner BC -group_path_count 1]
+set worst [find_timing_paths -path_delay min -corner BC -group_path_count 1 -sort_by_slack]
 puts $output [format "hold_bc %.1f" [get_property [lindex $worst 0] slack]]
 
 # ----------------------------------------------------------------------------
