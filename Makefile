@@ -297,13 +297,28 @@ $(GLS_BUILD)/cells.v: $(GLS_LIBS)
 	TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/cells.log \
 	  -p "$(foreach lib,$(GLS_LIBS),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
 
+# The whole netlist with every cell replaced by its function and flattened
+# into trv_top, because Verilator builds a flat netlist of expressions far
+# faster than one with a million cell instances. The macro model stays an
+# instance.
+GLS_INLINED      := $(GLS_BUILD)/inlined.v
+
+$(GLS_INLINED): $(GLS_BUILD)/cells.v $(GLS_NETLIST) $(GLS_MACRO)
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/inline.time \
+	  env TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/inline.log \
+	  -p "read_verilog -lib $(GLS_MACRO); read_verilog $(GLS_BUILD)/cells.v $(GLS_NETLIST); \
+	      hierarchy -top trv_top; proc; flatten; opt_clean -purge; write_verilog -noattr $@"
+	@$(call gls_usage,cell inlining,$(GLS_BUILD)/inline.time)
+
+GLS_TB_DUT       := $(if $(GLS_RTL_UNITS),$(GLS_BUILD)/cells.v $(GLS_DUT),$(GLS_INLINED))
+
 # The top-level testbench on the netlist, without the bound checkers
-gls: gls-netlist $(GLS_BUILD)/cells.v
+gls: gls-netlist $(GLS_BUILD)/cells.v $(if $(GLS_RTL_UNITS),,$(GLS_INLINED))
 	mkdir -p $(GLS_BUILD)/tb $(GLS_BUILD)/tests
-	@echo "verilator: building the testbench on $(GLS_DUT), log in $(GLS_BUILD)/tb/build.log"
+	@echo "verilator: building the testbench on $(GLS_TB_DUT), log in $(GLS_BUILD)/tb/build.log"
 	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/tb/build.time \
 	  $(VERILATOR) --binary --timing --assert $(GLS_VFLAGS) -j $(JOBS) --Mdir $(GLS_BUILD)/tb/obj --top-module trv_tb_top \
-	  $(GLS_BUILD)/cells.v $(GLS_MACRO) $(GLS_DUT) -f $(TB_F) -o ../Vtb \
+	  $(GLS_MACRO) $(GLS_TB_DUT) -f $(TB_F) -o ../Vtb \
 	  >$(GLS_BUILD)/tb/build.log 2>&1 || { grep -E '%Error|error:' $(GLS_BUILD)/tb/build.log | head -40; exit 1; }
 	@$(call gls_usage,testbench build,$(GLS_BUILD)/tb/build.time)
 	@cd $(GLS_BUILD)/tests && status=0; for entry in $(GLS_TESTS); do \
