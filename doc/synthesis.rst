@@ -521,6 +521,13 @@ at the WC corner, with the cell functions read by Yosys
 (``read_liberty -ignore_miss_func``). Icarus uses the platform's RVT
 Verilog cell models in place. Delays are zero in both.
 
+For the whole netlist, Yosys first replaces every cell by its function and
+flattens the block into ``trv_top`` (``$(BUILD)/gls/inlined.v``), keeping
+only the register file macros as instances. Verilator then reads
+expressions and flip-flops instead of about a million cell instances. A
+partial run (``GLS_RTL_UNITS``) reads the cell models and the netlist as
+before.
+
 The register file macro ``fakeregfile_128x64`` is modeled in
 ``dv/gls/fakeregfile_128x64.v`` from the pins of its LEF view and the
 timing arcs of its Liberty view, as the following table shows. The model
@@ -639,3 +646,9 @@ Verilator. Its verilation time grows faster than the cell count of one
 module of the netlist, and every unit is flattened into one module, trv_ord
 alone holding 375,058 cells. The build of the whole netlist is expected to
 exceed the 12 GiB limit and to take several hours, so it was not started.
+Verilator had not built the netlist of trv_dmar alone after 26 minutes
+(4.7 GB). With the cell functions inlined by Yosys, the netlist of
+trv_dmaw built in 38 s instead of 295 s, which led to the inlining step of
+section 8.1. That step was checked on the netlist of trv_ctn, and has not
+yet been run on the whole netlist, so ``make gls`` on the whole netlist is
+still to be run.
