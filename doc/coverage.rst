@@ -329,3 +329,35 @@ every port, and on seed 2018 two ports miss while the channels are 95 %
 busy. In ``ib_read_rate_unaligned_2`` only one port reads at MPS 512. The
 miss therefore lies in how the R channels are shared between the ports,
 not in their capacity.
+
+With the issue of reads by link credit (Torrevieja-RC Microarchitecture,
+section 4.5.2) the five runs pass, at the figures of the following table,
+taken from the ``.ci/run`` of main commit d476a77.
+
+==============================  =====  ======  ======  ======  ======
+Test                            Seed   Port 0  Port 1  Port 2  Port 3
+==============================  =====  ======  ======  ======  ======
+``ib_read_rate_unaligned_0``    2002   96.0    96.8    95.6    95.1
+``ib_read_rate_unaligned_0``    2006   95.6    96.7    95.5    95.5
+``ib_read_rate_unaligned_0``    2018   97.0    96.6    95.7    95.2
+``ib_read_rate_unaligned_0``    2020   96.3    92.5    95.6    93.9
+``ib_read_rate_unaligned_2``    2014   96.8    97.1    99.2    98.4
+==============================  =====  ======  ======  ======  ======
+
+7.5 Read Tests After the Link Credit Issue
+------------------------------------------
+
+The 15 read tests of ``dv/tests/sweep.txt`` (the ``ib_read`` and
+``ib_read_rate`` tests, ``ib_read_line_reuse``, ``rd_sb_any_order``,
+``r5_stuck_port``, ``r5_half_rate_port``, ``r7_latency_spread``,
+``r8_read_2k_unaligned``, ``rd_contain_held_lines`` and
+``rd_contain_deep_queue``) were run on seeds 2001 to 2020 with
+``dv/scripts/run_tests.sh`` and ``TEST_JOBS=3`` on the read engine change,
+before the receive credit change was merged. All 300 runs passed. The
+lowest figures were 92.5 % in ``ib_read_rate_unaligned_0``, 93.5 % in
+``ib_read_rate_unaligned_2``, 95.1 % in ``ib_read_rate_unaligned_1``,
+96.0 % in ``r7_latency_spread`` and 95.4 % in ``rd_contain_held_lines``.
+``r13_unaligned_mix``, whose mix is above the two R channels, runs on seeds
+2001 to 2004 of the sweep and misses at its ceiling on each, as
+``dv/tests/known_failures.txt`` gives. The whole sweep was not run again.
+
