@@ -672,27 +672,26 @@ in progress, which is held until the DLL takes it. Receive beats from cycle
 is processed, and one that ends in cycle 1 or 2 is either processed or
 dropped whole.
 
-Processed TLPs keep their normal outcome, except that completions toward
-the port are dropped. Every outstanding outbound request of the port is
-answered with the port's error response within 100 cycles of cycle 0, and
-these answers take priority on R and B. Requests queued toward the port are
-dropped and answered the same way. Reads of the port already issued on
-m_axi finish there and their completions are dropped. A read of the port
-that has not begun to issue by cycle 3 is dropped, owing nothing, and
-presents no AR. A read that has begun to issue presents every AR of its
-split, each held until ARREADY as AXI requires, and its data is dropped as
-it returns. Its ARID is not reused until that data has returned. One read at
-a time is split into ARs, and each master queues up to two ARs, so at most
-five reads of the port present an AR for the first time after cycle 3.
-While the port is not
+Processed TLPs keep their normal outcome, except that completions toward the
+port are dropped. Every outstanding outbound request of the port is answered
+with the port's error response within 100 cycles of cycle 0, and these
+answers take priority on R and B. Requests queued toward the port are
+dropped and answered the same way. Reads of the port already issued on m_axi
+finish there and their completions are dropped. A read of the port that has
+not begun to issue by cycle 3 is dropped, owing nothing, and presents no AR.
+A read that has begun to issue presents every AR of its split, each held
+until ARREADY as AXI requires, and its data is dropped as it returns. Its
+ARID is not reused until that data has returned. One read at a time is split
+into ARs, and each master queues up to two ARs, so at most five reads of the
+port present an AR for the first time after cycle 3. While the port is not
 RUNNING, requests to it are answered at once, and peer writes toward it are
 dropped as accepted. The port's INTx levels are cleared on entry to
 CONTAINING and again on entry to CONTAINED, and INTx messages released while
 the port is not RUNNING change nothing. The port reaches CONTAINED when
-nothing is owed and its buffers are empty, so processed posted writes of
-the port have left its buffer by then. A write whose data has left the
-buffer can still complete its AW and W handshakes on m_axi after the port
-reads CONTAINED. The other ports keep running.
+nothing is owed and its buffers are empty, so processed posted writes of the
+port have left its buffer by then. A write whose data has left the buffer
+can still complete its AW and W handshakes on m_axi after the port reads
+CONTAINED. The other ports keep running.
 
 12 Registers
 ============
