@@ -76,27 +76,26 @@ also prints the figures without the merge of instances, for information.
 ==================
 
 The figures of ``make coverage`` in a full ``.ci/run`` on a fresh clone of
-main commit 3d92671 are given in the following table. The RTL and the
-testbench have not changed since that commit. The unit testbenches of ``make test`` are not
-instrumented and add no data.
+main commit d476a77 are given in the following table. The unit testbenches
+of ``make test`` are not instrumented and add no data.
 
 ==================================  ========================  ======  ======
 Figure                              Measured                  Target  Result
 ==================================  ========================  ======  ======
-Line points of rtl/                 99.1 % (655 of 661)       90 %    pass
-Branch points of rtl/               98.4 % (1535 of 1560)     90 %    pass
-Line points, per instance           98.7 % (1085 of 1099)     none
-Branch points, per instance         97.1 % (2168 of 2232)     none
+Line points of rtl/                 99.3 % (669 of 674)       90 %    pass
+Branch points of rtl/               98.4 % (1561 of 1586)     90 %    pass
+Line points, per instance           98.9 % (1109 of 1121)     none
+Branch points, per instance         97.2 % (2194 of 2258)     none
 Cover points not excluded           36 of 36 hit              all     pass
-Runs of the test list with data     87 of 94                  all     pass
+Runs of the test list with data     97 of 100                 all     pass
 ==================================  ========================  ======  ======
 
-The seven runs without data are those of the known failures
-(``r5_stuck_after_fast``, ``r6_unaligned_mps512`` and five seeds of the
-unaligned read rate tests), which stop before their data is written and are
-named in the report as skipped. No line of ``rtl/`` is excluded. The 6 line
-points and 25 branch points not reached
-are marked in the annotated sources.
+The three runs without data are those of the known failures
+(``r5_stuck_after_fast``, ``r6_unaligned_mps512`` and
+``r13_unaligned_mix``), which stop before their data is written and are
+named in the report as skipped. No line of ``rtl/`` is excluded. The 5 line
+points and 25 branch points not reached are marked in the annotated
+sources.
 
 4 Cover Points
 ==============

@@ -85,9 +85,9 @@ of each port, and every read-rate test also prints the R demand of its mix
 | Containment, loss of the other ports | Below 5 % | None between equal windows before and after the trigger, 0.1 % in the worst window of 1,000 cycles against a run without the trigger, 0.13 % next to a pulled peer target | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Credits of TLPs discarded by containment | Every credit back after the commit, but those of TLPs cut while the link goes down | PH 32, PD 272, NPH 32 and NPD 64 on every port after each commit | met | `make test`: `r12_peer_write_contained:1`, `r12_message_before_commit:1` |
 | Core clock | 425 MHz at WC | 55.6 ps setup slack before placement, 901,849 cells | met before placement, on older RTL | `make synth`, Torrevieja-RC Synthesis, sections 4 and 5 (units synthesized on commits f1b0478, faf71dd and dfb7d62). The present trv_dmar alone has 666 ps of slack (`make unit-sta`). |
-| Coverage of `rtl/` | 90 % of lines and of branches, every cover point | COVERAGE_FIGURES | met | `make coverage` in `.ci/run` on main commit d476a77, Torrevieja-RC Verification and Coverage, section 3 |
+| Coverage of `rtl/` | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.4 % of branches, 36 of 36 cover points | met | `make coverage` in `.ci/run` on main commit d476a77, Torrevieja-RC Verification and Coverage, section 3 |
 | Formal proofs | Pass at 2 ports, 4 tags and 4 AXI transactions, depth stated | 9 of 9 pass, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` in `.ci/run` on main commit d476a77, Torrevieja-RC Formal Proofs, section 2 |
-| Mutants | 30, at most two waived | MUTANT_FIGURES | met | `make mutants-ci` in `.ci/run` on main commit d476a77, and `make mutants-eqy` for the two waivers (Torrevieja-RC Mutants, section 3) |
+| Mutants | 30, at most two waived | 28 killed, 2 waived (M15 and M32, each proved equivalent by eqy) | met | `make mutants-ci` in `.ci/run` on main commit d476a77, and `make mutants-eqy` for the two waivers (Torrevieja-RC Mutants, section 3) |
 | Layout | Every run routed, no DRC violation, no negative slack at WC and BC | No run passes with the port clock; trv_fc routes with 15.1 ps of setup and -171.6 ps of hold | miss | `make pnr`, Torrevieja-RC Layout, sections 6 and 7 |
 | Netlist from X | Leaves reset with every control output known | Pass on the whole netlist (994,341 cells) | met, on older RTL | `make gls-reset`, Torrevieja-RC Synthesis, section 8.4 (main commit dfb7d62) |
 | Netlist top-level test | One top-level test passes on the whole netlist | `bringup:1` and `main_mix:1` pass with trv_ord, trv_obreq and trv_dmar in RTL | partial | `make gls`, Torrevieja-RC Synthesis, section 8.4 (main commit dfb7d62) |
@@ -102,7 +102,7 @@ make ci
 
 The targets of the Makefile are given in the following table. `make ci`
 runs the first six in that order. On a fresh clone with an empty HOME,
-`.ci/run` took 19 minutes on 8 cores (main commit 3d92671). The testbench is
+`.ci/run` took 23 minutes on 8 cores shared with a layout run (main commit d476a77). The testbench is
 built once with coverage counting on, and its runs serve both `make test`
 and `make coverage`.
 
