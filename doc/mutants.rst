@@ -88,11 +88,9 @@ trv_regs       2        1     3
 All            15       15    30
 =============  =======  ====  =====
 
-The last full ``make mutants-ci`` killed 27 mutants and waived M02, M15 and
-M32. M02 is now killed by the ordering bench (section 3.4). The mutants of
-trv_ord were run again with it: 11 were killed, M02 among them, and M15 was
-waived, in 1601 s with two copies at a time. The other units were not run
-again, since nothing they use has changed.
+The full ``make mutants-ci`` in the ``.ci/run`` of main commit d476a77
+killed 28 mutants and waived M15 and M32, in 542 s on 8 cores. M02, waived
+before, is killed by the ordering bench (section 3.4).
 
 3 Waivers and their proofs
 ==========================
