@@ -39,8 +39,9 @@ interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
   latency at full rate. MSI and MSI-X pass through as ordered writes.
 - DMA reads with 64 outstanding and a 32 KB reorder buffer on each master,
   completions split on the read completion boundary with exact byte count
-  and lower address, and a share of each master per port so that a
-  slow drive cannot take the reads of the others.
+  and lower address, reads issued by link need so that every port gets
+  the R beats its link can take, and a share of each master per port so
+  that a slow drive cannot take the reads of the others.
 - Outbound memory and configuration requests from one AXI4 512-bit slave,
   with the ECAM window, Type 0 and Type 1 configuration, 32 tags per port,
   reads up to 512 bytes, completion space reserved at issue, multi-completion
