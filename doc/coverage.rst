@@ -211,6 +211,17 @@ been repeated since. With the present rule, ``ib_read``, the three unaligned
 ``r5_half_rate_port`` and ``r7_latency_spread`` were run on seed 1001 and
 pass, the lowest read rate among them being 93.8 % of link beat slots.
 
+The whole run was made again on the testbench binary of the ``.ci/run`` of
+main commit d476a77, with ``dv/scripts/run_tests.sh`` and ``TEST_JOBS=3``.
+Of its 100 runs, 97 passed and three failed, each a rate miss of a known
+failure on its own seed: ``r5_stuck_after_fast`` (75.5 to 76.8 % while
+port 0 waits for containment), ``r6_unaligned_mps512`` (86.5 %) and
+``r13_unaligned_mix`` (89.0 to 89.6 %, ceiling 89.2 %). They are listed in
+``dv/tests/known_failures.txt``. Eight of the passing runs, which read
+golden images, were run a second time from a build folder inside the
+repository, because the first attempt ran from a folder outside it and
+could not find the images.
+
 7 Seed Sweep
 ============
 
