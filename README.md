@@ -151,6 +151,7 @@ also listed in `dv/tests/known_failures.txt`.
 | `r5_stuck_after_fast` at 75.5 to 76.8 % | A port that passed its share of one master while its link was fast keeps up to 32 reads there when its drive stops, until the transmit stall trigger contains it (Interface Specification, section 7, and Torrevieja-RC Design Review Record, section 4). |
 | `r13_unaligned_mix` at 88.4 to 89.9 % on seed 1 and 88.5 to 90.2 % on sweep seeds 2001 to 2004 | Unaligned reads at MPS 512, 512, 512 and 256 ask 2.017 R beats a cycle of two channels that carry 2.0, so the mix has a ceiling of 89.3 % (Interface Specification, section 6.4). |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4). |
+| A port can reach CONTAINED before its link is down | trv_ctn does not wait for `link_up` to fall. If software sets LINK_CTRL.EN again before the link controller has dropped the link, the link may stay up, and the credits that section 4.1 of the Interface Specification lets a cut TLP keep are lost until the next link-down. Found by reading the RTL; no test shows it, because the DLL model drops the link in the cycle after `link_disable` rises. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | `make gls` has not run on the whole netlist | Yosys now inlines the cell functions before Verilator, which has not yet been run on the whole netlist. Earlier runs kept trv_ord, trv_obreq and trv_dmar in RTL (Torrevieja-RC Synthesis, section 8). |
 | `make synth` figures come from three commits | The units were synthesized on different commits, and the present RTL of trv_tlrx and trv_dmar has not been synthesized whole. trv_dmar alone meets 425 MHz with 666 ps of slack (`make unit-sta`). |
