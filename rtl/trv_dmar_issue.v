@@ -311,11 +311,7 @@ module trv_dmar_issue #(
 
       // Stage one: descriptor fields
       always @(posedge clk) begin
-        if (!rst_n) begin
-          hold_valid_reg[port] <= 1'b0;
-          hold_sized_reg[port] <= 1'b0;
-          hold_ready_reg[port] <= 1'b0;
-        end else if (!port_running[port]) begin
+        if (!rst_n || !port_running[port]) begin
           hold_valid_reg[port] <= 1'b0;
           hold_sized_reg[port] <= 1'b0;
           hold_ready_reg[port] <= 1'b0;
