@@ -24,6 +24,8 @@ export VERILOG_FILES        = $(shell sed -n 's|^\$${TRV_RTL}|$(TRV_ROOT)/rtl|p'
 export VERILOG_INCLUDE_DIRS = $(TRV_ROOT)/rtl
 export VERILOG_DEFINES      = -DTRV_ASAP7_MACROS $(TRV_RUN_DEFINES)
 export SDC_FILE             = $(TRV_ROOT)/syn/constraint.sdc
+# Parasitics, and the analysis type that the written constraints lose
+export LAYER_PARASITICS_FILE = $(TRV_ROOT)/syn/layout_rc.tcl
 
 # Synthesis
 export SYNTH_HDL_FRONTEND   = slang

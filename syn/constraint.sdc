@@ -10,11 +10,15 @@ set input_min      50
 set output_max     700
 set output_min     50
 
-# Smallest and largest clock insertion delay of clock tree synthesis over
-# both corners, measured in make pnr PNR_RUNS="trv_ctn trv_tlrx_port0"
-# (trv_ctn at BC on 2432c17, trv_tlrx_port0 at WC on 8a36bb0)
-set insertion_early 31.99
-set insertion_late  340.84
+# Smallest and largest clock insertion delay that clock tree synthesis built
+# at each corner in the layout runs, measured in
+# make pnr PNR_RUNS="trv_ctn trv_tlrx_port0": at WC 62.92 ps (trv_ctn, 2432c17)
+# and 340.84 ps (trv_tlrx_port0, 8a36bb0), at BC 31.99 ps (trv_ctn) and
+# 228.82 ps (trv_tlrx_port0)
+set insertion_wc_early 62.92
+set insertion_wc_late  340.84
+set insertion_bc_early 31.99
+set insertion_bc_late  228.82
 
 create_clock -name clk -period $clock_period [get_ports clk]
 create_clock -name clk_port -period $clock_period
@@ -24,14 +28,21 @@ set_clock_uncertainty 50 [get_clocks {clk clk_port}]
 # The registers behind the ports, in the other units or in the SoC, are
 # clocked by the same balanced tree, so the port delays are taken from a
 # virtual clock that carries the tree's insertion delay. Setup sees a late
-# launch and an early capture, and hold the reverse. OpenSTA keeps one source
-# latency for all corners, so the early figure is the smallest and the late
-# figure the largest of both corners. Only -source latency survives the
-# propagated clocks after clock tree synthesis. The timing of synthesis has
-# ideal clocks on every register and leaves the port clock without latency.
+# launch and an early capture, and hold the reverse. OpenSTA keeps one set of
+# constraints for all corners, and the corner that binds is WC for setup and
+# BC for hold. With the single analysis type, setup takes the -max latencies
+# and hold the -min ones, so setup gets the WC figures and hold the BC
+# figures. The flow writes the constraints out after synthesis without the
+# analysis type, so syn/layout_rc.tcl sets it again in every step. Only
+# -source latency survives the propagated clocks after clock tree synthesis.
+# The timing of synthesis has ideal clocks on every register and leaves the
+# port clock without latency.
 if { ![info exists ::env(TRV_PRELAYOUT)] } {
-  set_clock_latency -source -early $insertion_early [get_clocks clk_port]
-  set_clock_latency -source -late  $insertion_late  [get_clocks clk_port]
+  set_operating_conditions -analysis_type single
+  set_clock_latency -source -max -early $insertion_wc_early [get_clocks clk_port]
+  set_clock_latency -source -max -late  $insertion_wc_late  [get_clocks clk_port]
+  set_clock_latency -source -min -early $insertion_bc_early [get_clocks clk_port]
+  set_clock_latency -source -min -late  $insertion_bc_late  [get_clocks clk_port]
 }
 
 # Data ports
