@@ -688,8 +688,11 @@ RUNNING, requests to it are answered at once, and peer writes toward it are
 dropped as accepted. The port's INTx levels are cleared on entry to
 CONTAINING and again on entry to CONTAINED, and INTx messages released while
 the port is not RUNNING change nothing. The port reaches CONTAINED when
-nothing is owed and its buffers are empty, so processed posted writes of the
-port have left its buffer by then. A write whose data has left the buffer
+nothing is owed, its buffers are empty and ``link_up`` has been low for a
+cycle, so processed posted writes of the port have left its buffer by then,
+and a LINK_CTRL.EN set again after CONTAINED always finds the link down and
+brings it up with a new credit advertisement. A DLL that keeps ``link_up``
+high while ``link_disable`` is high leaves the port in CONTAINING. A write whose data has left the buffer
 can still complete its AW and W handshakes on m_axi after the port reads
 CONTAINED. The other ports keep running.
 

@@ -94,8 +94,10 @@ module trv_ctn (
         end
       end
 
+      // The link must be down before CONTAINED, so that an enable set
+      // again at once finds it down and brings it up with fresh credits
       `TRV_CTN_CONTAINING: begin
-        if (settled_reg && owed_idle) begin
+        if (settled_reg && owed_idle && !link_up_reg) begin
           state_next = `TRV_CTN_CONTAINED;
         end
       end

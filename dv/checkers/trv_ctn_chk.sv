@@ -133,6 +133,13 @@ module trv_ctn_chk (
       is_containing, 2
   ));
 
+  // CONTAINED only once link_up has been low for a cycle (Interface
+  // Specification, section 11)
+  a_contained_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) is_containing ##1 is_contained |-> !$past(
+      link_up, 2
+  ));
+
   a_no_skip_running :
   assert property (@(posedge clk) disable iff (!rst_n) is_contained |=> !is_containing);
 
