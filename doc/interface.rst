@@ -77,9 +77,10 @@ Every port but ``clk`` is timed against ``clk`` at the register of the SoC
 that launches or captures it, not against ``clk`` at the block's own pin. The
 SoC clocks these registers from the same balanced tree as the block, so their
 clock arrives after an insertion delay that lies between the smallest and
-the largest insertion delay of the block's registers. For setup the block
-is timed with the largest of these at a launching register and the smallest
-at a capturing register, and for hold with the reverse. The port delays are given in the
+the largest insertion delay of the block's registers at the same corner.
+For setup the block is timed at the slow corner with the largest of these at
+a launching register and the smallest at a capturing register, and for hold
+at the fast corner with the reverse. The port delays are given in the
 following table, in ps from the clock edge at that register.
 
 ===================  ==========  ==========

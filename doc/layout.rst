@@ -31,7 +31,8 @@ Platform                ASAP7, RVT cells
 Clock                   ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
 Port delays             maximum 700 ps and minimum 50 ps on every port but
                         ``clk``, from the port clock ``clk_port``
-Port clock latency      31.99 ps early and 340.84 ps late (section 2)
+Port clock latency      62.92 ps to 340.84 ps for setup (WC), 31.99 ps to
+                        228.82 ps for hold (BC), section 2
 Corners                 WC (SS) and BC (FF), both loaded in every step
 Core utilization        40 %, lower for runs with many port bits
 Aspect ratio            1
@@ -87,16 +88,22 @@ trv_fc             2432c17   ``make pnr PNR_RUNS=trv_fc``           127.81      
 trv_tlrx_port0     8a36bb0   ``make pnr PNR_RUNS=trv_tlrx_port0``   249.64       340.84       166.54       228.82
 =================  ========  =====================================  ===========  ===========  ===========  ===========
 
-Per corner the figures would be 62.92 ps and 340.84 ps at WC and 31.99 ps
-and 228.82 ps at BC. The flow cannot give them so. OpenSTA keeps one set of
-constraints for both corners, which the flow loads together in every step,
-and ``set_clock_latency`` has no corner option. The flow also writes the
-constraints out after synthesis and reads that file in every later step, so
-a make variable cannot choose figures per corner either. The constraint
-file therefore gives the pessimistic pair of both corners, 31.99 ps (BC of
-trv_ctn) early and 340.84 ps (WC of trv_tlrx_port0) late. Setup at WC then
-sees an output captured 30.93 ps earlier than the smallest WC figure, and
-hold at BC an output captured 112.02 ps later than the largest BC figure.
+The figures of each corner are therefore 62.92 ps early and 340.84 ps late
+at WC, and 31.99 ps early and 228.82 ps late at BC. OpenSTA keeps one set
+of constraints for both corners, which the flow loads together in every
+step, and ``set_clock_latency`` has no corner option. The corner that binds
+is WC for setup and BC for hold, so the constraint file gives the WC figures
+as ``-max`` latencies and the BC figures as ``-min`` latencies, and sets the
+single analysis type. Under it, setup takes the ``-max`` figures at both
+launch and capture and hold the ``-min`` figures, whereas the default
+on-chip variation analysis would take the capture latency of setup from the
+``-min`` figures and that of hold from the ``-max`` ones. The flow writes
+the constraints out after synthesis without the analysis type, so the file
+that the flow sources after it reads the constraints of every step
+(``LAYER_PARASITICS_FILE``, set to ``syn/layout_rc.tcl``) sources the
+platform's parasitics and sets the analysis type again. Setup at BC
+therefore sees the WC figures, which are the wider pair, and hold at WC the
+BC figures, which give its launch 30.93 ps less than the WC early figure.
 
 The largest figure is that of the receive unit, whose tree reaches 2,770
 registers and the clock pins of 8 macros, and the smallest that of
