@@ -4,8 +4,9 @@ Torrevieja-RC is a four-port PCI Express 5.0 root complex IP in Verilog-2005,
 sized for a RISC-V storage server in front of Gen5 NVMe drives. Four x4 root
 ports face data link layer controllers through 512-bit TLP streams. CPU
 traffic enters on one AXI4 slave, device DMA leaves on two AXI4 masters
-interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
-425 MHz clock. The units and their paths are shown below.
+interleaved on 4 KB, and an APB4 block controls it. The block has one clock
+(`clk`, specified at 425 MHz) and one synchronous reset. The units and their
+paths are shown below.
 
 ```
  DLL rx[p] --> trv_tlrx[p] --+--> trv_ord inbound (P, NP, Cpl queues, epochs)
@@ -23,25 +24,26 @@ interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
 
 ## 1 Features
 
-- Four x4 root ports at Gen5 rate, each with a 512-bit TLP stream in each
-  direction and per-port, per-type header and data credits, advertised and
-  consumed.
+- Four x4 root ports, each with a 512-bit TLP stream in each direction and
+  per-port, per-type header and data credits, advertised and consumed.
 - Inbound parsing and routing with P, NP and Cpl classification, length,
-  4 KB, malformed and Requester ID range checks, peer-to-peer forwarding,
-  and capture of error and INTx messages.
+  4 KB, malformed and Requester ID bus range checks, peer-to-peer
+  forwarding when enabled, and capture of error and INTx messages.
 - PCI Express ordering per port with Relaxed Ordering and ID-Based
-  Ordering. Epoch counters hold a read, a completion or an MSI-range write
-  until every earlier strongly ordered write has its B response, across
-  both masters.
-- DMA on two AXI4 512-bit masters interleaved on 4 KB, with the Requester
-  ID in AWUSER and ARUSER for the IOMMU.
-- DMA writes with 128 outstanding on each master, covering a 300-cycle B
-  latency at full rate. MSI and MSI-X pass through as ordered writes.
+  Ordering. Posted traffic always passes blocked non-posted traffic. Epoch
+  counters hold a read, a completion or an MSI-range write until every
+  earlier strongly ordered write has its B response, even when the
+  responses return out of order across both masters. A write without RO
+  to another master than the write before it waits in the same way,
+  unless the port is in relaxed mode.
+- DMA writes on two AXI4 512-bit masters interleaved on 4 KB, with 128
+  outstanding on each master and the Requester ID in AWUSER and ARUSER for
+  the IOMMU. MSI and MSI-X pass through as ordered memory writes.
 - DMA reads with 64 outstanding and a 32 KB reorder buffer on each master,
-  completions split on the read completion boundary with exact byte count
-  and lower address, reads issued by link need so that every port gets
-  the R beats its link can take, and a share of each master per port so
-  that a slow drive cannot take the reads of the others.
+  and completions split on the read completion boundary with exact byte
+  count and lower address. The two R channels are shared between the ports
+  by link need, and a port whose link is slow holds at most 18 reads and
+  144 lines of each master.
 - Outbound memory and configuration requests from one AXI4 512-bit slave,
   with the ECAM window, Type 0 and Type 1 configuration, 32 tags per port,
   reads up to 512 bytes, completion space reserved at issue, multi-completion
@@ -51,47 +53,58 @@ interleaved on 4 KB, and an APB4 block controls it. Everything runs on one
   completion timeout, malformed TLP and transmit stall. The port stops
   sending within 3 cycles, discards what it receives, answers every
   outstanding request exactly once, and is released only by a software
-  commit after link-up, while the other three ports keep streaming.
-- APB4 registers whose windows, bus ranges, timeouts and enables are
-  shadowed and committed atomically per port at a quiesce point while
-  traffic runs, error and INTx interrupts as levels, and a C register
-  header (`rtl/trv_regs.h`).
+  commit after link-up, while the other ports keep running.
+- Proprietary APB4 registers whose windows, bus ranges, timeouts and
+  enables are shadowed and committed atomically per port at a quiesce point
+  while traffic runs, root port type-1 headers reached through ECAM, error
+  and INTx interrupts as levels, and a C register header (`rtl/trv_regs.h`).
 
 ## 2 Measured Results
 
-The targets of the requirements and the specification, with the figures
-measured against them, are given in the following table. Test figures are
-the FIGURE lines of the named top-level tests in the `.ci/run` of main
-commit d476a77. The sweep figures come from the read tests of
-`make test-sweep` run on the read engine change before the receive credit
-change was merged. Read rates are completion beats in percent of the link beat slots
-of each port, and every read-rate test also prints the R demand of its mix
-(Interface Specification, section 6.4).
+The targets of the block and the figures measured against them are given in
+the following table. The Required column states each target, and the Stated
+in column names the Torrevieja-RC document and section that also states it
+or its ceiling (a dash where no document does). The figures of `make test`,
+`make formal`, `make mutants-ci`, `make coverage` and the CI time come from
+one `.ci/run` of main commit d476a77, and the test figures are the FIGURE
+lines that the named tests printed. In that run `make test` passed the four
+unit testbenches and 97 of the 100 top-level runs, the other three being the
+known failures of section 4. The other figures come from the runs that the
+cited sections describe. Read rates are completion beats in percent of the
+link beat slots of each port, and every read-rate test also prints the R
+demand of its mix.
 
-| Target | Required | Measured | Result | Measured by |
-|---|---|---|---|---|
-| Write throughput, four ports of 256-byte writes, 300-cycle out-of-order B | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write:1`, `ib_write_no_ro_relaxed:1` |
-| Read throughput, aligned 512-byte reads, 400-cycle latency | At least 90 % of each link | 99.5 to 100.0 % | met | `make test`: `ib_read:1` to `ib_read:4`, `ib_read_rate_aligned_0:1` to `_2:1` |
-| Read throughput, unaligned 512-byte reads, mixes within the two R channels | At least 90 % of each link | 95.6 to 100.0 %, and 92.5 to 99.2 % on the five seeds that missed before | met | `make test`: `ib_read_rate_unaligned_0:1` to `_2:1`, `ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2:2014` |
-| Read throughput, read tests of the seed sweep, seeds 2001 to 2020 | At least 90 % of each link | 300 runs pass, lowest 92.5 % | met | `make test-sweep` (the 15 read tests of `dv/tests/sweep.txt`) |
-| Read throughput next to a slow, stuck or half-rate port, or with latency spread over 300 to 520 cycles | At least 90 % of each healthy link | 96.6 to 100.0 % | met | `make test`: `dr08_slow_port_reads:1`, `r5_stuck_port:1`, `r5_half_rate_port:1`, `r7_latency_spread:1` |
-| Read throughput around a port contained with reads queued, held by ARREADY or split | At least 90 % of each healthy link, and no AR of a read not begun by cycle 3 | 97.3 to 100.0 %, no late read | met | `make test`: `rd_contain_held_lines:1`, `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
-| Read throughput, unaligned at MPS 512 on four ports | At least 90 % of each link, where the R channels set a ceiling of 86.5 % | 86.3 to 86.7 % | miss | `make test`: `r6_unaligned_mps512:1` |
-| Read throughput, unaligned at MPS 512, 512, 512 and 256 | At least 90 % of each link, where the R channels set a ceiling of 89.3 % | 88.4 to 89.9 % | miss | `make test`: `r13_unaligned_mix:1` |
-| Read throughput while a port stopped after a fast link waits for containment | At least 90 % of each healthy link | 75.5 to 76.8 % until the containment, 99.99 to 100.02 % after | miss | `make test`: `r5_stuck_after_fast:1` |
-| MMIO latency, 4-byte read, AR to first TLP beat | At most 10 cycles | 7 cycles | met | `make test`: `ob_read:1` |
-| MMIO latency, last completion beat to R | At most 8 cycles | 7 cycles | met | `make test`: `ob_read:1` |
-| Containment, transmit stop | No TLP beat more than 3 cycles after the trigger | 1 cycle, and every trigger kind with and without a TLP in progress checked | met | `make test`: `ctn_target:1`, `ctn_trigger_cycles:1` |
-| Containment, 32 outstanding requests answered | Within 100 cycles | 96 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
-| Containment, loss of the other ports | Below 5 % | None between equal windows before and after the trigger, 0.1 % in the worst window of 1,000 cycles against a run without the trigger, 0.13 % next to a pulled peer target | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
-| Credits of TLPs discarded by containment | Every credit back after the commit, but those of TLPs cut while the link goes down | PH 32, PD 272, NPH 32 and NPD 64 on every port after each commit | met | `make test`: `r12_peer_write_contained:1`, `r12_message_before_commit:1` |
-| Core clock | 425 MHz at WC | 55.6 ps setup slack before placement, 901,849 cells | met before placement, on older RTL | `make synth`, Torrevieja-RC Synthesis, sections 4 and 5 (units synthesized on commits f1b0478, faf71dd and dfb7d62). The present trv_dmar alone has 666 ps of slack (`make unit-sta`). |
-| Coverage of `rtl/` | 90 % of lines and of branches, every cover point | 99.3 % of lines, 98.4 % of branches, 36 of 36 cover points | met | `make coverage` in `.ci/run` on main commit d476a77, Torrevieja-RC Verification and Coverage, section 3 |
-| Formal proofs | Pass at 2 ports, 4 tags and 4 AXI transactions, depth stated | 9 of 9 pass, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` in `.ci/run` on main commit d476a77, Torrevieja-RC Formal Proofs, section 2 |
-| Mutants | 30, at most two waived | 28 killed, 2 waived (M15 and M32, each proved equivalent by eqy) | met | `make mutants-ci` in `.ci/run` on main commit d476a77, and `make mutants-eqy` for the two waivers (Torrevieja-RC Mutants, section 3) |
-| Layout | Every run routed, no DRC violation, no negative slack at WC and BC | No run passes with the port clock; trv_fc routes with 15.1 ps of setup and -171.6 ps of hold | miss | `make pnr`, Torrevieja-RC Layout, sections 6 and 7 |
-| Netlist from X | Leaves reset with every control output known | Pass on the whole netlist (994,341 cells) | met, on older RTL | `make gls-reset`, Torrevieja-RC Synthesis, section 8.4 (main commit dfb7d62) |
-| Netlist top-level test | One top-level test passes on the whole netlist | `bringup:1` and `main_mix:1` pass with trv_ord, trv_obreq and trv_dmar in RTL | partial | `make gls`, Torrevieja-RC Synthesis, section 8.4 (main commit dfb7d62) |
+| Target | Stated in | Required | Measured | Result | Measured by |
+|---|---|---|---|---|---|
+| Write throughput, four ports of 256-byte writes with RO at link rate, 300-cycle out-of-order B | - | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write:1` |
+| The same writes without RO, port in relaxed mode | - | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write_no_ro_relaxed:1` |
+| The same writes without RO, default mode | - | Each W channel at least 90 % busy | 2.1 to 2.3 % when every write changes master, 26.1 to 29.9 % when the master changes every 4 KB, each change waiting for a B (Interface Specification, section 8) | miss | `make test`: `ib_write_no_ro_default:1` |
+| Read throughput, aligned 512-byte reads, 400-cycle latency, every MPS and RCB | Interface Specification, section 6.4 | At least 90 % of each link | 99.4 to 100.0 % | met | `make test`: `ib_read:1` to `ib_read:4`, `ib_read_rate_aligned_0:1` to `_2:1` |
+| Read throughput, unaligned 512-byte reads, mixes within the two R channels | Interface Specification, section 6.4 | At least 90 % of each link | 95.6 to 100.0 % on seed 1, 92.5 to 99.2 % on the five further seeds of the test list | met | `make test`: `ib_read_rate_unaligned_0:1` to `_2:1`, `ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2:2014` |
+| Read throughput, unaligned 512-byte reads at MPS 512 on four ports | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 86.5 % | 86.3 to 86.7 % | miss | `make test`: `r6_unaligned_mps512:1` |
+| Read throughput, unaligned 512-byte reads at MPS 512, 512, 512 and 256 | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 89.3 % | 88.4 to 89.9 % | miss | `make test`: `r13_unaligned_mix:1` |
+| Read throughput beside a slow, stopped or half-rate port, or with latency spread over 300 to 520 cycles | Interface Specification, section 7 | At least 90 % of each healthy link | 96.6 to 100.0 % | met | `make test`: `dr08_slow_port_reads:1`, `r5_stuck_port:1`, `r5_half_rate_port:1`, `r7_latency_spread:1` |
+| Read throughput beside a port that stops after its link was fast, until the stall trigger contains it | Interface Specification, section 7 | At least 90 % of each healthy link | 75.5 to 76.8 % | miss | `make test`: `r5_stuck_after_fast:1` |
+| Read throughput beside a port contained with reads queued, held by ARREADY or split | Interface Specification, section 11 | At least 90 % of each healthy link | 97.3 to 100.0 % | met | `make test`: `rd_contain_held_lines:1`, `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
+| Reads of a contained port that present their first AR after cycle 3 | Interface Specification, section 11 | At most 5 | 0 to 1 | met | `make test`: `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
+| MMIO latency, 4-byte read, AR to first TLP beat | - | At most 10 cycles | 7 cycles | met | `make test`: `ob_read:1` |
+| MMIO latency, 4-byte read, last completion beat to R | - | At most 8 cycles | 7 cycles | met | `make test`: `ob_read:1` |
+| Containment, transmit stop | Interface Specification, section 11 | No TLP beat after cycle 3 of the trigger but the nullified eop | Last beat in cycle 1, and every trigger kind with and without a TLP in progress passes | met | `make test`: `ctn_target:1`, `ctn_trigger_cycles:1` |
+| Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger | 96 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
+| Containment, throughput loss of the other ports | - | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
+| Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 55.6 ps of setup slack before placement, 901,849 cells, on units synthesized at commits f1b0478, faf71dd and dfb7d62 | met on older RTL | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
+| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | No run passes with the port clock. trv_fc routes with 15.06 ps of setup and -171.62 ps of hold slack, and the runs above 5,000 cells have not finished | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
+| Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass with trv_ord, trv_obreq and trv_dmar in RTL (netlist of dfb7d62), the whole netlist not run | partial | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
+| Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output known after reset, in Icarus | Pass on the whole netlist of dfb7d62 (994,341 cells) | met on older RTL | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
+| Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.3 % of lines, 98.4 % of branches, 36 of 36 cover points, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
+| Formal proofs | Torrevieja-RC Formal Proofs, section 1 | Pass at 2 ports, 4 tags and 4 AXI transactions outstanding, bounded depth stated | 9 of 9 pass, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` (Torrevieja-RC Formal Proofs, section 2) |
+| Mutants | Torrevieja-RC Mutants, section 1 | 30 one-line faults, half in control logic, each killed, at most two waived as equivalent | 28 killed, M15 and M32 waived, each proved equivalent by eqy | met | `make mutants-ci` and `make mutants-eqy` (Torrevieja-RC Mutants, sections 2 and 3) |
+| Murphi models of inbound ordering | Torrevieja-RC Ordering Engine, section 6 | Each model finishes within 5 minutes | 128 s and 180 s | met | `make model` |
+| CI time | - | `make ci` within half an hour | 23 minutes on a fresh clone with an empty HOME, on 8 cores shared with a layout run | met | `.ci/run` |
+
+Every top-level test was also run on a second seed, and the tests of the
+sweep list on further seeds, outside CI. Their results and the choice of
+seeds are given in Torrevieja-RC Verification and Coverage, sections 6 and 7.
 
 ## 3 Build and Test
 
@@ -102,10 +115,9 @@ make ci
 ```
 
 The targets of the Makefile are given in the following table. `make ci`
-runs the first six in that order. On a fresh clone with an empty HOME,
-`.ci/run` took 23 minutes on 8 cores shared with a layout run (main commit d476a77). The testbench is
-built once with coverage counting on, and its runs serve both `make test`
-and `make coverage`.
+runs the first six in that order. The testbench is built once with
+coverage counting on, and its runs serve both `make test` and
+`make coverage`.
 
 | Target | What it does |
 |---|---|
@@ -114,8 +126,8 @@ and `make coverage`.
 | `make test` | Golden image check against cocotbext-pcie, the unit testbenches, then every top-level test of `dv/tests/tests.txt` on its fixed seed with random initial state and assertions on |
 | `make formal` | Nine SymbiYosys proofs and four cover runs at reduced sizes |
 | `make mutants-ci` | The 30 mutants of `dv/mutants/mutants.tsv`, each on a copy, against the test that kills it |
-| `make mutants-eqy` | eqy proofs of the two waived mutants, outside CI |
 | `make coverage` | Line and branch coverage of `rtl/` and the cover points of the test plan, read from the runs of `make test` |
+| `make mutants-eqy` | eqy proofs of the two waived mutants, outside CI |
 | `make test-seed2`, `make test-sweep` | Every top-level test on a second seed, and the seed sweep of `dv/tests/sweep.txt`, outside CI |
 | `make model`, `make model-cex` | The Murphi models of the inbound ordering protocol, and the counterexamples under the original rule, outside CI |
 | `make synth` | Full-size synthesis for ASAP7, unit by unit, linked and timed as one block |
@@ -125,7 +137,7 @@ and `make coverage`.
 The block holds about one million cells, so `make pnr` lays it out unit by
 unit. A unit under 40,000 cells is one run, and a larger unit is laid out
 by its sub-modules at full size and once more at a reduced size
-(Torrevieja-RC Layout, sections 2 and 3).
+(Torrevieja-RC Layout, sections 1 and 4).
 
 The repository holds the folders of the following table.
 
