@@ -169,6 +169,6 @@ also listed in `dv/tests/known_failures.txt`.
 | `make synth` figures come from three commits | The units were synthesized on different commits, and the present RTL of trv_tlrx and trv_dmar has not been synthesized whole. trv_dmar alone meets 425 MHz with 666 ps of slack (`make unit-sta`). |
 | Every layout run fails hold with the port clock | The port clock carries the smallest and largest insertion delay of all runs (32 and 341 ps) for both corners, and no run can hold its ports over that spread. trv_ctn, trv_obreq_bresp and trv_fc, which passed before, now fail hold by 172 to 193 ps (Torrevieja-RC Layout, sections 2 and 6). |
 | trv_regs does not pass layout | With the port clock its hold repair added about 16,000 buffers and left 1,368 endpoints, worst -72.5 ps at BC (Torrevieja-RC Layout, section 6). |
-| trv_tlrx_port0 has no finished layout | At 30 % it passed global routing, and detailed routing had not finished when it was recorded (Torrevieja-RC Layout, section 6). |
+| trv_tlrx_port0 has no finished layout | At 30 % it passed global routing, and detailed routing had not finished when it was recorded (Torrevieja-RC Layout, section 7). |
 | `make pnr` passes no run | The three small runs fail hold with the port clock, and the larger runs have not passed or not been run (Torrevieja-RC Layout, sections 6 and 7). |
 | The own logic of trv_ord, trv_dmar, trv_obreq and trv_dmaw is not laid out | The reduced flat runs are too large for the build machine, and the hierarchical build with hardened sub-modules is not yet in the flow (Torrevieja-RC Layout, section 4). |
