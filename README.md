@@ -64,21 +64,21 @@ paths are shown below.
 The targets of the block and the figures measured against them are given in
 the following table. The Required column states each target, and the Stated
 in column names the Torrevieja-RC document and section that also states it
-or its ceiling (a dash where no document does). The figures of `make test`,
-`make formal`, `make mutants-ci`, `make coverage` and the CI time come from
-one `.ci/run` of main commit d476a77, and the test figures are the FIGURE
-lines that the named tests printed. In that run `make test` passed the four
-unit testbenches and 97 of the 100 top-level runs, the other three being the
-known failures of section 4. The other figures come from the runs that the
-cited sections describe. Read rates are completion beats in percent of the
-link beat slots of each port, and every read-rate test also prints the R
-demand of its mix.
+or its ceiling (none where only this table states it). The figures of
+`make test`, `make formal`, `make mutants-ci`, `make coverage` and the CI
+time come from one `.ci/run` of main commit d476a77, and the test figures
+are the FIGURE lines that the named tests printed. In that run `make test`
+passed the four unit testbenches and 97 of the 100 top-level runs, the other
+three being the known failures of section 4. The other figures come from the
+runs that the cited sections describe. Read rates are completion beats in
+percent of the link beat slots of each port, and every read-rate test also
+prints the R demand of its mix.
 
 | Target | Stated in | Required | Measured | Result | Measured by |
 |---|---|---|---|---|---|
-| Write throughput, four ports of 256-byte writes with RO at link rate, 300-cycle out-of-order B | - | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write:1` |
-| The same writes without RO, port in relaxed mode | - | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write_no_ro_relaxed:1` |
-| The same writes without RO, default mode | - | Each W channel at least 90 % busy | 2.1 to 2.3 % when every write changes master, 26.1 to 29.9 % when the master changes every 4 KB, each change waiting for a B (Interface Specification, section 8) | miss | `make test`: `ib_write_no_ro_default:1` |
+| Write throughput, four ports of 256-byte writes with RO at link rate, 300-cycle out-of-order B | none | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write:1` |
+| The same writes without RO, port in relaxed mode | none | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write_no_ro_relaxed:1` |
+| The same writes without RO, default mode | none | Each W channel at least 90 % busy | 2.1 to 2.3 % when every write changes master, 26.1 to 29.9 % when the master changes every 4 KB, each change waiting for a B (Interface Specification, section 8) | miss | `make test`: `ib_write_no_ro_default:1` |
 | Read throughput, aligned 512-byte reads, 400-cycle latency, every MPS and RCB | Interface Specification, section 6.4 | At least 90 % of each link | 99.4 to 100.0 % | met | `make test`: `ib_read:1` to `ib_read:4`, `ib_read_rate_aligned_0:1` to `_2:1` |
 | Read throughput, unaligned 512-byte reads, mixes within the two R channels | Interface Specification, section 6.4 | At least 90 % of each link | 95.6 to 100.0 % on seed 1, 92.5 to 99.2 % on the five further seeds of the test list | met | `make test`: `ib_read_rate_unaligned_0:1` to `_2:1`, `ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2:2014` |
 | Read throughput, unaligned 512-byte reads at MPS 512 on four ports | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 86.5 % | 86.3 to 86.7 % | miss | `make test`: `r6_unaligned_mps512:1` |
@@ -87,20 +87,20 @@ demand of its mix.
 | Read throughput beside a port that stops after its link was fast, until the stall trigger contains it | Interface Specification, section 7 | At least 90 % of each healthy link | 75.5 to 76.8 % | miss | `make test`: `r5_stuck_after_fast:1` |
 | Read throughput beside a port contained with reads queued, held by ARREADY or split | Interface Specification, section 11 | At least 90 % of each healthy link | 97.3 to 100.0 % | met | `make test`: `rd_contain_held_lines:1`, `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
 | Reads of a contained port that present their first AR after cycle 3 | Interface Specification, section 11 | At most 5 | 0 to 1 | met | `make test`: `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
-| MMIO latency, 4-byte read, AR to first TLP beat | - | At most 10 cycles | 7 cycles | met | `make test`: `ob_read:1` |
-| MMIO latency, 4-byte read, last completion beat to R | - | At most 8 cycles | 7 cycles | met | `make test`: `ob_read:1` |
+| MMIO latency, 4-byte read, AR to first TLP beat | none | At most 10 cycles | 7 cycles | met | `make test`: `ob_read:1` |
+| MMIO latency, 4-byte read, last completion beat to R | none | At most 8 cycles | 7 cycles | met | `make test`: `ob_read:1` |
 | Containment, transmit stop | Interface Specification, section 11 | No TLP beat after cycle 3 of the trigger but the nullified eop | Last beat in cycle 1, and every trigger kind with and without a TLP in progress passes | met | `make test`: `ctn_target:1`, `ctn_trigger_cycles:1` |
 | Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger | 96 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
-| Containment, throughput loss of the other ports | - | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
+| Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 55.6 ps of setup slack before placement, 901,849 cells, on units synthesized at commits f1b0478, faf71dd and dfb7d62 | met on older RTL | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
-| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | No run passes with the port clock. trv_fc routes with 15.06 ps of setup and -171.62 ps of hold slack, and the runs above 5,000 cells have not finished | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | No run passes with the port clock on commit f3f935d. trv_fc routes but has -171.62 ps of hold slack, trv_ctn and trv_obreq_bresp stop in global routing on hold, and no run above 5,000 cells has finished | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass with trv_ord, trv_obreq and trv_dmar in RTL (netlist of dfb7d62), the whole netlist not run | partial | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output known after reset, in Icarus | Pass on the whole netlist of dfb7d62 (994,341 cells) | met on older RTL | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
 | Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.3 % of lines, 98.4 % of branches, 36 of 36 cover points, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
 | Formal proofs | Torrevieja-RC Formal Proofs, section 1 | Pass at 2 ports, 4 tags and 4 AXI transactions outstanding, bounded depth stated | 9 of 9 pass, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` (Torrevieja-RC Formal Proofs, section 2) |
 | Mutants | Torrevieja-RC Mutants, section 1 | 30 one-line faults, half in control logic, each killed, at most two waived as equivalent | 28 killed, M15 and M32 waived, each proved equivalent by eqy | met | `make mutants-ci` and `make mutants-eqy` (Torrevieja-RC Mutants, sections 2 and 3) |
 | Murphi models of inbound ordering | Torrevieja-RC Ordering Engine, section 6 | Each model finishes within 5 minutes | 128 s and 180 s | met | `make model` |
-| CI time | - | `make ci` within half an hour | 23 minutes on a fresh clone with an empty HOME, on 8 cores shared with a layout run | met | `.ci/run` |
+| CI time | none | `make ci` within half an hour | 23 minutes on a fresh clone with an empty HOME, on 8 cores shared with a layout run | met | `.ci/run` |
 
 Every top-level test was also run on a second seed, and the tests of the
 sweep list on further seeds, outside CI. Their results and the choice of
