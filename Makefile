@@ -226,7 +226,7 @@ $(PNR_BUILD)/rows/%.row: FORCE
 
 # Each run starts from a clean folder, so that no step of older RTL is
 # reused
-$(PNR_RESULTS)/%/base/6_final.gds: $$(call pnr_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc syn/layout_rc.tcl \
+$(PNR_RESULTS)/%/base/6_final.gds: $$(call pnr_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc syn/layout_rc.tcl syn/hold_repair.tcl \
                                    $(PNR_BUILD)/rows/%.row
 	@cells=$(call pnr_cells,$*); [ "$$cells" -le $(PNR_MAX_CELLS) ] 2>/dev/null || \
 	  { echo "pnr: $*: $$cells cells in the run table, above PNR_MAX_CELLS ($(PNR_MAX_CELLS)) or unknown, not started"; exit 1; }

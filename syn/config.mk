@@ -26,6 +26,9 @@ export VERILOG_DEFINES      = -DTRV_ASAP7_MACROS $(TRV_RUN_DEFINES)
 export SDC_FILE             = $(TRV_ROOT)/syn/constraint.sdc
 # Parasitics, and the analysis type that the written constraints lose
 export LAYER_PARASITICS_FILE = $(TRV_ROOT)/syn/layout_rc.tcl
+# Buffer limit of the timing repair
+export PRE_CTS_TCL          = $(TRV_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TRV_ROOT)/syn/hold_repair.tcl
 
 # Synthesis
 export SYNTH_HDL_FRONTEND   = slang
