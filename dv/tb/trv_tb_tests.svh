@@ -276,9 +276,15 @@ class trv_tests;
 
     // Every write changes master, so each one waits for the B of the one before
     measure_write_rate("ib_write_no_ro_default", 40, 3'b000, 0, busy);
+    foreach (busy[m])
+      tb_check(busy[m] >= 90.0, $sformatf("W channel of m_axi%0d busy %0.1f %% without RO", m,
+                                          busy[m]));
 
     // Sequential writes change master once per 4 KB
     measure_write_rate("ib_write_no_ro_default_sequential", 160, 3'b000, 1, busy);
+    foreach (busy[m])
+      tb_check(busy[m] >= 90.0, $sformatf("W channel of m_axi%0d busy %0.1f %% without RO, sequential",
+                                          m, busy[m]));
   endtask
 
   // Every port offers 256-byte writes at link rate, with B returned after 300
@@ -348,7 +354,7 @@ class trv_tests;
     env.drain(100000);
 
     target = (attr[1] || name == "ib_write_no_ro_relaxed") ? "(target at least 90)" :
-        "(no target, one B latency per change of master)";
+        "(target at least 90, one B latency per change of master)";
     foreach (env.mem[m]) begin
       figure($sformatf("%s.w_busy_m%0d", name, m), busy[m], "percent", target);
       figure($sformatf("%s.max_writes_out_m%0d", name, m), real'(env.mem[m].max_writes_out),

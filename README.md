@@ -78,7 +78,7 @@ prints the R demand of its mix.
 |---|---|---|---|---|---|
 | Write throughput, four ports of 256-byte writes with RO at link rate, 300-cycle out-of-order B | none | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write:1` |
 | The same writes without RO, port in relaxed mode | none | Each W channel at least 90 % busy | 92.5 % on m_axi0 and m_axi1 | met | `make test`: `ib_write_no_ro_relaxed:1` |
-| The same writes without RO, default mode | none | Each W channel at least 90 % busy | 2.1 to 2.3 % when every write changes master, 26.1 to 29.9 % when the master changes every 4 KB, each change waiting for a B (Interface Specification, section 8) | miss | `make test`: `ib_write_no_ro_default:1` |
+| The same writes without RO, default mode | none | Each W channel at least 90 % busy | 2.1 to 2.4 % when every write changes master, 26.1 to 30.4 % when the master changes every 4 KB, each change waiting for a B (Interface Specification, section 8) | miss | `make test`: `ib_write_no_ro_default:1` |
 | Read throughput, aligned 512-byte reads, 400-cycle latency, every MPS and RCB | Interface Specification, section 6.4 | At least 90 % of each link | 99.4 to 100.0 % | met | `make test`: `ib_read:1` to `ib_read:4`, `ib_read_rate_aligned_0:1` to `_2:1` |
 | Read throughput, unaligned 512-byte reads, mixes within the two R channels | Interface Specification, section 6.4 | At least 90 % of each link | 95.6 to 100.0 % on seed 1, 92.5 to 99.2 % on the five further seeds of the test list | met | `make test`: `ib_read_rate_unaligned_0:1` to `_2:1`, `ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2:2014` |
 | Read throughput, unaligned 512-byte reads at MPS 512 on four ports | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 86.5 % | 86.3 to 86.7 % | miss | `make test`: `r6_unaligned_mps512:1` |
@@ -163,7 +163,7 @@ also listed in `dv/tests/known_failures.txt`.
 | `r5_stuck_after_fast` at 75.5 to 76.8 % | A port that passed its share of one master while its link was fast keeps up to 32 reads there when its drive stops, until the transmit stall trigger contains it (Interface Specification, section 7, and Torrevieja-RC Design Review Record, section 4). |
 | `r13_unaligned_mix` at 88.4 to 89.9 % on seed 1 and 88.5 to 90.2 % on sweep seeds 2001 to 2004 | Unaligned reads at MPS 512, 512, 512 and 256 ask 2.017 R beats a cycle of two channels that carry 2.0, so the mix has a ceiling of 89.3 % (Interface Specification, section 6.4). |
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4). |
-| A port can reach CONTAINED before its link is down | trv_ctn does not wait for `link_up` to fall. If software sets LINK_CTRL.EN again before the link controller has dropped the link, the link may stay up, and the credits that section 4.1 of the Interface Specification lets a cut TLP keep are lost until the next link-down. Found by reading the RTL; no test shows it, because the DLL model drops the link in the cycle after `link_disable` rises. |
+| `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | `make gls` has not run on the whole netlist | Yosys now inlines the cell functions before Verilator, which has not yet been run on the whole netlist. Earlier runs kept trv_ord, trv_obreq and trv_dmar in RTL (Torrevieja-RC Synthesis, section 8). |
 | `make synth` figures come from three commits | The units were synthesized on different commits, and the present RTL of trv_tlrx and trv_dmar has not been synthesized whole. trv_dmar alone meets 425 MHz with 666 ps of slack (`make unit-sta`). |
