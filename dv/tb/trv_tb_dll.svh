@@ -19,6 +19,12 @@ class trv_dll_model;
   bit     link_up;
   int     link_rises;
 
+  // A controller that drops its link late keeps link_up high for down_delay
+  // cycles after link_disable rises. If link_disable falls within them, the
+  // link never goes down.
+  int     down_delay = 0;
+  int     down_count;
+
   // Receive side (toward the block)
   trv_tlp   rx_queue[$];
   trv_tlp   rx_sent[$];
@@ -54,6 +60,12 @@ class trv_dll_model;
   longint    tx_hdr_used[3];
   longint    tx_data_used[3];
   int        credit_return_delay = 60;
+
+  // Limits given again at every rise of link_up, as InitFC does
+  bit        init_at_link_up;
+  bit [7:0]  txfc_hdr_init[3];
+  bit [11:0] txfc_data_init[3];
+  bit [5:0]  txfc_inf_init;
 
   // A link partner that stops taking TLPs holds m_tx_ready low until its
   // link is disabled, and then takes and discards every beat
@@ -97,6 +109,15 @@ class trv_dll_model;
     txfc_data_limit[CLASS_NP] = 12'(npd);
   endfunction
 
+  // The present limits become the advertisement of every later link-up, and
+  // returns still due from before a link-down are dropped at the rise
+  function void advertise_at_link_up();
+    init_at_link_up = 1;
+    txfc_hdr_init = txfc_hdr_limit;
+    txfc_data_init = txfc_data_limit;
+    txfc_inf_init = txfc_inf;
+  endfunction
+
   function longint credits_free(int fc_class);
     return credit_alloc[fc_class] - credit_used[fc_class];
   endfunction
@@ -123,6 +144,7 @@ class trv_dll_model;
   function void reset_state();
     link_up = 0;
     link_count = 0;
+    down_count = 0;
     rx_valid = 0;
     rx_tokens = rx_rate_den;
     tx_tokens = 0;
@@ -159,13 +181,20 @@ class trv_dll_model;
   // --------------------------------------------------------------------------
   function void step_link();
     bit up_next;
-    if (vif.link_disable || pulled) begin
+    if (pulled) begin
+      up_next = 0;
+      link_count = 0;
+    end else if (vif.link_disable && link_up && down_count < down_delay) begin
+      up_next = 1;
+      down_count++;
+    end else if (vif.link_disable) begin
       up_next = 0;
       link_count = 0;
     end else if (link_count < link_delay) begin
       up_next = 0;
       link_count++;
     end else up_next = 1;
+    if (!vif.link_disable) down_count = 0;
 
     // Credit increments seen in the cycle just ended
     if (vif.link_up) begin
@@ -191,6 +220,14 @@ class trv_dll_model;
       for (int c = 0; c < 3; c++) begin
         tx_hdr_used[c] = 0;
         tx_data_used[c] = 0;
+      end
+      if (init_at_link_up) begin
+        txfc_hdr_limit = txfc_hdr_init;
+        txfc_data_limit = txfc_data_init;
+        txfc_inf = txfc_inf_init;
+        return_due.delete();
+        return_class.delete();
+        return_data.delete();
       end
     end
     if (!up_next && link_up) begin
