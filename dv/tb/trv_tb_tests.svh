@@ -43,6 +43,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_ctn2::budget_of(name);
     if (cycles == 0) cycles = trv_tests_rd2::budget_of(name);
     if (cycles == 0) cycles = trv_tests_cr::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_ctn3::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -75,6 +76,7 @@ class trv_tests;
     if (!handled) ctn2_tests.run(name, handled);
     if (!handled) rd2_tests.run(name, handled);
     if (!handled) trv_tests_cr::dispatch(env, name, handled);
+    if (!handled) trv_tests_ctn3::dispatch(env, name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
