@@ -91,6 +91,7 @@ prints the R demand of its mix.
 | MMIO latency, 4-byte read, last completion beat to R | none | At most 8 cycles | 7 cycles | met | `make test`: `ob_read:1` |
 | Containment, transmit stop | Interface Specification, section 11 | No TLP beat after cycle 3 of the trigger but the nullified eop | Last beat in cycle 1, and every trigger kind with and without a TLP in progress passes | met | `make test`: `ctn_target:1`, `ctn_trigger_cycles:1` |
 | Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger | 96 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
+| Re-enable after containment with a late link-down | Interface Specification, section 11 | CONTAINED only once `link_up` is low, full transmit credit windows after recovery | No CONTAINED read with the link up, posted and non-posted windows 4 of 4 | met | `make test`: `ctn_reenable_link_late:1` |
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 55.6 ps of setup slack before placement, 901,849 cells, on units synthesized at commits f1b0478, faf71dd and dfb7d62 | met on older RTL | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
 | Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | No run passes with the port clock on commit f3f935d. trv_fc routes but has -171.62 ps of hold slack, trv_ctn and trv_obreq_bresp stop in global routing on hold, and no run above 5,000 cells has finished | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
