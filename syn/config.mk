@@ -56,7 +56,7 @@ export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PIN_BOUND))),40)
+export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PIN_BOUND) $(TRV_HOLD_BOUND))),40)
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.45
@@ -73,3 +73,8 @@ TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15
                               trv_dmar_issue:20 trv_dmar_cpl_port0:24 \
                               trv_dmaw_master:30 trv_dmaw_reduced:20 \
                               $(addsuffix :30,$(addprefix trv_tlrx_port,0 1 2 3))
+
+# The smallest runs hold their ports against the port clock with more
+# buffers than they have cells, and at 40 % the detailed placement after
+# the hold repair of global routing finds no room for them.
+TRV_HOLD_BOUND              = trv_ctn:10 trv_obreq_bresp:15 trv_fc:20
