@@ -29,6 +29,9 @@ export LAYER_PARASITICS_FILE = $(TRV_ROOT)/syn/layout_rc.tcl
 # Buffer limit of the timing repair
 export PRE_CTS_TCL          = $(TRV_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(TRV_ROOT)/syn/hold_repair.tcl
+# The last hold repair is that of global routing, and detailed routing moves
+# a repaired path by up to about 15 ps, so the repair aims 20 ps above zero
+export HOLD_SLACK_MARGIN    = 20
 
 # Synthesis
 export SYNTH_HDL_FRONTEND   = slang
