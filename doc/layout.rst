@@ -110,46 +110,47 @@ registers and the clock pins of 8 macros, and the smallest that of
 trv_ctn, whose tree reaches 22 registers. A run with a shorter tree than
 the receive unit's must hold its outputs for up to the difference, and a
 run with a longer tree than trv_ctn's must delay its inputs by up to the
-difference. The flow's hold
-repair after clock tree synthesis and global routing is to insert the
-buffers for both, and section 6 gives how far it gets.
+difference. The flow's hold repair after clock tree synthesis and global
+routing inserts the buffers for both, and section 6 gives how far it gets.
+Two settings of the configuration serve it. The repair stops by default at
+a buffer count of 20 % of the instances, which in the smallest runs is
+fewer than their ports need, and the flow then ends the run with RSZ-0060.
+The flow sources ``syn/hold_repair.tcl`` before both steps
+(``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``), which raises the limit to the
+instance count. No hold repair follows detailed routing, which moved the
+hold slack of trv_ctn from 0.63 ps after global routing to -13.41 ps, so the
+repair aims at 20 ps (``HOLD_SLACK_MARGIN``). Where the hold buffers
+outnumber the cells, they do not fit the die of 40 % utilization, so the
+three smallest runs are placed at lower utilization (section 3).
 
 A virtual clock's latency given without ``-source`` is network latency,
 which OpenSTA drops once the flow propagates all clocks after clock tree
 synthesis, so the constraint file gives source latency only. That the
-latency applies as intended was checked with ``report_checks`` on the
-placement (``3_place.odb``) and the clock tree (``4_cts.odb``) of the
-trv_ctn run of commit 2432c17, read with the present constraint file, for
-the worst path from an input to a register and from a register to an
-output, for setup and for hold, at both corners. The launch and capture
-latencies of each of these paths are given in the following table. Before
-clock tree synthesis the clock of the registers is ideal (0 ps).
+latencies apply as intended was checked with ``report_checks`` on the clock
+tree (``4_cts.odb`` with ``4_cts.sdc``, propagated clocks and placement
+parasitics) of the trv_ctn run of commit f7957d3, loaded by the flow's own
+load step so that the analysis type is set as in every step. The worst path
+from an input to a register and from a register to an output was reported
+for setup and for hold at both corners. The launch and capture latencies of
+these paths are given in the following table.
 
-======  ======  =====  ==================  ===========  ============  ==========
-Step    Corner  Check  Path                Launch (ps)  Capture (ps)  Slack (ps)
-======  ======  =====  ==================  ===========  ============  ==========
-Placed  WC      Setup  Input to register   340.84       0             1024.92
-Placed  WC      Setup  Register to output  0            31.99         1407.51
-Placed  WC      Hold   Input to register   31.99        0             70.42
-Placed  WC      Hold   Register to output  0            340.84        -225.87
-Placed  BC      Setup  Input to register   340.84       0             1146.45
-Placed  BC      Setup  Register to output  0            31.99         1529.85
-Placed  BC      Hold   Input to register   31.99        0             49.90
-Placed  BC      Hold   Register to output  0            340.84        -285.32
-CTS     WC      Setup  Input to register   340.84       62.99         1032.18
-CTS     WC      Setup  Register to output  69.59        31.99         1319.81
-CTS     WC      Hold   Input to register   31.99        69.47         31.56
-CTS     WC      Hold   Register to output  62.97        340.84        -147.69
-CTS     BC      Setup  Input to register   340.84       32.06         1151.06
-CTS     BC      Setup  Register to output  34.65        31.99         1488.23
-CTS     BC      Hold   Input to register   31.99        34.61         34.07
-CTS     BC      Hold   Register to output  31.99        340.84        -247.20
-======  ======  =====  ==================  ===========  ============  ==========
+======  =====  ==================  ===========  ============  ==========
+Corner  Check  Path                Launch (ps)  Capture (ps)  Slack (ps)
+======  =====  ==================  ===========  ============  ==========
+WC      Setup  Input to register   340.84       75.95         1016.52
+WC      Setup  Register to output  76.70        62.92         997.83
+WC      Hold   Input to register   31.99        72.44         26.29
+WC      Hold   Register to output  73.24        228.82        92.47
+BC      Setup  Input to register   340.84       39.67         1151.53
+BC      Setup  Register to output  39.89        62.92         1347.58
+BC      Hold   Input to register   31.99        38.22         24.77
+BC      Hold   Register to output  38.47        228.82        -71.96
+======  =====  ==================  ===========  ============  ==========
 
-The negative hold slacks at the outputs are left to the flow's hold repair
-after clock tree synthesis, which comes after these reports. The
-constraint file that the flow writes after synthesis and after clock tree
-synthesis (``1_synth.sdc``, ``4_cts.sdc``) keeps both latencies.
+The negative hold slack at the outputs is left to the hold repairs of
+clock tree synthesis and global routing, which come after this report.
+The constraint files that the flow writes after synthesis and after clock
+tree synthesis (``1_synth.sdc``, ``4_cts.sdc``) keep all four latencies.
 
 3 Runs
 ======
