@@ -601,15 +601,38 @@ module trv_dmar_chk #(
   localparam int CREDIT_MIN = `TRV_RD_CREDIT_MIN;
 
   int   credit_all[NUM_PORTS];
+  int   model_all[NUM_PORTS];
   logic level_seen_reg;
+
+  // Served group: eligible ports not held by their link, or all eligible
+  // ports when none is free, both one cycle old
+  logic [NUM_PORTS-1:0] eligible_seen_reg;
+  logic [NUM_PORTS-1:0] held_seen_reg;
+  logic [NUM_PORTS-1:0] free_seen;
+  logic [NUM_PORTS-1:0] group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eligible_seen_reg <= '0;
+      held_seen_reg     <= '0;
+    end else begin
+      eligible_seen_reg <= u_issue.eligible;
+      held_seen_reg     <= u_issue.backed_up;
+    end
+  end
+
+  assign free_seen = eligible_seen_reg & ~held_seen_reg;
+  assign group = (free_seen != '0) ? free_seen : eligible_seen_reg;
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_credit
       int credit;
       int expect_beats;
+      int model;
 
       assign credit = int'(u_issue.u_share.credit_reg[port]);
       assign credit_all[port] = credit;
+      assign model_all[port] = model;
       assign expect_beats = (u_issue.hold_kind_reg[port] == 2'd0) ?
           cpl_beats(int'(u_issue.hold_start_reg[port]), int'(u_issue.hold_end_reg[port]),
                     int'(u_issue.hold_mps_reg[port]), int'(u_issue.hold_rcb_reg[port])) : 1;
@@ -628,7 +651,6 @@ module trv_dmar_chk #(
 
       // Gains one a link beat slot, pays the link beats of each taken read,
       // and steps down with every port while all candidates are in credit
-      int model;
       int gained;
       logic slot_seen_reg;
 
@@ -667,9 +689,9 @@ module trv_dmar_chk #(
     if (!rst_n) begin
       level_seen_reg <= 1'b0;
     end else begin
-      level_seen_reg <= (u_issue.candidate != '0);
+      level_seen_reg <= (group != '0);
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (u_issue.candidate[p] && (credit_all[p] <= 0)) level_seen_reg <= 1'b0;
+        if (group[p] && (model_all[p] <= 0)) level_seen_reg <= 1'b0;
       end
     end
   end
@@ -683,6 +705,66 @@ module trv_dmar_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       u_issue.take |-> ($countones(u_issue.grant) == 1) &&
       ((u_issue.grant & ~u_issue.request) == '0));
+
+  // ==========================================================================
+  // Grant reference
+  // ==========================================================================
+  // Most credit within the group, both one cycle old, masked with the
+  // present port_running, none in the cycle after a take, and round robin
+  // from the port after the last one granted
+  int                   credit_seen_reg  [NUM_PORTS];
+  logic                 take_seen_reg;
+  logic [NUM_PORTS-1:0] richest;
+  logic [NUM_PORTS-1:0] expect_request;
+  logic [NUM_PORTS-1:0] expect_grant;
+  logic [NUM_PORTS-1:0] taken;
+  int                   last_winner;
+  int                   expect_winner;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) credit_seen_reg[p] <= model_all[p];
+    if (!rst_n) begin
+      take_seen_reg <= 1'b0;
+      last_winner   <= NUM_PORTS - 1;
+    end else begin
+      take_seen_reg <= u_issue.take;
+      if (expect_request != '0) last_winner <= expect_winner;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      richest[p] = group[p];
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (group[q] && (credit_seen_reg[q] > credit_seen_reg[p])) richest[p] = 1'b0;
+      end
+    end
+    expect_request = take_seen_reg ? '0 : (richest & port_running);
+    expect_winner  = last_winner;
+    expect_grant   = '0;
+    for (int step = NUM_PORTS; step >= 1; step--) begin
+      if (expect_request[(last_winner+step)%NUM_PORTS]) expect_winner = (last_winner + step) % NUM_PORTS;
+    end
+    if (expect_request != '0) expect_grant[expect_winner] = 1'b1;
+  end
+
+  assign taken = u_issue.take ? u_issue.grant : '0;
+
+  a_take_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) u_issue.take |-> !take_seen_reg);
+
+  a_grant_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n) (taken & ~group) == '0);
+
+  a_grant_most_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) (taken & ~richest) == '0);
+
+  a_grant_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (expect_request != '0) |-> u_issue.take);
+
+  a_grant_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) taken == expect_grant);
 
   // ==========================================================================
   // Reorder buffers
