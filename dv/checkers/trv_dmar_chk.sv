@@ -602,6 +602,7 @@ module trv_dmar_chk #(
 
   int   credit_all[NUM_PORTS];
   int   model_all[NUM_PORTS];
+  logic [NUM_PORTS-1:0] clamped_all;
   logic level_seen_reg;
 
   // Served group: eligible ports not held by their link, or all eligible
@@ -675,6 +676,9 @@ module trv_dmar_chk #(
       a_credit_model :
       assert property (@(posedge clk) disable iff (!rst_n) credit == model);
 
+      assign clamped_all[port] = u_issue.take && u_issue.grant[port] &&
+          (gained - expect_beats < CREDIT_MIN);
+
       // A granted port has no candidate with more credit one cycle earlier
       a_grant_leads :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -709,10 +713,10 @@ module trv_dmar_chk #(
   // ==========================================================================
   // Grant reference
   // ==========================================================================
-  // Most credit within the group, both one cycle old, masked with the
-  // present port_running, none in the cycle after a take, and round robin
-  // from the port after the last one granted
-  int                   credit_seen_reg  [NUM_PORTS];
+  // Among the group, the ports with the most credit one cycle old are
+  // masked with the present port_running, and the first of them after the
+  // last winner is granted. No read is taken in the cycle after a take.
+  int                   credit_seen_reg[NUM_PORTS];
   logic                 take_seen_reg;
   logic [NUM_PORTS-1:0] richest;
   logic [NUM_PORTS-1:0] expect_request;
@@ -743,7 +747,8 @@ module trv_dmar_chk #(
     expect_winner  = last_winner;
     expect_grant   = '0;
     for (int step = NUM_PORTS; step >= 1; step--) begin
-      if (expect_request[(last_winner+step)%NUM_PORTS]) expect_winner = (last_winner + step) % NUM_PORTS;
+      if (expect_request[(last_winner+step)%NUM_PORTS])
+        expect_winner = (last_winner + step) % NUM_PORTS;
     end
     if (expect_request != '0) expect_grant[expect_winner] = 1'b1;
   end
@@ -760,11 +765,64 @@ module trv_dmar_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (taken & ~richest) == '0);
 
   a_grant_when_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (expect_request != '0) |-> u_issue.take);
+  assert property (@(posedge clk) disable iff (!rst_n) (expect_request != '0) |-> u_issue.take);
 
   a_grant_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n) taken == expect_grant);
+
+  // Corners reached, printed at the end with +DMAR_STATS
+  longint corner_top        [NUM_PORTS];
+  longint corner_bottom     [NUM_PORTS];
+  longint corner_clamped    [NUM_PORTS];
+  longint corner_tie_takes;
+  longint corner_held_takes;
+  longint corner_masked;
+  int     corner_spread;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (corner_top[p]) begin
+        corner_top[p]     <= 0;
+        corner_bottom[p]  <= 0;
+        corner_clamped[p] <= 0;
+      end
+      corner_tie_takes  <= 0;
+      corner_held_takes <= 0;
+      corner_masked     <= 0;
+      corner_spread     <= 0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (model_all[p] == CREDIT_MAX) corner_top[p] <= corner_top[p] + 1;
+        if (model_all[p] == CREDIT_MIN) corner_bottom[p] <= corner_bottom[p] + 1;
+        if (clamped_all[p]) corner_clamped[p] <= corner_clamped[p] + 1;
+      end
+      if (u_issue.take && ($countones(expect_request) > 1))
+        corner_tie_takes <= corner_tie_takes + 1;
+      if (u_issue.take && ((u_issue.grant & held_seen_reg) != '0))
+        corner_held_takes <= corner_held_takes + 1;
+      if (!take_seen_reg && (richest != '0) && ((richest & port_running) == '0))
+        corner_masked <= corner_masked + 1;
+      if (u_issue.take) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            if (group[p] && group[q] && (credit_seen_reg[p] - credit_seen_reg[q] > corner_spread))
+              corner_spread <= credit_seen_reg[p] - credit_seen_reg[q];
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("DMAR_STATS")) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        $display("DMAR_SHARE port %0d at_max %0d at_min %0d pay_clamped %0d", p, corner_top[p],
+                 corner_bottom[p], corner_clamped[p]);
+      end
+      $display("DMAR_SHARE tie_takes %0d held_takes %0d leader_not_running %0d spread_max %0d",
+               corner_tie_takes, corner_held_takes, corner_masked, corner_spread);
+    end
+  end
 
   // ==========================================================================
   // Reorder buffers
