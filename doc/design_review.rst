@@ -389,3 +389,131 @@ unit-sta``), with 666 ps of setup slack at WC.
        256, a known failure at its ceiling, and run on seeds 2001 to 2004
        of ``make test-sweep``), and every read rate test, which prints the
        R demand of its mix beside its rate
+
+5 Review of the Read Issue Arbiter
+==================================
+
+The link credit arbiter of the read engine (trv_dmar_share) was reviewed
+after it was built, against the Torrevieja-RC Microarchitecture, sections
+4.5.1 and 4.5.2, and the Interface Specification, sections 4.1, 6.4 and 7.
+The following were read in full: ``rtl/trv_dmar_share.v`` (lines 1 to 116),
+``rtl/trv_dmar_issue.v`` (lines 1 to 796, with the hold stages and link
+beats at lines 267 to 444, arbitration at lines 446 to 548 and reservations
+at lines 550 to 610), ``rtl/trv_rr_arb.v`` (lines 1 to 33), the credit
+limits in ``rtl/trv_defs.vh`` (lines 68 to 71), and the link credit and
+stopped port assertions of ``dv/checkers/trv_dmar_chk.sv`` (lines 503 to
+690 before this review).
+
+No defect was found in the RTL. The credit is 12 bits signed, and the
+lowest value formed before the clamp is -2047 (a pay of 1,023 beats at
+-1024), so neither the pay nor the step-down wraps. The gain stops at 255
+and the step-down at -1024. The comparisons are signed, and the grant is
+one-hot and masked with ``port_running``. What was not checked was the
+order of the grant. The only assertion on it read the arbiter's own
+registered comparison, and the step-down model took the arbiter's own
+candidate vector. Each new assertion was therefore tried on a one-line
+fault in a copy of the RTL, and each fault also ran against the same tests
+with the checker as it was before. The findings are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 33 20
+
+   * - No.
+     - Finding
+     - Severity
+     - Check or test
+     - Status
+   * - A1
+     - Nothing checked that the grant goes to a port with the most credit,
+       because ``a_grant_leads`` reads ``ahead_reg`` itself. An unsigned
+       comparison of the credits, which ranks every port in debt above
+       every port in credit, was not seen.
+     - medium
+     - ``a_grant_most_credit``, against the checker's own credit model one
+       cycle old
+     - Added. The unsigned comparison fails ``ib_read`` and
+       ``r7_latency_spread``, which pass it with the former checker.
+   * - A2
+     - Nothing checked that a port held by its link is granted only while
+       no other port is eligible.
+     - medium
+     - ``a_grant_in_group``, from the checker's own copies of the
+       eligibility and ``backed_up``, one cycle old
+     - Added. With the held group dropped, ``r5_half_rate_port`` fails.
+       It and ``dr08_slow_port_reads`` and ``ib_read`` pass with the
+       former checker.
+   * - A3
+     - Ties are not checked to go round robin, and a turn that is due is
+       not checked to be taken. Only a one-hot grant within the request
+       was asserted.
+     - medium
+     - ``a_grant_round_robin`` (the first tied port after the last winner),
+       ``a_grant_when_due`` and ``a_take_spaced`` (no take in the cycle
+       after a take)
+     - Added. With the pointer held at port 0, ``ib_read`` and
+       ``r7_latency_spread`` fail, and pass with the former checker.
+   * - A4
+     - The step-down model used the arbiter's own candidate vector and
+       credits, so it followed any fault in them.
+     - low
+     - ``a_credit_model``, now stepped from the checker's group and model
+       credits
+     - Changed. With the held group dropped, ``ib_read`` and
+       ``dr08_slow_port_reads`` fail here first.
+   * - A5
+     - The read tests never reach the lower credit limit. In
+       ``ib_read_rate_unaligned_0``, ``r5_stuck_port``,
+       ``r5_half_rate_port``, ``r7_latency_spread``,
+       ``dr08_slow_port_reads`` and ``rd_contain_deep_queue`` (seed 1,
+       counted with ``+DMAR_STATS``) credits sit at 255, ties are broken
+       and held ports are granted, but no credit reaches -1024, so the
+       clamp in ``a_credit_model`` had not run there.
+     - low
+     - ``rd_share_resume``
+     - Port 0 is at -1024 for 2,776 cycles. A pay cut at the limit is
+       still reached by no test.
+   * - A6
+     - A port whose link is held while the other ports stay in credit is
+       not a candidate, so every step-down moves it and it reaches -1024.
+       When its link resumes it wins no read until its credit has climbed
+       to the others', up to 1,279 link beat slots, while its link has
+       nothing to send. Section 4.5.2 describes this for a stopped drive,
+       and the limits bound it.
+     - low
+     - ``rd_share_resume`` (first read within the time to send the held
+       completions and to climb the whole credit range at one a link beat
+       slot)
+     - Passes. The held completions are sent by cycle 468 after the resume
+       and the first new read is issued at cycle 1,837, against a bound of
+       2,744, so port 0 waits about 1,370 cycles with nothing to send.
+   * - A7
+     - A port that stops running keeps its registered eligibility for one
+       more cycle. If it alone has the most credit, the mask with
+       ``port_running`` that section 4.5.1 describes leaves that cycle
+       without a grant.
+     - low
+     - ``a_grant_when_due`` (the mask is part of the reference), count
+       printed with ``+DMAR_STATS``
+     - No change. Counted zero times in the tests of A5.
+   * - A8
+     - The grant path was not timed again in this review. Section 4.5.2 of
+       the microarchitecture gives 676 ps of slack through the grant and
+       692 ps into a credit, while section 4 above and the README give 666
+       ps from ``make unit-sta``.
+     - low
+     - None
+     - Figures to be reconciled.
+
+The read tests were run on seed 1 with these assertions on. ``ib_read``,
+the six ``ib_read_rate`` tests, ``r5_stuck_port``, ``r5_half_rate_port``,
+``r7_latency_spread``, ``dr08_slow_port_reads``,
+``rd_contain_held_lines``, ``rd_contain_deep_queue``,
+``r10_contain_ar_held``, ``r11_contain_split_read``,
+``r8_read_2k_unaligned``, ``rd_sb_any_order``, ``ib_read_line_reuse``,
+``r2_narrow_read``, ``cov_mps_128``, ``zero_len_flush`` and
+``rd_share_resume`` pass. ``r5_stuck_after_fast``, ``r6_unaligned_mps512``
+and ``r13_unaligned_mix`` fail on their known rate misses and on no
+assertion. The grant path was not synthesized or timed again, and no
+formal harness covers the arbiter.
