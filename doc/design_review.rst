@@ -515,5 +515,7 @@ the six ``ib_read_rate`` tests, ``r5_stuck_port``, ``r5_half_rate_port``,
 ``r2_narrow_read``, ``cov_mps_128``, ``zero_len_flush`` and
 ``rd_share_resume`` pass. ``r5_stuck_after_fast``, ``r6_unaligned_mps512``
 and ``r13_unaligned_mix`` fail on their known rate misses and on no
-assertion. The grant path was not synthesized or timed again, and no
-formal harness covers the arbiter.
+assertion. The whole test list of ``make test``, 100 runs with
+``rd_share_resume``, gives the same result: 97 pass and the same three
+fail. The second seeds were not run, the grant path was not synthesized or
+timed again, and no formal harness covers the arbiter.
