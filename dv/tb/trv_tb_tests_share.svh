@@ -51,11 +51,12 @@ class trv_tests_share extends trv_tests_rd;
   // ==========================================================================
   // rd_share_resume
   // ==========================================================================
-  // Port 0 takes its total of 512-byte reads while its link is held. Ports 1
-  // to 3 then stream 64-byte reads that leave their links spare, so their
-  // credits stay above zero and port 0 steps down to the lower limit. After
-  // the resume port 0 must issue again within the time its link needs for
-  // the held completions and for its credit to climb the whole range.
+  // Port 0 takes 512-byte reads until it can hold no more while its link is
+  // held. Ports 1 to 3 then stream 64-byte reads that leave their links
+  // spare, so their credits stay above zero and port 0 steps down to the
+  // lower limit. After the resume port 0 must issue again within the time
+  // its link needs for the held completions and for its credit to climb the
+  // whole range.
   task share_resume();
     int mps[PORTS];
     int reads_base[PORTS];
