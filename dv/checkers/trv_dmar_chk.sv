@@ -600,10 +600,9 @@ module trv_dmar_chk #(
   localparam int CREDIT_MAX = `TRV_RD_CREDIT_MAX;
   localparam int CREDIT_MIN = `TRV_RD_CREDIT_MIN;
 
-  int   credit_all[NUM_PORTS];
-  int   model_all[NUM_PORTS];
+  int                   model_all[NUM_PORTS];
   logic [NUM_PORTS-1:0] clamped_all;
-  logic level_seen_reg;
+  logic                 level_seen_reg;
 
   // Served group: eligible ports not held by their link, or all eligible
   // ports when none is free, both one cycle old
@@ -632,7 +631,6 @@ module trv_dmar_chk #(
       int model;
 
       assign credit = int'(u_issue.u_share.credit_reg[port]);
-      assign credit_all[port] = credit;
       assign model_all[port] = model;
       assign expect_beats = (u_issue.hold_kind_reg[port] == 2'd0) ?
           cpl_beats(int'(u_issue.hold_start_reg[port]), int'(u_issue.hold_end_reg[port]),
