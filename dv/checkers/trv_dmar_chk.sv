@@ -600,16 +600,38 @@ module trv_dmar_chk #(
   localparam int CREDIT_MAX = `TRV_RD_CREDIT_MAX;
   localparam int CREDIT_MIN = `TRV_RD_CREDIT_MIN;
 
-  int   credit_all[NUM_PORTS];
-  logic level_seen_reg;
+  int                   model_all[NUM_PORTS];
+  logic [NUM_PORTS-1:0] clamped_all;
+  logic                 level_seen_reg;
+
+  // Served group: eligible ports not held by their link, or all eligible
+  // ports when none is free, both one cycle old
+  logic [NUM_PORTS-1:0] eligible_seen_reg;
+  logic [NUM_PORTS-1:0] held_seen_reg;
+  logic [NUM_PORTS-1:0] free_seen;
+  logic [NUM_PORTS-1:0] group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eligible_seen_reg <= '0;
+      held_seen_reg     <= '0;
+    end else begin
+      eligible_seen_reg <= u_issue.eligible;
+      held_seen_reg     <= u_issue.backed_up;
+    end
+  end
+
+  assign free_seen = eligible_seen_reg & ~held_seen_reg;
+  assign group = (free_seen != '0) ? free_seen : eligible_seen_reg;
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_credit
       int credit;
       int expect_beats;
+      int model;
 
       assign credit = int'(u_issue.u_share.credit_reg[port]);
-      assign credit_all[port] = credit;
+      assign model_all[port] = model;
       assign expect_beats = (u_issue.hold_kind_reg[port] == 2'd0) ?
           cpl_beats(int'(u_issue.hold_start_reg[port]), int'(u_issue.hold_end_reg[port]),
                     int'(u_issue.hold_mps_reg[port]), int'(u_issue.hold_rcb_reg[port])) : 1;
@@ -628,7 +650,6 @@ module trv_dmar_chk #(
 
       // Gains one a link beat slot, pays the link beats of each taken read,
       // and steps down with every port while all candidates are in credit
-      int model;
       int gained;
       logic slot_seen_reg;
 
@@ -653,6 +674,9 @@ module trv_dmar_chk #(
       a_credit_model :
       assert property (@(posedge clk) disable iff (!rst_n) credit == model);
 
+      assign clamped_all[port] = u_issue.take && u_issue.grant[port] &&
+          (gained - expect_beats < CREDIT_MIN);
+
       // A granted port has no candidate with more credit one cycle earlier
       a_grant_leads :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -667,9 +691,9 @@ module trv_dmar_chk #(
     if (!rst_n) begin
       level_seen_reg <= 1'b0;
     end else begin
-      level_seen_reg <= (u_issue.candidate != '0);
+      level_seen_reg <= (group != '0);
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (u_issue.candidate[p] && (credit_all[p] <= 0)) level_seen_reg <= 1'b0;
+        if (group[p] && (model_all[p] <= 0)) level_seen_reg <= 1'b0;
       end
     end
   end
@@ -683,6 +707,120 @@ module trv_dmar_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       u_issue.take |-> ($countones(u_issue.grant) == 1) &&
       ((u_issue.grant & ~u_issue.request) == '0));
+
+  // ==========================================================================
+  // Grant reference
+  // ==========================================================================
+  // Among the group, the ports with the most credit one cycle old are
+  // masked with the present port_running, and the first of them after the
+  // last winner is granted. No read is taken in the cycle after a take.
+  int                   credit_seen_reg[NUM_PORTS];
+  logic                 take_seen_reg;
+  logic [NUM_PORTS-1:0] richest;
+  logic [NUM_PORTS-1:0] expect_request;
+  logic [NUM_PORTS-1:0] expect_grant;
+  logic [NUM_PORTS-1:0] taken;
+  int                   last_winner;
+  int                   expect_winner;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) credit_seen_reg[p] <= model_all[p];
+    if (!rst_n) begin
+      take_seen_reg <= 1'b0;
+      last_winner   <= NUM_PORTS - 1;
+    end else begin
+      take_seen_reg <= u_issue.take;
+      if (expect_request != '0) last_winner <= expect_winner;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      richest[p] = group[p];
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (group[q] && (credit_seen_reg[q] > credit_seen_reg[p])) richest[p] = 1'b0;
+      end
+    end
+    expect_request = take_seen_reg ? '0 : (richest & port_running);
+    expect_winner  = last_winner;
+    expect_grant   = '0;
+    for (int step = NUM_PORTS; step >= 1; step--) begin
+      if (expect_request[(last_winner+step)%NUM_PORTS])
+        expect_winner = (last_winner + step) % NUM_PORTS;
+    end
+    if (expect_request != '0) expect_grant[expect_winner] = 1'b1;
+  end
+
+  assign taken = u_issue.take ? u_issue.grant : '0;
+
+  a_take_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) u_issue.take |-> !take_seen_reg);
+
+  a_grant_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n) (taken & ~group) == '0);
+
+  a_grant_most_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) (taken & ~richest) == '0);
+
+  a_grant_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) (expect_request != '0) |-> u_issue.take);
+
+  a_grant_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) taken == expect_grant);
+
+  // Corners reached, printed at the end with +DMAR_STATS
+  longint corner_top        [NUM_PORTS];
+  longint corner_bottom     [NUM_PORTS];
+  longint corner_clamped    [NUM_PORTS];
+  longint corner_tie_takes;
+  longint corner_held_takes;
+  longint corner_masked;
+  int     corner_spread;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (corner_top[p]) begin
+        corner_top[p]     <= 0;
+        corner_bottom[p]  <= 0;
+        corner_clamped[p] <= 0;
+      end
+      corner_tie_takes  <= 0;
+      corner_held_takes <= 0;
+      corner_masked     <= 0;
+      corner_spread     <= 0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (model_all[p] == CREDIT_MAX) corner_top[p] <= corner_top[p] + 1;
+        if (model_all[p] == CREDIT_MIN) corner_bottom[p] <= corner_bottom[p] + 1;
+        if (clamped_all[p]) corner_clamped[p] <= corner_clamped[p] + 1;
+      end
+      if (u_issue.take && ($countones(expect_request) > 1))
+        corner_tie_takes <= corner_tie_takes + 1;
+      if (u_issue.take && ((u_issue.grant & held_seen_reg) != '0))
+        corner_held_takes <= corner_held_takes + 1;
+      if (!take_seen_reg && (richest != '0) && ((richest & port_running) == '0))
+        corner_masked <= corner_masked + 1;
+      if (u_issue.take) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            if (group[p] && group[q] && (credit_seen_reg[p] - credit_seen_reg[q] > corner_spread))
+              corner_spread <= credit_seen_reg[p] - credit_seen_reg[q];
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("DMAR_STATS")) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        $display("DMAR_SHARE port %0d at_max %0d at_min %0d pay_clamped %0d", p, corner_top[p],
+                 corner_bottom[p], corner_clamped[p]);
+      end
+      $display("DMAR_SHARE tie_takes %0d held_takes %0d leader_not_running %0d spread_max %0d",
+               corner_tie_takes, corner_held_takes, corner_masked, corner_spread);
+    end
+  end
 
   // ==========================================================================
   // Reorder buffers
