@@ -70,3 +70,8 @@ TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15
                               trv_dmar_issue:20 trv_dmar_cpl_port0:24 \
                               trv_dmaw_master:30 trv_dmaw_reduced:20 \
                               $(addsuffix :30,$(addprefix trv_tlrx_port,0 1 2 3))
+
+# Receive unit packet buffer macros
+# The macro placer packs them in two blocks whose channels have signal pins
+# on both sides, so their placement is given instead.
+export MACRO_PLACEMENT_TCL  = $(if $(TRV_PORT),$(TRV_ROOT)/syn/tlrx_macros.tcl)
