@@ -71,7 +71,10 @@ TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15
                               trv_dmaw_master:30 trv_dmaw_reduced:20 \
                               $(addsuffix :30,$(addprefix trv_tlrx_port,0 1 2 3))
 
-# Receive unit packet buffer macros
-# The macro placer packs them in two blocks whose channels have signal pins
-# on both sides, so their placement is given instead.
+# Receive unit placement
+# The macro placer packs the packet buffer macros in two blocks whose
+# channels have signal pins on both sides, so their placement is given
+# instead. The rotation of the receive data fills M2 and M3 above its
+# cells, so these runs spread their cells to a lower density.
 export MACRO_PLACEMENT_TCL  = $(if $(TRV_PORT),$(TRV_ROOT)/syn/tlrx_macros.tcl)
+export PLACE_DENSITY       := $(if $(TRV_PORT),0.35,$(PLACE_DENSITY))
