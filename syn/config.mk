@@ -81,3 +81,11 @@ TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15
 # buffers than they have cells, and at 40 % the detailed placement after
 # the hold repair of global routing finds no room for them.
 TRV_HOLD_BOUND              = trv_ctn:10 trv_obreq_bresp:15 trv_fc:20
+
+# Receive unit placement
+# The macro placer packs the packet buffer macros in two blocks whose
+# channels have signal pins on both sides, so their placement is given
+# instead. The rotation of the receive data fills M2 and M3 above its
+# cells, so these runs spread their cells to a lower density.
+export MACRO_PLACEMENT_TCL  = $(if $(TRV_PORT),$(TRV_ROOT)/syn/tlrx_macros.tcl)
+export PLACE_DENSITY       := $(if $(TRV_PORT),0.35,$(PLACE_DENSITY))
