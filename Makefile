@@ -215,28 +215,49 @@ PNR_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURD
 PNR_MAX_CELLS ?= 60000
 pnr_cells    = $(shell awk '$$1 == "$1" { print $$5 }' $(PNR_TABLE))
 
+# Macros of a parent run
+pnr_macros   = $(subst $(COMMA), ,$(filter-out -,$(shell awk '$$1 == "$1" { print $$6 }' $(PNR_TABLE))))
+pnr_views    = $(foreach run,$(call pnr_macros,$1),$(PNR_RESULTS)/$(run)/base/macro.lef)
+pnr_parent   = $(if $(call pnr_macros,$1),syn/parent.mk)
+COMMA       := ,
+
 # A run's row, without its cell count, is kept in a file that changes only
 # with the row, so that editing one row leaves the other runs standing
 .PRECIOUS: $(PNR_BUILD)/rows/%.row
 $(PNR_BUILD)/rows/%.row: FORCE
 	@mkdir -p $(@D)
-	@row="$$(awk '$$1 == "$*" { print $$2, $$3, $$4 }' $(PNR_TABLE))"; \
+	@row="$$(awk '$$1 == "$*" { print $$2, $$3, $$4, $$6 }' $(PNR_TABLE))"; \
 	  [ -n "$$row" ] || { echo "pnr: $* is not in $(PNR_TABLE)"; exit 1; }; \
 	  [ "$$(cat $@ 2>/dev/null)" = "$$row" ] || echo "$$row" > $@
 
 # Each run starts from a clean folder, so that no step of older RTL is
-# reused
+# reused. A parent run also waits for the macro views of its macro runs.
 $(PNR_RESULTS)/%/base/6_final.gds: $$(call pnr_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc syn/layout_rc.tcl \
-                                   $(PNR_BUILD)/rows/%.row
+                                   syn/pdn_macro.tcl $(PNR_BUILD)/rows/%.row $$(call pnr_views,$$*) $$(call pnr_parent,$$*)
 	@cells=$(call pnr_cells,$*); [ "$$cells" -le $(PNR_MAX_CELLS) ] 2>/dev/null || \
 	  { echo "pnr: $*: $$cells cells in the run table, above PNR_MAX_CELLS ($(PNR_MAX_CELLS)) or unknown, not started"; exit 1; }
 	rm -rf $(PNR_RESULTS)/$* $(PNR_BUILD)/logs/asap7/$* $(PNR_BUILD)/reports/asap7/$* $(PNR_BUILD)/objects/asap7/$*
 	mkdir -p $(PNR_BUILD)
 	$(PNR_FLOW) TRV_RUN=$* > $(PNR_BUILD)/$*.log 2>&1
 
+# The flow writes the abstract and the timing model of each corner under the
+# module's name. They are copied with the macro renamed after the run, so
+# that instances of one module with different parameters find their own
+# macro.
+PNR_MACRO_RUNS := $(shell awk '!/^\#/ && NF == 6 && $$6 != "-" { gsub(",", " ", $$6); print $$6 }' $(PNR_TABLE) | tr ' ' '\n' | sort -u)
+
+$(PNR_MACRO_RUNS:%=$(PNR_RESULTS)/%/base/macro.lef): $(PNR_RESULTS)/%/base/macro.lef: $(PNR_RESULTS)/%/base/6_final.gds
+	$(PNR_FLOW) TRV_RUN=$* generate_abstract > $(PNR_BUILD)/$*.abstract.log 2>&1
+	@module=$(call pnr_module,$*); cd $(@D) && \
+	  for view in .lef _WC.lib _BC.lib; do \
+	    sed 's/\<'"$$module"'\>/$*/g' $$module$$view > macro$$view.new || exit 1; \
+	  done; \
+	  mv macro_WC.lib.new macro_WC.lib && mv macro_BC.lib.new macro_BC.lib && mv macro.lef.new macro.lef
+
 # One run at a time, because a run of 40,000 cells takes most of the
-# machine's memory. Every run is tried even when another fails, and the
-# report then fails on what is missing.
+# machine's memory. Macro runs go first, and every run is tried even when
+# another fails. The report then fails on what is missing, and it covers
+# the macro runs of every parent selected.
 pnr:
 	-$(MAKE) -k -j1 $(PNR_RUNS:%=$(PNR_RESULTS)/%/base/6_final.gds)
 	python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_TABLE) $(PNR_RUNS)

@@ -41,16 +41,33 @@ export SYNTH_HIERARCHICAL   = $(if $(filter trv_top,$(TRV_UNIT)),0,1)
 export SYNTH_BLACKBOXES     = $(if $(filter trv_top,$(TRV_UNIT)),$(TRV_BLOCK_UNITS))
 
 # Register file macros behind trv_ram_1r1w
+TRV_RAM_LIBS                = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS      = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LIBS      = $(TRV_RAM_LIBS) $(TRV_MACRO_WC_LIBS)
 export MACRO_PLACE_HALO     = 2 2
 export GDS_ALLOW_EMPTY      = fake.*
 
 # Corners
 export CORNER               = WC
 export CORNERS              = WC BC
-export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(TRV_RAM_LIBS) $(TRV_MACRO_WC_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(TRV_RAM_LIBS) $(TRV_MACRO_BC_LIBS)
+
+# Hierarchical runs
+# A parent run names the runs that it takes as macros in the last column of
+# its row. A macro run keeps M6 and M7 free for the parent's wiring and
+# power straps, as in the flow's own hierarchical designs, and its power grid
+# ends in M5 stripes that the parent's M6 straps connect to.
+TRV_RUN_MACROS              = $(subst $(COMMA), ,$(filter-out -,$(word 6,$(TRV_RUN_ROW))))
+TRV_MACRO_RUNS             := $(shell awk '!/^\#/ && NF == 6 && $$6 != "-" { gsub(",", " ", $$6); print $$6 }' \
+                                $(TRV_ROOT)/syn/pnr_runs.txt)
+ifneq ($(filter $(TRV_RUN),$(TRV_MACRO_RUNS)),)
+export PDN_TCL              = $(TRV_ROOT)/syn/pdn_macro.tcl
+export MAX_ROUTING_LAYER    = M5
+endif
+ifneq ($(TRV_RUN_MACROS),)
+include $(TRV_ROOT)/syn/parent.mk
+endif
 
 # Floorplan
 export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PIN_BOUND))),40)

@@ -1,0 +1,19 @@
+# ============================================================================
+# parent.mk : macros of a parent run
+# ============================================================================
+
+# Macro views
+# Each macro run leaves its abstract and its timing models, renamed after the
+# run, in its own results folder.
+TRV_MACRO_VIEWS             = $(foreach run,$(TRV_RUN_MACROS),$(WORK_HOME)/results/asap7/$(run)/base/macro)
+TRV_MACRO_WC_LIBS           = $(addsuffix _WC.lib,$(TRV_MACRO_VIEWS))
+TRV_MACRO_BC_LIBS           = $(addsuffix _BC.lib,$(TRV_MACRO_VIEWS))
+export ADDITIONAL_LEFS     += $(addsuffix .lef,$(TRV_MACRO_VIEWS))
+
+# The merged layout keeps the macros as empty cells, as the flow's own
+# hierarchical designs do, because only their abstracts are read.
+export GDS_ALLOW_EMPTY      = fake.*|$(subst $(SPACE),|,$(strip $(TRV_RUN_MACROS)))
+SPACE                      := $(subst ,, )
+
+# Power grid with M6 straps over the macros
+export PDN_TCL              = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
