@@ -10,6 +10,12 @@ TRV_MACRO_WC_LIBS           = $(addsuffix _WC.lib,$(TRV_MACRO_VIEWS))
 TRV_MACRO_BC_LIBS           = $(addsuffix _BC.lib,$(TRV_MACRO_VIEWS))
 export ADDITIONAL_LEFS     += $(addsuffix .lef,$(TRV_MACRO_VIEWS))
 
+# Instances bound to their macros in synthesis
+export TRV_RUN_MACROS
+export SYNTH_BLACKBOXES     = $(sort $(foreach run,$(TRV_RUN_MACROS),\
+                                $(shell awk '$$1 == "$(run)" { print $$2 }' $(TRV_ROOT)/syn/pnr_runs.txt)))
+export SYNTH_CANONICALIZE_TCL = $(TRV_ROOT)/syn/macro_cells.tcl
+
 # The merged layout keeps the macros as empty cells, as the flow's own
 # hierarchical designs do, because only their abstracts are read.
 export GDS_ALLOW_EMPTY      = fake.*|$(subst $(SPACE),|,$(strip $(TRV_RUN_MACROS)))
