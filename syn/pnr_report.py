@@ -23,10 +23,11 @@ def read_table(path):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split()
-        if len(fields) != 5:
+        if len(fields) != 6:
             raise SystemExit(f"pnr_report: {path}: bad row: {line}")
-        run, module, parameters, defines, cells = fields
-        rows[run] = {"module": module, "parameters": parameters, "defines": defines, "cells": cells}
+        run, module, parameters, defines, cells, macros = fields
+        rows[run] = {"module": module, "parameters": parameters, "defines": defines, "cells": cells,
+                     "macros": [] if macros == "-" else macros.split(",")}
     return rows
 
 
@@ -186,7 +187,28 @@ def stopped_step(run, logs):
     fail(run, line)
 
 
-def read_run(build, run):
+def macro_views(run, results):
+    """Abstract and timing models of a macro run, renamed after the run."""
+    lef = read_text(run, results / "macro.lef")
+    if lef is not None and not re.search(rf"^MACRO {re.escape(run)}$", lef, re.M):
+        fail(run, f"macro.lef does not name the macro {run}")
+    for corner in CORNERS:
+        lib = read_text(run, results / f"macro_{corner}.lib")
+        if lib is not None and not re.search(rf"^\s*cell\s*\(\"?{re.escape(run)}\"?\)", lib, re.M):
+            fail(run, f"macro_{corner}.lib has no cell {run}")
+
+
+def parent_macros(run, reports, macros):
+    """Every macro run must be instantiated in the parent's netlist."""
+    text = read_text(run, reports / "synth_stat.txt")
+    if text is None:
+        return
+    for macro in macros:
+        if not re.search(rf"^\s+\d+\s+(\S+\s+)?{re.escape(macro)}$", text, re.M):
+            fail(run, f"no instance of macro {macro} in synth_stat.txt")
+
+
+def read_run(build, run, macros, is_macro):
     logs = build / "logs" / "asap7" / run / "base"
     reports = build / "reports" / "asap7" / run / "base"
     if not logs.is_dir() or not reports.is_dir():
@@ -194,6 +216,10 @@ def read_run(build, run):
         return None
     stopped_step(run, logs)
     figures = {"synth": synth_cells(run, reports)}
+    if macros:
+        parent_macros(run, reports, macros)
+    if is_macro:
+        macro_views(run, build / "results" / "asap7" / run / "base")
 
     metrics = read_metrics(run, logs / "6_report.json")
     figures["cells"] = metric(run, metrics, "finish__design__instance__count", "6_report.json")
@@ -247,7 +273,13 @@ def main():
         raise SystemExit("usage: pnr_report.py BUILD TABLE RUN...")
     build = Path(sys.argv[1])
     table = read_table(Path(sys.argv[2]))
-    runs = sys.argv[3:]
+    runs = []
+    for run in sys.argv[3:]:
+        # A parent's macro runs are reported ahead of it
+        for macro in table.get(run, {}).get("macros", []) + [run]:
+            if macro not in runs:
+                runs.append(macro)
+    macro_runs = {macro for run in runs if run in table for macro in table[run]["macros"]}
 
     header = ("Run", "Module", "Expected", "Synth", "Cells", "Macros", "Core (um2)", "Unrouted",
               "DRC", "Setup (ps)", "Hold (ps)", "Minutes", "Peak (GB)")
@@ -256,7 +288,7 @@ def main():
         if run not in table:
             fail(run, "not in the run table")
             continue
-        figures = read_run(build, run)
+        figures = read_run(build, run, table[run]["macros"], run in macro_runs)
         if figures is None:
             rows.append((run, table[run]["module"], table[run]["cells"]) + ("?",) * 10)
             continue
