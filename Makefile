@@ -241,18 +241,23 @@ $(PNR_RESULTS)/%/base/6_final.gds: $$(call pnr_sources,$$*) $(SYN_SHARED) syn/co
 	$(PNR_FLOW) TRV_RUN=$* > $(PNR_BUILD)/$*.log 2>&1
 
 # The flow writes the abstract and the timing model of each corner under the
-# module's name. They are copied with the macro renamed after the run, so
-# that instances of one module with different parameters find their own
-# macro.
+# module's name. They are copied with the macro renamed after the run
+# (<run>_macro), so that instances of one module with different parameters
+# find their own macro, and so that the parent's synthesis reads the module's
+# instances as black boxes with parameters before it binds them to the
+# macro. Each library is named after its corner. The abstract is written
+# last, so that it stands for all three views.
 PNR_MACRO_RUNS := $(shell awk '!/^\#/ && NF == 6 && $$6 != "-" { gsub(",", " ", $$6); print $$6 }' $(PNR_TABLE) | tr ' ' '\n' | sort -u)
 
 $(PNR_MACRO_RUNS:%=$(PNR_RESULTS)/%/base/macro.lef): $(PNR_RESULTS)/%/base/macro.lef: $(PNR_RESULTS)/%/base/6_final.gds
 	$(PNR_FLOW) TRV_RUN=$* generate_abstract > $(PNR_BUILD)/$*.abstract.log 2>&1
 	@module=$(call pnr_module,$*); cd $(@D) && \
-	  for view in .lef _WC.lib _BC.lib; do \
-	    sed 's/\<'"$$module"'\>/$*/g' $$module$$view > macro$$view.new || exit 1; \
+	  sed 's/\<'"$$module"'\>/$*_macro/g' $$module.lef > macro.lef.new && \
+	  for corner in WC BC; do \
+	    sed 's/\<'"$$module"'\>/$*_macro/g; 1s/^library ($*_macro)/library ($*_'"$$corner"')/' \
+	      $${module}_$$corner.lib > macro_$$corner.lib || exit 1; \
 	  done; \
-	  mv macro_WC.lib.new macro_WC.lib && mv macro_BC.lib.new macro_BC.lib && mv macro.lef.new macro.lef
+	  mv macro.lef.new macro.lef
 
 # One run at a time, because a run of 40,000 cells takes most of the
 # machine's memory. Macro runs go first, and every run is tried even when

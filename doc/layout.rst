@@ -10,13 +10,15 @@ scripts, from the same configuration (``syn/config.mk``) and constraint file
 (``syn/constraint.sdc``) as synthesis. The block holds about one million
 cells, far more than one layout run can take on the build machine, so it is
 laid out run by run. A unit of less than 40,000 cells is one run. A larger
-unit is laid out by its sub-modules at full size, each with the parameters
-that its parent instance gives it, and the unit itself is run once more at
-a reduced size so that its own logic and the wiring between its
-sub-modules are placed and routed too. The run list places and routes
-every module that ``trv_top`` instantiates, directly or below, in at least
-one run. ``trv_top`` itself holds the wiring between the units and four
-cells, and is not laid out.
+unit is built hierarchically, with the flow's support for hardened blocks.
+Each of its sub-modules is one run at full size, with the parameters that
+its parent instance gives it, and is hardened as a macro. The unit itself
+is then one more run, the parent run, which places and routes its own
+logic and the wiring between its sub-modules with those macros in place of
+the sub-modules (section 4). The run list places and routes every module
+that ``trv_top`` instantiates, directly or below, in at least one run.
+``trv_top`` itself holds the wiring between the units and four cells, and
+is not laid out.
 
 Each run goes through every step of the flow: synthesis, floorplan, macro
 placement, power grid, global and detailed placement with repair,
@@ -37,16 +39,21 @@ Core utilization        40 %, lower for runs with many port bits
 Aspect ratio            1
 Core margin             2 um
 Placement density       0.45
-Routing layers          M2 to M7 (platform default)
+Routing layers          M2 to M7 (platform default), M2 to M5 in a macro run
+Power grid              the platform's grid to M6, a grid to M5 in a macro
+                        run (``syn/pdn_macro.tcl``)
 Pins                    M4 and M5 (platform default)
-Macros                  ``fakeregfile_128x64``, 2 um halo
+Macros                  ``fakeregfile_128x64`` and, in a parent run, the
+                        macro runs, 2 um halo
 Threads                 ``NUM_CORES``, from ``JOBS`` of the Makefile
 ======================  ====================================================
 
 The constraint file is the one described in Torrevieja-RC Synthesis,
 section 2. A run puts the same maximum and minimum delays on the ports of
 its own module. Paths that cross a run's ports are timed in the block by
-``make synth``, not by the layout runs. The exception of the constraint file
+``make synth``, not by the layout runs. In a parent run, the paths between
+its own logic or ports and its macros are timed against the macros' timing
+models. The exception of the constraint file
 for paths from ``rst_n`` to registers applies to the timing of synthesis
 only, so a layout run times every path from ``rst_n``.
 
@@ -151,96 +158,104 @@ The make variable ``TRV_RUN`` names a run. A run listed in
 ``syn/pnr_runs.txt`` takes its module, parameters and defines from its
 row, and its flow folders are named after the run. Parameters are passed
 to the flow as ``VERILOG_TOP_PARAMS`` and defines as ``VERILOG_DEFINES``.
+A parent run also lists the runs that it takes as macros (section 4).
 The runs are given in the following table, in the order in which
 ``make pnr`` runs them. Cells are those of synthesis at the run's settings.
 The figures of full-size modules are those of Torrevieja-RC Synthesis,
-section 4. Those of the reduced sizes and of ``trv_obreq_bresp`` (which
-synthesis of the whole unit flattens into its parent) were measured by the
-flow's synthesis step at the settings of the table, those of the reduced
-trv_ord, trv_dmar and trv_obreq on the RTL of main commit dfb7d62, before
-their later area changes. The completion unit of
-trv_dmar (``trv_dmar_cpl``) has 38,909 cells, so it is one run, which also
-holds its walker and formatter. It is run for port 0, because its ``PORT``
-parameter only sets constants.
+section 4. Those of ``trv_obreq_bresp`` (which synthesis of the whole unit
+flattens into its parent) and of the trv_dmaw parent were measured by the
+flow's synthesis step at the settings of the table. The cells of a parent
+run are those of its own logic, and the macros count as one cell each.
+Those of the trv_ord, trv_dmar and trv_obreq parents are the own logic that
+Torrevieja-RC Synthesis, section 4, gives for these units (less
+``trv_obreq_bresp`` for trv_obreq), because their parent runs have not been
+made. The completion unit of trv_dmar (``trv_dmar_cpl``) has 38,909 cells,
+so it is one run, which also holds its walker and formatter. It is run once
+for each port, because its ``PORT`` parameter sets constants of its logic
+and each of the four instances is a macro of its own.
 
-======================  =================  ================================  =================  =======
-Run                     Module             Parameters                        Defines            Cells
-======================  =================  ================================  =================  =======
-trv_ctn                 trv_ctn            none                              none               87
-trv_fc                  trv_fc             none                              none               2,495
-trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        none               2,324
-trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        none               2,344
-trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     none               5,107
-trv_obreq_bresp         trv_obreq_bresp    NUM_PORTS = 4                     none               299
-trv_obreq_pool          trv_obreq_pool     none                              none               9,881
-trv_obreq_tags          trv_obreq_tags     none                              none               22,499
-trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     none               26,132
-trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     none               42,424
-trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     none               10,173
-trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     none               20,536
-trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          none               38,909
-trv_regs                trv_regs           NUM_PORTS = 4                     none               22,978
-trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        none               25,766
-trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        none               25,706
-trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        none               25,801
-trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        none               25,793
-trv_dmaw_master         trv_dmaw_master    NUM_PORTS = 4, OUTSTANDING = 128  none               26,967
-trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     none               15,013
-trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     none               25,024
-trv_ord_rx              trv_ord_rx         none                              none               32,501
-trv_dmaw_reduced        trv_dmaw           NUM_PORTS = 4, OUTSTANDING = 32   none               39,489
-trv_ord_reduced         trv_ord            NUM_PORTS = 2                     TRV_EPOCH_W = 2    155,334
-trv_dmar_reduced        trv_dmar           NUM_PORTS = 2                     none               122,518
-trv_obreq_reduced       trv_obreq          NUM_PORTS = 2                     TRV_TAG_IDX_W = 2  122,785
-======================  =================  ================================  =================  =======
+======================  =================  ================================  =======
+Run                     Module             Parameters                        Cells
+======================  =================  ================================  =======
+trv_ctn                 trv_ctn            none                              87
+trv_fc                  trv_fc             none                              2,495
+trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        2,324
+trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        2,344
+trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     5,107
+trv_obreq_bresp         trv_obreq_bresp    NUM_PORTS = 4                     299
+trv_obreq_pool          trv_obreq_pool     none                              9,881
+trv_obreq_tags          trv_obreq_tags     none                              22,499
+trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     26,132
+trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     42,424
+trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     10,173
+trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     20,536
+trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          38,909
+trv_dmar_cpl_port1      trv_dmar_cpl       PORT = 1                          38,909
+trv_dmar_cpl_port2      trv_dmar_cpl       PORT = 2                          38,909
+trv_dmar_cpl_port3      trv_dmar_cpl       PORT = 3                          38,909
+trv_regs                trv_regs           NUM_PORTS = 4                     22,978
+trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        25,766
+trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        25,706
+trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        25,801
+trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        25,793
+trv_dmaw_master         trv_dmaw_master    NUM_PORTS = 4, OUTSTANDING = 128  26,967
+trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     15,013
+trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     25,024
+trv_ord_rx              trv_ord_rx         none                              32,501
+trv_dmaw                trv_dmaw           NUM_PORTS = 4                     347
+trv_ord                 trv_ord            NUM_PORTS = 4                     2,651
+trv_dmar                trv_dmar           NUM_PORTS = 4                     46
+trv_obreq               trv_obreq          NUM_PORTS = 4                     3,335
+======================  =================  ================================  =======
 
-The module of every run, and the modules below it, are placed and routed in
-that run. The following table gives, for each module of the hierarchy, the
-runs at full size that contain it. The shared modules ``trv_fifo``,
-``trv_ram_1r1w``, ``trv_rr_arb`` and ``trv_first_set`` are contained in
-many runs and are not listed.
+No run sets a define. The module of every run, and the modules below it,
+are placed and routed in that run, except the sub-modules that a parent run
+takes as macros. The following table gives, for each module of the
+hierarchy, the runs that contain it, all at full size. The shared modules
+``trv_fifo``, ``trv_ram_1r1w``, ``trv_rr_arb`` and ``trv_first_set`` are
+contained in many runs and are not listed.
 
-=================  =============================================  =================
-Module             Runs at full size                              Reduced run
-=================  =============================================  =================
-trv_tlrx           trv_tlrx_port0 to trv_tlrx_port3               none
-trv_tlrx_pbuf      trv_tlrx_port0 to trv_tlrx_port3               none
-trv_tlrx_decode    trv_tlrx_port0 to trv_tlrx_port3               none
-trv_fc             trv_fc                                         none
-trv_ctn            trv_ctn                                        none
-trv_regs           trv_regs                                       none
-trv_regs_port      trv_regs                                       none
-trv_dmar           none                                           trv_dmar_reduced
-trv_dmar_bank      trv_dmar_rob                                   trv_dmar_reduced
-trv_dmar_cpl       trv_dmar_cpl_port0                             trv_dmar_reduced
-trv_dmar_fmt       trv_dmar_cpl_port0                             trv_dmar_reduced
-trv_dmar_freelist  trv_dmar_rob                                   trv_dmar_reduced
-trv_dmar_issue     trv_dmar_issue                                 trv_dmar_reduced
-trv_dmar_rob       trv_dmar_rob                                   trv_dmar_reduced
-trv_dmar_walk      trv_dmar_cpl_port0                             trv_dmar_reduced
-trv_dmaw           none                                           trv_dmaw_reduced
-trv_dmaw_master    trv_dmaw_master                                trv_dmaw_reduced
-trv_dmaw_track     trv_dmaw_master                                trv_dmaw_reduced
-trv_obreq          none                                           trv_obreq_reduced
-trv_obreq_bresp    trv_obreq_bresp                                trv_obreq_reduced
-trv_obreq_decode   trv_obreq_decode_read, trv_obreq_decode_write  trv_obreq_reduced
-trv_obreq_idord    trv_obreq_rdissue, trv_obreq_wr                trv_obreq_reduced
-trv_obreq_pool     trv_obreq_pool                                 trv_obreq_reduced
-trv_obreq_rdissue  trv_obreq_rdissue                              trv_obreq_reduced
-trv_obreq_rdpark   trv_obreq_rdissue                              trv_obreq_reduced
-trv_obreq_rresp    trv_obreq_rresp                                trv_obreq_reduced
-trv_obreq_tags     trv_obreq_tags                                 trv_obreq_reduced
-trv_obreq_wemit    trv_obreq_wr                                   trv_obreq_reduced
-trv_obreq_wr       trv_obreq_wr                                   trv_obreq_reduced
-trv_obreq_wrpark   trv_obreq_wr                                   trv_obreq_reduced
-trv_obreq_wscan    trv_obreq_wr                                   trv_obreq_reduced
-trv_ord            none                                           trv_ord_reduced
-trv_ord_epoch      trv_ord_rx                                     trv_ord_reduced
-trv_ord_peer       trv_ord_peer                                   trv_ord_reduced
-trv_ord_rx         trv_ord_rx                                     trv_ord_reduced
-trv_ord_tx         trv_ord_tx                                     trv_ord_reduced
-trv_ord_tx_queue   trv_ord_tx                                     trv_ord_reduced
-=================  =============================================  =================
+=================  ==================================================
+Module             Runs
+=================  ==================================================
+trv_tlrx           trv_tlrx_port0 to trv_tlrx_port3
+trv_tlrx_pbuf      trv_tlrx_port0 to trv_tlrx_port3
+trv_tlrx_decode    trv_tlrx_port0 to trv_tlrx_port3
+trv_fc             trv_fc
+trv_ctn            trv_ctn
+trv_regs           trv_regs
+trv_regs_port      trv_regs
+trv_dmar           trv_dmar (parent)
+trv_dmar_bank      trv_dmar_rob
+trv_dmar_cpl       trv_dmar_cpl_port0 to trv_dmar_cpl_port3
+trv_dmar_fmt       trv_dmar_cpl_port0 to trv_dmar_cpl_port3
+trv_dmar_freelist  trv_dmar_rob
+trv_dmar_issue     trv_dmar_issue
+trv_dmar_rob       trv_dmar_rob
+trv_dmar_walk      trv_dmar_cpl_port0 to trv_dmar_cpl_port3
+trv_dmaw           trv_dmaw (parent)
+trv_dmaw_master    trv_dmaw_master
+trv_dmaw_track     trv_dmaw_master
+trv_obreq          trv_obreq (parent)
+trv_obreq_bresp    trv_obreq_bresp
+trv_obreq_decode   trv_obreq_decode_read, trv_obreq_decode_write
+trv_obreq_idord    trv_obreq_rdissue, trv_obreq_wr
+trv_obreq_pool     trv_obreq_pool
+trv_obreq_rdissue  trv_obreq_rdissue
+trv_obreq_rdpark   trv_obreq_rdissue
+trv_obreq_rresp    trv_obreq_rresp
+trv_obreq_tags     trv_obreq_tags
+trv_obreq_wemit    trv_obreq_wr
+trv_obreq_wr       trv_obreq_wr
+trv_obreq_wrpark   trv_obreq_wr
+trv_obreq_wscan    trv_obreq_wr
+trv_ord            trv_ord (parent)
+trv_ord_epoch      trv_ord_rx
+trv_ord_peer       trv_ord_peer
+trv_ord_rx         trv_ord_rx
+trv_ord_tx         trv_ord_tx
+trv_ord_tx_queue   trv_ord_tx
+=================  ==================================================
 
 A run whose module has many port bits for its cells would not find a pin
 slot for every port bit on the edge of a die at 40 % utilization. The pin
@@ -255,9 +270,8 @@ trv_obreq_decode_read    1,492      15 %
 trv_obreq_decode_write   1,492      15 %
 trv_obreq_rresp          2,889      6 %
 trv_dmar_issue           2,434      20 %
-trv_dmar_cpl_port0       4,627      24 %
+trv_dmar_cpl_port0 to 3  4,627      24 %
 trv_dmaw_master          3,620      30 %
-trv_dmaw_reduced         5,180      20 %
 trv_tlrx_port0 to 3      3,421      30 %
 =======================  =========  ===========
 
@@ -266,40 +280,87 @@ data input pins and the buffers behind them overflow the global router next
 to that edge at 40 %, so its runs are placed at 30 %. This setting has not
 yet been tried in ``make pnr``.
 
-4 Reduced sizes
-===============
+4 Hierarchical build
+====================
 
-A unit past 40,000 cells is run once more with smaller parameters, so that
-its own logic is placed and routed. The reduced settings are given in the
-following table, and their reasons below it.
+The four units past 40,000 cells (trv_ord, trv_dmar, trv_obreq and
+trv_dmaw) are each laid out as one parent run over macros. The parent run
+synthesizes, places and routes the unit's own logic and the wiring between
+its sub-modules, while every sub-module is an instance of a macro that its
+own run has hardened. The macro runs of each parent are given in the
+following table with the instances that they stand for. Cells are the
+parent's own, as in section 3.
 
-==================  =========  ===========  ==================================  ===========
-Run                 Unit       Full cells   Reduced setting                     Cells
-==================  =========  ===========  ==================================  ===========
-trv_dmaw_reduced    trv_dmaw   54,317       32 writes outstanding a master      39,489
-trv_ord_reduced     trv_ord    375,058      2 ports, 4 epochs                   155,334
-trv_dmar_reduced    trv_dmar   204,439      2 ports                             122,518
-trv_obreq_reduced   trv_obreq  224,151      2 ports, 4 tags a port              122,785
-==================  =========  ===========  ==================================  ===========
+=========  ======  ======================  ===================================
+Parent     Cells   Macro run               Instances
+=========  ======  ======================  ===================================
+trv_dmaw   347     trv_dmaw_master         ``u_master0``, ``u_master1``
+trv_ord    2,651   trv_ord_peer            ``g_port[*].u_peer`` (4)
+                   trv_ord_tx              ``g_port[*].u_tx`` (4)
+                   trv_ord_rx              ``g_port[*].u_rx`` (4)
+trv_dmar   46      trv_dmar_issue          ``u_issue``
+                   trv_dmar_rob            ``u_rob0``, ``u_rob1``
+                   trv_dmar_cpl_port0 to   ``g_cpl[0].u_cpl`` to
+                   trv_dmar_cpl_port3      ``g_cpl[3].u_cpl``, one each
+trv_obreq  3,335   trv_obreq_decode_read   ``u_ar_decode``
+                   trv_obreq_decode_write  ``u_aw_decode``
+                   trv_obreq_rresp         ``u_rresp``
+                   trv_obreq_bresp         ``u_bresp``
+                   trv_obreq_pool          ``g_port[*].u_pool`` (4)
+                   trv_obreq_tags          ``g_port[*].u_tags`` (4)
+                   trv_obreq_rdissue       ``u_rdissue``
+                   trv_obreq_wr            ``u_wr``
+=========  ======  ======================  ===================================
 
-The write engine keeps its two masters and four ports, and only its write
-tracking tables shrink, to a quarter. The port, epoch and tag counts of the
-other three are those of the formal proofs (Torrevieja-RC Formal Proofs),
-which the RTL supports. They are the smallest sizes that the
-parameters and defines of the RTL allow, and they do not bring these units
-near 40,000 cells. The transmit queues of trv_ord, the completion units of
-trv_dmar (38,909 cells each) and the two ID order tables of trv_obreq
-(40,548 cells at the reduced size) are sized by constants that no parameter or define sets, and
-trv_ord and trv_dmar do not elaborate with fewer than two ports. trv_obreq
-elaborates with one port, which was not tried.
+Every unit is built at full size. The own logic of each parent is under
+4,000 cells, and the largest macro run (``trv_obreq_wr``, 42,424 cells)
+stays below ``PNR_MAX_CELLS`` (section 5).
 
-``make pnr`` does not start a run whose cells in the run table exceed
-``PNR_MAX_CELLS`` (60,000 by default, which takes about 18 GB), and the run
-then fails as missing. On the build machine, which has 24 GB, the reduced
-runs of trv_ord, trv_dmar and trv_obreq are therefore not started, and the
-own logic of these three units is not placed and routed in any run that
-can be started there. Every sub-module of the three has a run at full
-size.
+A macro run is the ordinary run of its row, with two settings of its own.
+Its routing stops at M5, and its power grid (``syn/pdn_macro.tcl``) ends in
+M5 stripes with a ring on M4 and M5. The parent can therefore route over
+the macro on M6 and M7, and the parent's M6 straps connect to the macro's
+M5 stripes. These are the settings of the flow's own hierarchical designs.
+After the final report, the flow's ``generate_abstract`` step writes an
+abstract of the macro (``write_abstract_lef``, its pins and the whole area
+of the layers it uses as an obstruction) and a timing model for each
+corner (``write_timing_model``) from the routed netlist and its extracted
+parasitics. The step removes the port clock latency before it writes the
+models, so that they hold the macro's own clock tree and logic alone. The
+Makefile copies the three views into ``macro.lef``, ``macro_WC.lib`` and
+``macro_BC.lib`` of the run's results folder, with the macro named after
+the run (``trv_dmaw_master_macro``, for example) and each library after its
+corner.
+
+The parent run reads the abstracts as additional LEF files and the timing
+models as the additional libraries of their corners (``syn/parent.mk``).
+Its synthesis reads the module of every macro run as a black box, so that
+each instance keeps the parameters that the parent gives it. At the end of
+the flow's canonicalization step, ``syn/macro_cells.tcl`` binds every
+instance to the macro of the run whose row has the instance's module and
+parameters, and drops the parameters. An instance that no row matches, a
+macro run that matches no instance, and an instance that two runs match
+stop synthesis. The two decoders of trv_obreq and the four completion units
+of trv_dmar therefore each get the macro that was hardened with their own
+parameters.
+
+The macros are placed by the flow's macro placer, with a halo of 2 um, and
+the parent's power grid is the platform's grid for designs with hardened
+blocks, with M5 and M6 straps over the core and a connection from M6 to
+the M5 stripes of every macro. The merged layout of the parent keeps the
+macros as empty cells (``GDS_ALLOW_EMPTY``), as in the flow's own
+hierarchical designs, because the parent reads their abstracts only.
+
+The flow's ``BLOCKS`` variable, which hardens sub-modules for a parent in
+the same way, is not used. It names a macro by its module and writes the
+macro run into a folder named after the parent, so one module could stand
+for one macro only, and it reads a single typical timing model where both
+corners are loaded here. The configuration sets the same flow variables
+that ``BLOCKS`` would set, from the macro runs of the run table.
+
+The flat runs of trv_ord, trv_dmar and trv_obreq at reduced size, of
+122,518 to 155,334 cells, could not be started on the build machine, and
+the parent runs replace them.
 
 5 Running the flow
 ==================
@@ -317,15 +378,29 @@ command, which leaves the flow's folders ``logs``, ``reports``,
    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk TRV_RUN=<run> WORK_HOME=build/pnr
 
 A run whose final GDS is newer than the RTL files of its unit, the shared
-modules and headers, the configuration, the constraint file and its own row
-of the run table (the cell count aside) is not run again. Otherwise its folders are removed and it starts
-from synthesis. Every run is tried even when another fails, and the
-report script then runs on all runs selected.
+modules and headers, the configuration, the constraint file, the macro
+power grid and its own row of the run table (the cell count aside) is not
+run again. Otherwise its folders are removed and it starts from synthesis.
+A parent run also depends on ``syn/parent.mk``, ``syn/macro_cells.tcl`` and
+the abstract of each of its macro runs. The abstract depends on the macro
+run's final GDS, so ``make pnr PNR_RUNS=trv_dmaw`` first brings
+``trv_dmaw_master`` up to date, then writes its views with the flow's
+``generate_abstract`` target, and only then runs the parent. A macro run
+that is up to date is reused, and one that fails leaves its parent
+unstarted. Every run is tried even when another fails, and the report
+script then runs on all runs selected.
+
+``make pnr`` does not start a run whose cells in the run table exceed
+``PNR_MAX_CELLS`` (60,000 by default, which takes about 18 GB), and the run
+then fails as missing.
 
 ``syn/pnr_report.py`` prints one row per run and fails when a run, log,
 report or report section is missing, when a figure cannot be parsed, or
 when a run has an unrouted net, a router DRC violation or a negative setup
-or hold slack. For a run that stopped before the final report, it also
+or hold slack. A parent run is reported with its macro runs ahead of it,
+whether they were selected or not. The script also fails when the views of
+a macro run are missing or do not name the macro, and when the parent's
+netlist has no instance of one of its macros. For a run that stopped before the final report, it also
 names the step that the run stopped in, with the error code of its log, and
 the worst setup and hold slack and the cells of the last step whose metrics
 give them. The figures and the files they are read from are given in
@@ -353,7 +428,13 @@ Hold slack               ``reports/6_finish.rpt``, worst path of
 Corners                  ``reports/6_finish.rpt``, power section, which must
                          name both WC and BC
 Time, memory             ``Elapsed time`` and ``Peak memory`` of every step
-                         log, summed and maximized
+                         log, summed and maximized, with the abstract step
+                         of a macro run
+Macro views              ``macro.lef``, ``macro_WC.lib`` and
+                         ``macro_BC.lib`` of a macro run's results, which
+                         must name the macro ``<run>_macro``
+Macro instances          ``reports/synth_stat.txt`` of a parent run, which
+                         must count cells of every macro of its row
 =======================  =====================================================
 
 The final report of the flow times both corners together and gives the

@@ -3,8 +3,9 @@
 # ============================================================================
 
 # Every instance of a macro module is given the macro of the run whose row
-# names that module with the parameters that the instance gets. An instance
-# that no run matches, or a run that no instance matches, stops synthesis.
+# names that module with the parameters that the instance gets, named
+# <run>_macro. An instance that no run matches, or a run that no instance
+# matches, stops synthesis.
 
 set table [open $::env(TRV_ROOT)/syn/pnr_runs.txt]
 set rows [dict create]
@@ -53,6 +54,6 @@ foreach run $::env(TRV_RUN_MACROS) {
   foreach name [lsort -unique $names] {
     setparam -unset $name $cells
   }
-  chtype -set $run $cells
+  chtype -set ${run}_macro $cells
   setattr -unset trv_macro_run $cells
 }

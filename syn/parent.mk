@@ -3,8 +3,8 @@
 # ============================================================================
 
 # Macro views
-# Each macro run leaves its abstract and its timing models, renamed after the
-# run, in its own results folder.
+# Each macro run leaves its abstract and its timing models in its own results
+# folder, with the macro named after the run (<run>_macro).
 TRV_MACRO_VIEWS             = $(foreach run,$(TRV_RUN_MACROS),$(WORK_HOME)/results/asap7/$(run)/base/macro)
 TRV_MACRO_WC_LIBS           = $(addsuffix _WC.lib,$(TRV_MACRO_VIEWS))
 TRV_MACRO_BC_LIBS           = $(addsuffix _BC.lib,$(TRV_MACRO_VIEWS))
@@ -18,7 +18,7 @@ export SYNTH_CANONICALIZE_TCL = $(TRV_ROOT)/syn/macro_cells.tcl
 
 # The merged layout keeps the macros as empty cells, as the flow's own
 # hierarchical designs do, because only their abstracts are read.
-export GDS_ALLOW_EMPTY      = fake.*|$(subst $(SPACE),|,$(strip $(TRV_RUN_MACROS)))
+export GDS_ALLOW_EMPTY      = fake.*|$(subst $(SPACE),|,$(strip $(TRV_RUN_MACROS:%=%_macro)))
 SPACE                      := $(subst ,, )
 
 # Power grid with M6 straps over the macros

@@ -189,13 +189,14 @@ def stopped_step(run, logs):
 
 def macro_views(run, results):
     """Abstract and timing models of a macro run, renamed after the run."""
+    macro = f"{run}_macro"
     lef = read_text(run, results / "macro.lef")
-    if lef is not None and not re.search(rf"^MACRO {re.escape(run)}$", lef, re.M):
-        fail(run, f"macro.lef does not name the macro {run}")
+    if lef is not None and not re.search(rf"^MACRO {macro}$", lef, re.M):
+        fail(run, f"macro.lef does not name the macro {macro}")
     for corner in CORNERS:
         lib = read_text(run, results / f"macro_{corner}.lib")
-        if lib is not None and not re.search(rf"^\s*cell\s*\(\"?{re.escape(run)}\"?\)", lib, re.M):
-            fail(run, f"macro_{corner}.lib has no cell {run}")
+        if lib is not None and not re.search(rf"^\s*cell\s*\(\"?{macro}\"?\)", lib, re.M):
+            fail(run, f"macro_{corner}.lib has no cell {macro}")
 
 
 def parent_macros(run, reports, macros):
@@ -204,8 +205,8 @@ def parent_macros(run, reports, macros):
     if text is None:
         return
     for macro in macros:
-        if not re.search(rf"^\s+\d+\s+(\S+\s+)?{re.escape(macro)}$", text, re.M):
-            fail(run, f"no instance of macro {macro} in synth_stat.txt")
+        if not re.search(rf"^\s+\d+\s+(\S+\s+)?{macro}_macro$", text, re.M):
+            fail(run, f"no instance of macro {macro}_macro in synth_stat.txt")
 
 
 def read_run(build, run, macros, is_macro):
