@@ -358,9 +358,11 @@ for one macro only, and it reads a single typical timing model where both
 corners are loaded here. The configuration sets the same flow variables
 that ``BLOCKS`` would set, from the macro runs of the run table.
 
-The flat runs of trv_ord, trv_dmar and trv_obreq at reduced size, of
-122,518 to 155,334 cells, could not be started on the build machine, and
-the parent runs replace them.
+The parent runs replace the flat runs of these units at reduced size.
+Those of trv_ord, trv_dmar and trv_obreq, of 122,518 to 155,334 cells,
+could not be started on the build machine. That of trv_dmaw, with 32
+writes outstanding a master, left the write tracking tables at a quarter
+of their size.
 
 5 Running the flow
 ==================

@@ -84,6 +84,6 @@ export PLACE_DENSITY        = 0.45
 # data input pins and the buffers behind them overflow the global router
 # next to that edge, so it is placed at 30 %.
 TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15 trv_obreq_rresp:6 \
-                              trv_dmar_issue:20 trv_dmar_cpl_port0:24 \
-                              trv_dmaw_master:30 trv_dmaw_reduced:20 \
+                              trv_dmar_issue:20 $(addsuffix :24,$(addprefix trv_dmar_cpl_port,0 1 2 3)) \
+                              trv_dmaw_master:30 \
                               $(addsuffix :30,$(addprefix trv_tlrx_port,0 1 2 3))
