@@ -65,9 +65,6 @@ ifneq ($(filter $(TRV_RUN),$(TRV_MACRO_RUNS)),)
 export PDN_TCL              = $(TRV_ROOT)/syn/pdn_macro.tcl
 export MAX_ROUTING_LAYER    = M5
 endif
-ifneq ($(TRV_RUN_MACROS),)
-include $(TRV_ROOT)/syn/parent.mk
-endif
 
 # Floorplan
 export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PIN_BOUND))),40)
@@ -87,3 +84,8 @@ TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15
                               trv_dmar_issue:20 $(addsuffix :24,$(addprefix trv_dmar_cpl_port,0 1 2 3)) \
                               trv_dmaw_master:30 \
                               $(addsuffix :30,$(addprefix trv_tlrx_port,0 1 2 3))
+
+# Settings of a parent run, which come last
+ifneq ($(TRV_RUN_MACROS),)
+include $(TRV_ROOT)/syn/parent.mk
+endif

@@ -21,5 +21,13 @@ export SYNTH_CANONICALIZE_TCL = $(TRV_ROOT)/syn/macro_cells.tcl
 export GDS_ALLOW_EMPTY      = fake.*|$(subst $(SPACE),|,$(strip $(TRV_RUN_MACROS:%=%_macro)))
 SPACE                      := $(subst ,, )
 
+# Floorplan
+# Every macro has pins on all four edges, a few per micrometre, and the wires
+# from its M4 pins leave it on M4 to M7 beside it. With a 2 um halo at 40 %
+# utilization the parent's global placement did not reach its routability
+# target, so the halo is 10 um, and the die is made larger to fit it.
+export MACRO_PLACE_HALO     = 10 10
+export CORE_UTILIZATION     = 30
+
 # Power grid with M6 straps over the macros
 export PDN_TCL              = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
