@@ -35,7 +35,8 @@ Port delays             maximum 700 ps and minimum 50 ps on every port but
                         ``clk``, from the port clock ``clk_port``
 Port clock latency      31.99 ps early and 340.84 ps late (section 2)
 Corners                 WC (SS) and BC (FF), both loaded in every step
-Core utilization        40 %, lower for runs with many port bits
+Core utilization        40 %, lower for runs with many port bits, 30 % in a
+                        parent run
 Aspect ratio            1
 Core margin             2 um
 Placement density       0.45
@@ -43,8 +44,8 @@ Routing layers          M2 to M7 (platform default), M2 to M5 in a macro run
 Power grid              the platform's grid to M6, a grid to M5 in a macro
                         run (``syn/pdn_macro.tcl``)
 Pins                    M4 and M5 (platform default)
-Macros                  ``fakeregfile_128x64`` and, in a parent run, the
-                        macro runs, 2 um halo
+Macros                  ``fakeregfile_128x64`` with a 2 um halo, and in a
+                        parent run the macro runs with a 10 um halo
 Threads                 ``NUM_CORES``, from ``JOBS`` of the Makefile
 ======================  ====================================================
 
@@ -344,9 +345,14 @@ stop synthesis. The two decoders of trv_obreq and the four completion units
 of trv_dmar therefore each get the macro that was hardened with their own
 parameters.
 
-The macros are placed by the flow's macro placer, with a halo of 2 um, and
-the parent's power grid is the platform's grid for designs with hardened
-blocks, with M5 and M6 straps over the core and a connection from M6 to
+The macros are placed by the flow's macro placer, with a halo of 10 um at
+30 % utilization. Every macro has pins on all four edges, about eight a
+micrometre, and the wires from its M4 pins must leave it beside it. With a
+halo of 2 um at 40 % utilization, the global placement of the trv_dmaw
+parent ended with a weighted routing congestion of 1.58, above its target,
+and the wider halo does not fit two macros of trv_dmaw_master side by side
+on the die of 40 %. The parent's power grid is the platform's grid for
+designs with hardened blocks, with M5 and M6 straps over the core and a connection from M6 to
 the M5 stripes of every macro. The merged layout of the parent keeps the
 macros as empty cells (``GDS_ALLOW_EMPTY``), as in the flow's own
 hierarchical designs, because the parent reads their abstracts only.
