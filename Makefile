@@ -261,6 +261,9 @@ GLS_AFTER_CYCLES ?= 200
 # Address space limit of every gate-level build and run, 12 GiB
 GLS_VMEM_KB      ?= 12582912
 GLS_BUILD        := $(BUILD)/gls
+GLS_SPLIT        := $(GLS_BUILD)/split
+GLS_INLINED      := $(GLS_BUILD)/inlined
+GLS_LIB          := $(abspath $(GLS_BUILD))/lib
 GLS_MACRO        := dv/gls/fakeregfile_128x64.v
 ASAP7_DIR        := $(FLOW_HOME)/platforms/asap7
 GLS_LIBS         := $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
@@ -273,13 +276,22 @@ GLS_RTL_UNITS    ?=
 GLS_DROP         := $(foreach unit,$(GLS_RTL_UNITS),$(if $(filter trv_tlrx,$(unit)),$(SYN_PORTS:%=trv_tlrx_port%),$(unit)))
 GLS_RTL          := $(if $(GLS_RTL_UNITS),-DTRV_ASAP7_MACROS rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v \
                     rtl/trv_first_set.v $(foreach unit,$(GLS_RTL_UNITS),$(call syn_sources,$(unit))))
-GLS_DUT          := $(if $(GLS_RTL_UNITS),$(GLS_BUILD)/partial.v $(GLS_RTL),$(GLS_NETLIST))
+GLS_STITCHED     := $(if $(GLS_RTL_UNITS),$(GLS_BUILD)/partial.v,$(GLS_NETLIST))
+GLS_DUT          := $(GLS_STITCHED) $(GLS_RTL)
+# Modules of the split netlist, which make gls hands to its second stage
+GLS_MODULES      ?=
+GLS_UNITS        := $(filter-out trv_top,$(GLS_MODULES))
+GLS_TB_DUT       := $(GLS_INLINED)/trv_top.v $(GLS_RTL) \
+                    $(foreach unit,$(GLS_UNITS),$(GLS_LIB)/$(unit)/$(unit).sv $(GLS_LIB)/$(unit)/lib$(unit).a)
 # The netlist's C++ is compiled at -O1 rather than the default -Os, to
 # shorten the build
 GLS_VFLAGS       := -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique \
                     --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
 gls_usage         = awk '/Elapsed \(wall clock\)/ { wall = $$NF } /Maximum resident/ { peak = $$NF } \
                     END { printf "gls: %s took %s wall, %.2f GB peak\n", "$1", wall, peak / 1048576 }' $2
+
+.PHONY: gls-split gls-build
+.PRECIOUS: $(GLS_INLINED)/%.v $(GLS_LIB)/%.done
 
 gls-netlist:
 	@for file in $(GLS_NETLIST); do \
@@ -290,6 +302,17 @@ gls-netlist:
 	    >$(GLS_BUILD)/partial.v && echo "gls: $(GLS_RTL_UNITS) taken from RTL"; \
 	fi
 
+# One file per module. A file is replaced only when its text changed, so
+# that the inlined module and library of an unchanged unit are kept.
+gls-split: gls-netlist
+	@rm -rf $(GLS_SPLIT)/new && mkdir -p $(GLS_SPLIT)/new
+	@awk -v dir=$(GLS_SPLIT)/new -f dv/gls/trv_gls_split.awk $(GLS_STITCHED) >$(GLS_BUILD)/modules.txt
+	@for module in $$(cat $(GLS_BUILD)/modules.txt); do \
+	  cmp -s $(GLS_SPLIT)/new/$$module.v $(GLS_SPLIT)/$$module.v || mv $(GLS_SPLIT)/new/$$module.v $(GLS_SPLIT)/$$module.v; \
+	done
+	@rm -rf $(GLS_SPLIT)/new
+	@grep -qx trv_top $(GLS_BUILD)/modules.txt || { echo "gls: the netlist has no module trv_top"; exit 1; }
+
 # Cell functions from the Liberty files, because Verilator does not take the
 # UDP tables of the platform's cell models
 $(GLS_BUILD)/cells.v: $(GLS_LIBS)
@@ -297,25 +320,40 @@ $(GLS_BUILD)/cells.v: $(GLS_LIBS)
 	TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/cells.log \
 	  -p "$(foreach lib,$(GLS_LIBS),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
 
-# The whole netlist with every cell replaced by its function and flattened
-# into trv_top, because Verilator builds a flat netlist of expressions far
-# faster than one with a million cell instances. The macro model stays an
-# instance.
-GLS_INLINED      := $(GLS_BUILD)/inlined.v
+# Each module with its cells replaced by their functions and flattened,
+# because Verilator builds a flat module of expressions far faster than one
+# of cell instances. Macro models and the units under trv_top stay
+# instances.
+$(GLS_INLINED)/%.v: $(GLS_SPLIT)/%.v $(GLS_BUILD)/cells.v $(GLS_MACRO)
+	@mkdir -p $(@D)
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(@D)/$*.time \
+	  env TMPDIR=/tmp yosys -q -l $(@D)/$*.log \
+	  -p "read_verilog -lib $(GLS_MACRO); read_verilog $(GLS_BUILD)/cells.v $<; \
+	      hierarchy -top $*; proc; flatten -noscopeinfo; opt_clean -purge; write_verilog -noattr $@.new" \
+	  || { $(call gls_usage,$* cell inlining,$(@D)/$*.time); exit 1; }
+	@mv $@.new $@
+	@$(call gls_usage,$* cell inlining,$(@D)/$*.time)
 
-$(GLS_INLINED): $(GLS_BUILD)/cells.v $(GLS_NETLIST) $(GLS_MACRO)
-	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/inline.time \
-	  env TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/inline.log \
-	  -p "read_verilog -lib $(GLS_MACRO); read_verilog $(GLS_BUILD)/cells.v $(GLS_NETLIST); \
-	      hierarchy -top trv_top; proc; flatten; opt_clean -purge; write_verilog -noattr $@"
-	@$(call gls_usage,cell inlining,$(GLS_BUILD)/inline.time)
+# Each unit is verilated and compiled alone into a library, so that a build
+# needs the memory of one unit and not of the block
+$(GLS_LIB)/%.done: $(GLS_INLINED)/%.v $(GLS_MACRO)
+	@rm -rf $(GLS_LIB)/$* $@ && mkdir -p $(GLS_LIB)/$*
+	@echo "verilator: building the library of $*, log in $(GLS_LIB)/$*.log"
+	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_LIB)/$*.time \
+	  $(VERILATOR) --cc --build --lib-create $* $(GLS_VFLAGS) -j $(JOBS) --Mdir $(GLS_LIB)/$* --top-module $* \
+	  $(GLS_MACRO) $< >$(GLS_LIB)/$*.log 2>&1 \
+	  || { grep -E '%Error|error:' $(GLS_LIB)/$*.log | head -40; $(call gls_usage,$* library build,$(GLS_LIB)/$*.time); exit 1; }
+	@$(call gls_usage,$* library build,$(GLS_LIB)/$*.time)
+	@touch $@
 
-GLS_TB_DUT       := $(if $(GLS_RTL_UNITS),$(GLS_BUILD)/cells.v $(GLS_DUT),$(GLS_INLINED))
+# The units are built one at a time to keep the memory of one
+gls: gls-split $(GLS_BUILD)/cells.v
+	@$(MAKE) --no-print-directory -j1 gls-build GLS_MODULES="$$(cat $(GLS_BUILD)/modules.txt)"
 
 # The top-level testbench on the netlist, without the bound checkers
-gls: gls-netlist $(GLS_BUILD)/cells.v $(if $(GLS_RTL_UNITS),,$(GLS_INLINED))
+gls-build: $(GLS_UNITS:%=$(GLS_LIB)/%.done) $(GLS_INLINED)/trv_top.v
 	mkdir -p $(GLS_BUILD)/tb $(GLS_BUILD)/tests
-	@echo "verilator: building the testbench on $(GLS_TB_DUT), log in $(GLS_BUILD)/tb/build.log"
+	@echo "verilator: building the testbench on $(GLS_INLINED)/trv_top.v and the unit libraries, log in $(GLS_BUILD)/tb/build.log"
 	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/tb/build.time \
 	  $(VERILATOR) --binary --timing --assert $(GLS_VFLAGS) -j $(JOBS) --Mdir $(GLS_BUILD)/tb/obj --top-module trv_tb_top \
 	  $(GLS_MACRO) $(GLS_TB_DUT) -f $(TB_F) -o ../Vtb \
