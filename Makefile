@@ -284,9 +284,11 @@ GLS_UNITS        := $(filter-out trv_top,$(GLS_MODULES))
 GLS_TB_DUT       := $(GLS_INLINED)/trv_top.v $(GLS_RTL) \
                     $(foreach unit,$(GLS_UNITS),$(GLS_LIB)/$(unit)/$(unit).sv $(GLS_LIB)/$(unit)/lib$(unit).a)
 # The netlist's C++ is compiled at -O1 rather than the default -Os, to
-# shorten the build
+# shorten the build. Output files are not grouped, because a group of a
+# large unit would take gigabytes in one compiler.
 GLS_VFLAGS       := -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -O2 --x-assign unique --x-initial unique \
-                    --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+                    --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
 gls_usage         = awk '/Elapsed \(wall clock\)/ { wall = $$NF } /Maximum resident/ { peak = $$NF } \
                     END { printf "gls: %s took %s wall, %.2f GB peak\n", "$1", wall, peak / 1048576 }' $2
 

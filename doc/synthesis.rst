@@ -521,12 +521,23 @@ at the WC corner, with the cell functions read by Yosys
 (``read_liberty -ignore_miss_func``). Icarus uses the platform's RVT
 Verilog cell models in place. Delays are zero in both.
 
-For the whole netlist, Yosys first replaces every cell by its function and
-flattens the block into ``trv_top`` (``$(BUILD)/gls/inlined.v``), keeping
-only the register file macros as instances. Verilator then reads
-expressions and flip-flops instead of about a million cell instances. A
-partial run (``GLS_RTL_UNITS``) reads the cell models and the netlist as
-before.
+Verilator builds a module of expressions far faster than one of cell
+instances. ``make gls`` therefore splits the netlist into one file per
+module, and Yosys replaces every cell of a module by its function and
+flattens the module (``$(BUILD)/gls/inlined/<module>.v``). The register
+file macros and the unit instances of ``trv_top`` stay instances. Each unit
+is then verilated and compiled alone into a library with a SystemVerilog
+wrapper (``--lib-create``), and the testbench is built on ``trv_top`` with
+the wrappers and libraries. A build thus needs the memory of the largest
+unit, not that of the block. A module file is replaced only when its text
+changes, so an unchanged unit keeps its library from an earlier run. In a
+partial run the units of ``GLS_RTL_UNITS`` are compiled from their RTL into
+the testbench build.
+
+A wrapper evaluates its unit on every input change and at every clock
+edge, and applies the outputs of a clock edge as nonblocking updates. A
+path from a register of one unit to a register of another therefore
+behaves as it does in one model.
 
 The register file macro ``fakeregfile_128x64`` is modeled in
 ``dv/gls/fakeregfile_128x64.v`` from the pins of its LEF view and the
@@ -561,9 +572,10 @@ address corrupts the words it could have written or reads X.
 The bound checkers of ``dv/checkers`` are left out, because they reach
 into unit internals that the netlist no longer has. The testbench's own
 interface checks, the reference model and the scoreboard stay. Registers
-start from random values, as in ``make test``. The build runs under an
-address space limit of 12 GiB (``GLS_VMEM_KB``), and its C++ is compiled
-at ``-O1``.
+start from random values, as in ``make test``. The units are built one at
+a time, every step runs under an address space limit of 12 GiB
+(``GLS_VMEM_KB``), and the C++ is compiled at ``-O1``. Each step prints its
+wall time and peak resident memory.
 
 The tests of ``GLS_TESTS`` run one after the other on one build. The
 default list holds two tests. ``bringup:1`` (about 2,100 cycles) reads
