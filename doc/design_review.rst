@@ -519,3 +519,40 @@ assertion. The whole test list of ``make test``, 100 runs with
 ``rd_share_resume``, gives the same result: 97 pass and the same three
 fail. The second seeds were not run, the grant path was not synthesized or
 timed again, and no formal harness covers the arbiter.
+
+6 Containment Release After a Late Link-Down
+============================================
+
+The containment unit was read again against the Interface Specification,
+section 11, for a link that takes longer to fall than the settle count. The
+case found is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R14
+     - The port reached CONTAINED when its settle count ran out and nothing
+       was owed, whether or not the data link layer had dropped the link.
+       Software that set LINK_CTRL.EN again at once found the port
+       CONTAINED with the old link still up. When the link then fell and
+       came up again, posted writes were lost in the first window of the
+       new link.
+     - medium
+     - CONTAINING moves to CONTAINED only once ``link_up`` is low, so an
+       enable set again always finds the link down and brings it up with
+       the limits given at the new link-up (Interface Specification,
+       section 11).
+     - ``ctn_reenable_link_late`` (link dropped late after
+       ``link_disable``, enable set again at CONTAINED), and the checker
+       assertion ``a_contained_link_down``
+
+With the former RTL, ``ctn_reenable_link_late`` fails, reading CONTAINED
+while the link is up and losing posted writes in window 3 of 4. With the
+fix it passes on seeds 1, 2, 3 and 1001, and the containment, R10 to R12,
+bring-up, outbound and commit tests of ``make test`` pass on seed 1.
