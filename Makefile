@@ -31,7 +31,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 TESTS      := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/tests/tests.txt 2>/dev/null)
 
 
-.PHONY: ci all lint test test-seed2 test-sweep coverage elab model formal synth area unit-sta pnr clean golden-check mutants mutants-ci gls gls-reset gls-netlist FORCE
+.PHONY: ci all lint test test-seed2 test-sweep coverage elab model formal synth area unit-sta pnr pnr-insertion clean golden-check mutants mutants-ci gls gls-reset gls-netlist FORCE
 
 all: lint test elab
 
@@ -266,6 +266,20 @@ $(PNR_MACRO_RUNS:%=$(PNR_RESULTS)/%/base/macro.lef): $(PNR_RESULTS)/%/base/macro
 pnr:
 	-$(MAKE) -k -j1 $(PNR_RUNS:%=$(PNR_RESULTS)/%/base/6_final.gds)
 	python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_TABLE) $(PNR_RUNS)
+
+# Smallest and largest clock insertion delay of each run's clock tree at
+# WC and BC, from its 4_cts.odb, for the port clock of the constraint file
+pnr-insertion:
+	@for run in $(PNR_RUNS); do \
+	  test -s $(PNR_RESULTS)/$$run/base/4_cts.odb || { echo "pnr-insertion: $$run has no clock tree"; exit 1; }; \
+	  $(PNR_FLOW) TRV_RUN=$$run run RUN_SCRIPT=$(CURDIR)/syn/insertion.tcl RUN_LOG_NAME_STEM=insertion \
+	    TRV_INSERTION_REPORT=$(PNR_BUILD)/$$run.insertion.txt > $(PNR_BUILD)/$$run.insertion.log 2>&1 || \
+	    { echo "pnr-insertion: $$run failed, log in $(PNR_BUILD)/$$run.insertion.log"; exit 1; }; \
+	done
+	@echo "Run                      Corner  Early (ps)  Late (ps)"
+	@for run in $(PNR_RUNS); do \
+	  awk '{ printf "%-24s %-7s %10s %10s\n", $$1, $$2, $$3, $$4 }' $(PNR_BUILD)/$$run.insertion.txt; \
+	done
 
 # Generic gate and flip-flop counts of one unit per module, in a few minutes
 AREA_UNIT ?= trv_ord
