@@ -159,7 +159,7 @@ SYN_SHARED  := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v rtl/trv_first_
 syn_unit     = $(if $(filter trv_tlrx_port%,$1),trv_tlrx,$1)
 syn_sources  = $(if $(filter trv_top,$1),$(SYN_RTL) $(RTL_F),$(filter rtl/$(call syn_unit,$1).v rtl/$(call syn_unit,$1)_%,$(SYN_RTL)))
 SYN_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-               WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS)
+               WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS) TRV_BLOCK_SYNTH=1
 
 # Each run starts from a clean folder, so that no netlist of older RTL is
 # linked into the block

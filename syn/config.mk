@@ -65,8 +65,9 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(TRV_RAM_LIBS) $(TRV_MACRO_B
 # A parent run names the runs that it takes as macros in the last column of
 # its row. A macro run keeps M6 and M7 free for the parent's wiring and
 # power straps, as in the flow's own hierarchical designs, and its power grid
-# ends in M5 stripes that the parent's M6 straps connect to.
-TRV_RUN_MACROS              = $(subst $(COMMA), ,$(filter-out -,$(word 6,$(TRV_RUN_ROW))))
+# ends in M5 stripes that the parent's M6 straps connect to. Synthesis of
+# the block (TRV_BLOCK_SYNTH) builds every unit whole, parents included.
+TRV_RUN_MACROS              = $(if $(TRV_BLOCK_SYNTH),,$(subst $(COMMA), ,$(filter-out -,$(word 6,$(TRV_RUN_ROW)))))
 TRV_MACRO_RUNS             := $(shell awk '!/^\#/ && NF == 6 && $$6 != "-" { gsub(",", " ", $$6); print $$6 }' \
                                 $(TRV_ROOT)/syn/pnr_runs.txt)
 ifneq ($(filter $(TRV_RUN),$(TRV_MACRO_RUNS)),)
