@@ -26,12 +26,13 @@ a run and its folder under ``$(BUILD)/syn``, and a run named
 ``trv_tlrx_port<n>`` synthesizes trv_tlrx with ``PORT_ID`` set to n.
 ``make synth`` runs the flow's synthesis step for every run of
 ``SYN_RUNS`` (``SYN_JOBS`` of them at once), links the block with
-``syn/link.tcl`` in Yosys, times it with ``syn/sta.tcl`` in OpenSTA and
-prints the area and timing tables with ``syn/report.py``. The report fails
-when a run did not finish, when a statistics file, timing report or report
-section is missing, when a unit is linked as a black box, or when the linked
-block does not hold exactly the cells of the unit netlists. The flow
-settings are given in the following table.
+``syn/link.tcl`` in Yosys into ``$(BUILD)/syn/block.v``, times it with
+``syn/sta.tcl`` in OpenSTA and prints the area and timing tables with
+``syn/report.py``. The report fails when a run did not finish, when a
+statistics file, timing report or report section is missing, when a unit is
+linked as a black box, or when the linked block does not hold exactly the
+cells of the unit netlists. The flow settings are given in the following
+table.
 
 =====================  ======================================================
 Setting                Value
@@ -74,11 +75,10 @@ Outputs              700        50
 The port delays are taken from a virtual clock ``clk_port`` of the same
 period and uncertainty, which stands for the clock at the registers behind
 the ports (Torrevieja-RC Interface Specification, section 2.1). In layout it
-carries a source latency of 31.99 ps early and 340.84 ps late, the smallest
-and the largest clock insertion delay that clock tree synthesis gave over
-both corners in the layout runs (Torrevieja-RC Layout, section 2). The
-timing of synthesis sees an ideal clock at every register, and there the
-port clock has no latency either.
+carries as source latency the smallest and the largest clock insertion
+delay that clock tree synthesis gave at each corner in the layout runs
+(Torrevieja-RC Layout, section 2). The timing of synthesis sees an ideal
+clock at every register, and there the port clock has no latency either.
 
 The constraint file holds one timing exception, which applies to the
 timing of synthesis only (the block timing of ``make synth`` and
@@ -94,10 +94,9 @@ ideal, no wire parasitics exist because nothing is placed, and no buffer is
 inserted or cell resized. Setup is checked at WC and hold at BC. Because
 high fanout nets are still unbuffered, some single gates show large slews.
 The figures are therefore optimistic in wire delay and pessimistic in
-fanout. Hold before clock tree synthesis includes the 50 ps uncertainty and
-the 50 ps hold time of the register file macros, and negative hold slack on
-a register wired straight to a macro or register is left to the flow's
-hold fixing after clock tree synthesis.
+fanout. Hold is checked with the 50 ps uncertainty and, at a register file
+macro, its 50 ps hold time. Hold repair is a step of layout, after clock
+tree synthesis, and is not part of ``make synth``.
 
 3 Memories
 ==========
@@ -126,7 +125,7 @@ Write tracking table          trv_dmaw   2         512 x 7       none       none
 
 The five memories of the architecture and the smaller tables above 4,096
 bits map to 228 macros of the platform, and the macro counts agree with the
-synthesized netlists. The transmit posted buffer and the transmit completion
+netlists of section 4. The transmit posted buffer and the transmit completion
 staging of the architecture share one transmit ring per port, which also
 holds the non-posted request beats (Torrevieja-RC Microarchitecture, section
 5.2), with the posted capacity of 64 lines and the completion capacity of 32
@@ -143,44 +142,45 @@ has ``fakeregfile_64x64`` and ``fakeregfile_32x46``, which would hold the
 4 Area
 ======
 
-The figures of this section were printed by ``make synth`` on the RTL of
-main commit faf71dd. trv_ord and trv_obreq were synthesized at commit
-f1b0478 and trv_dmar at commit faf71dd, and the other units at main commit
-dfb7d62. No RTL file of those other units, nor any shared module, changed
-between dfb7d62 and faf71dd, and ``trv_defs.vh`` only gained the defines of
-the read share rule, which trv_dmar alone uses. Areas are in square
-micrometres from the WC Liberty files, and include the register file
-macros. Flip-flop cells are the sequential cells of the library, logic
-cells are all other standard cells, and the tie cells that the flow adds
-per module are counted as logic. The time is the wall time of the
-synthesis step, up to three runs at a time on a machine shared with a
-layout run and several testbench builds.
+The figures of this section were printed by ``make synth`` on commit
+a4e20f2, in the one run of section 7, which synthesized every unit. Areas
+are in square micrometres from the WC Liberty files and include the
+register file macros. Flip-flop cells are the sequential cells of the
+library, and logic cells are all other standard cells, including the tie
+cells that the flow adds per module.
 
-The runs are listed in the following table. The block holds trv_fc and
-trv_ctn four times each, from one netlist, so it has 901,849 cells and
-177,174 square micrometres, of which 62,711 are in 228 macros. Against main
-commit dfb7d62 the block lost 92,492 cells (9.3 %): trv_ord 82,258, because
-its completion words and non-posted request beats moved into RAMs and its
-two transmit rings share one RAM, and trv_obreq 12,667, because its side
-queues keep a copy of their ID state in place of five order table lookups.
-trv_dmar gained 2,433 cells with the read share rule.
+The block holds trv_fc and trv_ctn four times each, from one netlist. Its
+totals are given in the following table.
 
-==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
-Run             Cells   Area     FF cells  FF area  Logic cells  Logic area  Macros  Macro area  Minutes
-==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
-trv_ord         292800  55503.0  38345     13976.8  254391       23920.2     64      17606.0     22.8
-trv_obreq       211484  37961.9  27294     9973.1   184150       16988.8     40      11000.0     22.6
-trv_dmar        206872  50177.6  21817     7952.3   184963       16920.0     92      25305.3     11.1
-trv_dmaw        54317   7395.7   9337      3403.3   44980        3992.4      0       0.0         11.0
-trv_regs        22978   3134.3   3658      1333.3   19320        1801.0      0       0.0         5.8
-trv_tlrx_port0  25766   5395.9   2617      953.9    23141        2242.0      8       2200.0      8.5
-trv_tlrx_port1  25706   5385.7   2617      953.9    23081        2231.8      8       2200.0      9.2
-trv_tlrx_port2  25801   5395.7   2617      953.9    23176        2241.8      8       2200.0      6.7
-trv_tlrx_port3  25793   5400.1   2617      953.9    23168        2246.2      8       2200.0      4.4
-trv_fc          2495    341.5    286       104.2    2209         237.2       0       0.0         0.4
-trv_ctn         87      14.3     21        7.7      66           6.7         0       0.0         0.2
-trv_top         4       0.5      0         0.0      4            0.5         0       0.0         0.2
-==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======
+=========  ======  ===========
+Cells      Count   Area (um2)
+=========  ======  ===========
+Flip-flop  112364  40981.1
+Logic      788160  73697.0
+Macro      228     62711.3
+Total      900752  177389.4
+=========  ======  ===========
+
+The runs are listed in the following table. The time and the peak memory
+are those that the flow logged for the synthesis step of each run, with
+three runs at a time and two threads each.
+
+==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
+Run             Cells   Area     FF cells  FF area  Logic cells  Logic area  Macros  Macro area  Minutes  Peak (GiB)
+==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
+trv_ord         292800  55503.0  38345     13976.8  254391       23920.2     64      17606.0     13.7     0.7
+trv_obreq       211484  37961.9  27294     9973.1   184150       16988.8     40      11000.0     13.1     0.4
+trv_dmar        209257  50454.0  22030     8029.9   187135       17118.8     92      25305.3     7.4      0.5
+trv_dmaw        54317   7395.7   9337      3403.3   44980        3992.4      0       0.0         2.2      0.2
+trv_regs        22978   3134.3   3658      1333.3   19320        1801.0      0       0.0         1.2      0.2
+trv_tlrx_port0  24847   5374.5   2618      954.3    22221        2220.3      8       2200.0      1.3      0.2
+trv_tlrx_port1  24819   5373.3   2618      954.3    22193        2219.1      8       2200.0      1.4      0.2
+trv_tlrx_port2  24948   5380.6   2618      954.3    22322        2226.4      8       2200.0      1.8      0.2
+trv_tlrx_port3  24990   5391.8   2618      954.3    22364        2237.6      8       2200.0      1.8      0.2
+trv_fc          2495    341.5    286       104.2    2209         237.2       0       0.0         0.2      0.2
+trv_ctn         82      13.4     21        7.7      61           5.8         0       0.0         0.1      0.2
+trv_top         4       0.5      0         0.0      4            0.5         0       0.0         0.1      0.2
+==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
 
 Each unit that has sub-modules is broken down in one of the tables below,
 which follow the instance tree to three levels. Sub-modules under the flow's
@@ -221,26 +221,28 @@ buffer (``u_rob0`` and ``u_rob1``, one per master) holds two banks.
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
 Instance                                Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
-trv_dmar                                1       trv_dmar           206872  7952.3   16920.0     92      50177.6  100.0
+trv_dmar                                1       trv_dmar           209257  8029.9   17118.8     92      50454.0  100.0
 . (own logic)                           1                          46      0.0      3.6         0       3.6      0.0
-. g_cpl[*].u_cpl                        4       trv_dmar_cpl       38909   1307.5   3230.3      2       5088.1   40.6
-. . (own logic)                         1                          9698    158.2    857.3       0       1015.5   8.1
+. g_cpl[*].u_cpl                        4       trv_dmar_cpl       38770   1307.5   3204.1      2       5061.9   40.1
+. . (own logic)                         1                          9626    158.2    853.3       0       1011.5   8.0
 . . u_entries                           1       trv_ram_1r1w       4       0.0      0.1         2       550.5    4.4
-. . u_fmt                               1       trv_dmar_fmt       11411   360.5    1045.6      0       1406.1   11.2
-. . u_walk                              1       trv_dmar_walk      17797   788.8    1327.3      0       2116.1   16.9
-. u_issue                               1       trv_dmar_issue     10173   512.1    870.5       0       1382.6   2.8
-. u_rob0                                1       trv_dmar_rob       20536   1105.2   1575.3      42      14232.4  28.4
-. . (own logic)                         1                          16060   909.8    1204.2      0       2114.0   4.2
-. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.5
+. . u_fmt                               1       trv_dmar_fmt       11340   360.5    1026.5      0       1387.0   11.0
+. . u_walk                              1       trv_dmar_walk      17800   788.8    1324.3      0       2113.0   16.8
+. u_issue                               1       trv_dmar_issue     12832   589.8    1127.8      0       1717.6   3.4
+. . (own logic)                         1                          11640   564.6    1008.9      0       1573.5   3.1
+. . u_share                             1       trv_dmar_share     1192    25.1     118.9       0       144.1    0.3
+. u_rob0                                1       trv_dmar_rob       20551   1105.2   1563.8      42      14220.8  28.2
+. . (own logic)                         1                          16075   909.8    1192.7      0       2102.5   4.2
+. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.4
 . . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2128    96.6     177.1       0       273.7    1.1
 . . . (own logic)                       1                          1546    96.6     125.1       0       221.7    0.9
 . . . u_lowest                          1       trv_first_set      582     0.0      52.0        0       52.0     0.2
 . . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.5
-. u_rob1                                1       trv_dmar_rob       20480   1105.2   1549.5      42      14206.6  28.3
-. . (own logic)                         1                          16004   909.8    1178.4      0       2088.2   4.2
-. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.5
-. . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2128    96.6     177.1       0       273.7    1.1
-. . . (own logic)                       1                          1546    96.6     125.1       0       221.7    0.9
+. u_rob1                                1       trv_dmar_rob       20748   1105.2   1607.1      42      14264.2  28.3
+. . (own logic)                         1                          16228   909.8    1240.8      0       2150.6   4.3
+. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.4
+. . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2150    96.6     174.7       0       271.3    1.1
+. . . (own logic)                       1                          1568    96.6     122.7       0       219.3    0.9
 . . . u_lowest                          1       trv_first_set      582     0.0      52.0        0       52.0     0.2
 . . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.5
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
@@ -292,17 +294,18 @@ trv_dmaw         1       trv_dmaw         54317  3403.3   3992.4      0       73
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 
 The sub-modules of trv_tlrx on port 0 are given in the following table. The
-other ports differ by less than 1 % in cells.
+ports differ only in their decoder (``u_decode``), which has 4,700 to 4,871
+cells.
 
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area    Share (%)
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
-trv_tlrx         1       trv_tlrx         25766  953.9    2242.0      8       5395.9  100.0
-. (own logic)    1                        11684  515.4    961.3       0       1476.7  27.4
-. u_decode       1       trv_tlrx_decode  4822   101.3    468.7       0       570.0   10.6
-. u_pbuf         1       trv_tlrx_pbuf    9260   337.2    812.0       8       3349.2  62.1
-. . (own logic)  1                        9251   337.2    812.0       0       1149.2  21.3
-. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  40.8
+trv_tlrx         1       trv_tlrx         24847  954.3    2220.3      8       5374.5  100.0
+. (own logic)    1                        10822  515.8    938.1       0       1453.9  27.1
+. u_decode       1       trv_tlrx_decode  4728   101.3    460.0       0       561.3   10.4
+. u_pbuf         1       trv_tlrx_pbuf    9297   337.2    822.1       8       3359.3  62.5
+. . (own logic)  1                        9288   337.2    822.1       0       1159.3  21.6
+. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  40.9
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 
 The sub-modules of trv_regs are given in the following table.
@@ -319,185 +322,165 @@ trv_regs            1       trv_regs       22978  1333.3   1801.0      0       3
 ==============
 
 The figures of this section were printed by the link and timing steps of
-``make synth`` (``syn/link.tcl``, ``syn/sta.tcl`` and ``syn/report.py``) on
-the unit netlists of section 4. OpenSTA linked all 901,849 cells under
-``trv_top`` and timed them at WC for setup and BC for hold. Slacks are in ps
-at 425 MHz, and the depth counts the cells on the path. The block meets 425
-MHz at WC with 55.6 ps of setup slack. The worst hold slack at BC is -50.0
-ps, on a register or port wired straight to a macro input, which the hold
-fixing after clock tree synthesis repairs.
+``make synth`` (``syn/link.tcl``, ``syn/sta.tcl`` and ``syn/report.py``) in
+the run of section 4, on commit a4e20f2. OpenSTA linked all 900,752 cells
+and the 17 unit instances under ``trv_top`` and timed them with the
+constraints of section 2, at WC for setup and at BC for hold. Slacks are in
+ps at 425 MHz, and the depth counts the cells on the path.
+
+The worst slacks of the block are given in the following table against the
+targets of the requirements. Setup at WC meets 425 MHz. Hold at BC misses
+by 50.0 ps (section 6).
+
+===========  ===========  ==========  ======
+Check        Target (ps)  Worst (ps)  Result
+===========  ===========  ==========  ======
+Setup at WC  0 or more    55.6        met
+Hold at BC   0 or more    -50.0       missed
+===========  ===========  ==========  ======
+
+The worst setup path starts at the completion release register of trv_ord
+on port 0 (``u_ord/g_port[0].u_rx.cpl_rel_reg[2]``) and passes through a
+tag table of trv_obreq into the line links of the completion pool of port 2
+(``u_obreq/g_port[2].u_pool.next_reg[13][3]``), where it ends after 46
+cells. The worst hold path starts at the block input ``s_axi_wdata[0]`` and
+ends, with no cell between, at the data input ``wdata_in[0]`` of the
+register file macro of the write emit buffer in trv_obreq
+(``u_obreq/u_wr.u_emit.u_buffer``).
 
 The worst setup path into each unit is given in the following table, with
-the units it passes through (port stands for a port of the block). The four
-copies of trv_tlrx, trv_fc and trv_ctn are timed each, and the worst copy
-is shown. Register names are given without the cell suffix that
-synthesis adds.
+the units it passes through (port stands for a port of the block) and the
+worst hold slack at an endpoint in the unit. The four copies of trv_tlrx,
+trv_fc and trv_ctn are timed each, and the worst copy is shown with its
+port. Register names are given without the cell suffix that synthesis adds.
 
-=========  =============  ============  =====  ====================================================  =============================
-Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                      Units on the way
-=========  =============  ============  =====  ====================================================  =============================
-trv_obreq  55.6           -50.0         46     trv_ord ``cpl_rel_reg`` to ``u_pool.next_reg``        trv_ord, trv_obreq
-trv_ord    77.8           -48.6         32     ``txfc_cpld_limit`` to ``u_tx.u_queue.p_used_reg``    port, trv_fc, trv_ord
-trv_fc     236.2          -3.0          30     ``txfc_cpld_limit`` to ``data_room_reg``              port, trv_fc, trv_ord, trv_fc
-trv_regs   348.2          -1.8          41     trv_ord ``cpl_rel_reg`` to ``err_hdr_reg``            trv_ord, trv_obreq, trv_regs
-trv_tlrx   426.1          -48.6         37     trv_ord ``u_epoch.cnt_reg`` to ``u_pbuf.next_reg``    trv_ord, trv_tlrx
-trv_ctn    750.7          0.1           32     trv_ord ``cpl_rd_reg`` to ``cause_reg``               trv_ord, trv_obreq, trv_ctn
-trv_dmar   765.2          -48.6         35     a register of ``u_rob1`` to ``u_freelist.head_line``  trv_dmar
-trv_dmaw   919.0          0.2           15     ``m_axi1_bid`` to ``u_master1.outstanding_reg``       port, trv_dmaw
-=========  =============  ============  =====  ====================================================  =============================
+=========  =============  ============  =====  ===============================================================  =============================
+Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                                 Units on the way
+=========  =============  ============  =====  ===============================================================  =============================
+trv_obreq  55.6           -50.0         46     trv_ord ``cpl_rel_reg`` to ``u_pool.next_reg``                   trv_ord, trv_obreq
+trv_ord    77.8           -48.6         32     ``txfc_cpld_limit`` to ``u_tx.u_queue.p_used_reg``               port, trv_fc, trv_ord
+trv_fc     236.2          -3.0          30     ``txfc_cpld_limit`` to ``data_room_reg`` (port 0)                port, trv_fc, trv_ord, trv_fc
+trv_regs   348.2          -1.8          41     trv_ord ``cpl_rel_reg`` to ``err_hdr_reg``                       trv_ord, trv_obreq, trv_regs
+trv_tlrx   386.3          -48.6         41     ``ibd`` to ``u_pbuf.next_reg`` (port 3)                          trv_tlrx, trv_ord, trv_tlrx
+trv_ctn    745.0          -0.5          30     trv_ord ``cpl_rel_reg`` to ``link_disable_reg`` (port 2)         trv_ord, trv_obreq, trv_ctn
+trv_dmar   886.6          -48.6         30     a register of ``u_rob0`` to ``u_freelist.head_line`` of bank 0   trv_dmar
+trv_dmaw   919.0          0.2           15     ``m_axi1_bid`` to ``u_master1.outstanding_reg``                  port, trv_dmaw
+=========  =============  ============  =====  ===============================================================  =============================
 
-A path between units is one that passes through two units or more. The
-worst of them are given in the following table. None of the 1,873 paths
-between units among the 200 worst endpoints of each unit misses 425 MHz at
-WC. The worst runs from the completion release register of trv_ord
-(``cpl_rel_reg``) through a tag table of trv_obreq into the line links of
-its completion pool, and the next from the transmit credit limits of the
-block through the credit check of trv_fc into the transmit queue of
-trv_ord.
+A path between units is one that passes through two units or more. None of
+the 1,871 paths between units among the 200 worst endpoints of each unit
+misses 425 MHz at WC. The worst of them are given in the following table.
+The two worst run from the completion release register of trv_ord through
+a tag table of trv_obreq into its completion pool, and from the transmit
+credit limits of the block through the credit check of trv_fc into the
+transmit queue of trv_ord.
 
-==========  =====  ======================================  =============================================  =============================
-Slack (ps)  Depth  Start                                   End                                            Units on the way
-==========  =====  ======================================  =============================================  =============================
-55.6        46     trv_ord ``g_port[0].u_rx.cpl_rel_reg``  trv_obreq ``g_port[2].u_pool.next_reg``        trv_ord, trv_obreq
-77.8        32     ``txfc_cpld_limit``                     trv_ord ``g_port[1].u_tx.u_queue.p_used_reg``  port, trv_fc, trv_ord
-129.5       45     trv_ord ``g_port[0].u_rx.cpl_rel_reg``  trv_obreq ``g_port[2].u_pool.free_count_reg``  trv_ord, trv_obreq
-165.5       32     ``txfc_cpld_limit``                     trv_ord ``g_port[3].u_tx.u_queue.c_used_reg``  port, trv_fc, trv_ord
-236.2       30     ``txfc_cpld_limit``                     trv_fc ``g_class[2].data_room_reg``            port, trv_fc, trv_ord, trv_fc
-348.2       41     trv_ord ``g_port[0].u_rx.cpl_rel_reg``  trv_regs ``g_port[0].u_port.err_hdr_reg``      trv_ord, trv_obreq, trv_regs
-==========  =====  ======================================  =============================================  =============================
+==========  =====  ==========================================  =====================================================================  =============================
+Slack (ps)  Depth  Start                                       End                                                                    Units on the way
+==========  =====  ==========================================  =====================================================================  =============================
+55.6        46     trv_ord ``g_port[0].u_rx.cpl_rel_reg[2]``   trv_obreq ``g_port[2].u_pool.next_reg[13][3]``                         trv_ord, trv_obreq
+77.8        32     ``txfc_cpld_limit[20]``                     trv_ord ``g_port[1].u_tx.u_queue.p_used_reg[6]``                       port, trv_fc, trv_ord
+129.5       45     trv_ord ``g_port[0].u_rx.cpl_rel_reg[2]``   trv_obreq ``g_port[2].u_pool.free_count_reg[6]``                       trv_ord, trv_obreq
+165.5       32     ``txfc_cpld_limit[44]``                     trv_ord ``g_port[3].u_tx.u_queue.c_used_reg[5]``                       port, trv_fc, trv_ord
+236.2       30     ``txfc_cpld_limit[8]``                      trv_fc ``g_class[2].data_room_reg[11]`` (port 0)                       port, trv_fc, trv_ord, trv_fc
+243.2       31     ``txfc_cpld_limit[8]``                      trv_fc ``g_class[0].data_used_reg[11]`` (port 0)                       port, trv_fc, trv_ord, trv_fc
+312.5       21     ``txfc_cpld_limit[8]``                      trv_ord ``g_port[0].u_tx.u_queue.u_ring_ram`` macro ``raddr_in[0]``    port, trv_fc, trv_ord
+348.2       41     trv_ord ``g_port[0].u_rx.cpl_rel_reg[2]``   trv_regs ``g_port[0].u_port.err_hdr_reg[107]``                         trv_ord, trv_obreq, trv_regs
+==========  =====  ==========================================  =====================================================================  =============================
 
-The trigger to transmit stop chain of every port passes, as the following
-table shows. The path runs from the ``trig_malformed`` register of
-trv_tlrx through ``stop_now`` and ``tx_stop`` of trv_ctn into the transmit
-queue of trv_ord. The worst path through ``tx_stop`` from any trigger
-starts at the trigger enables in trv_regs and has the same slack within
-1 ps.
+The trigger to transmit stop chain of every port meets 425 MHz, as the
+following table shows. The chain runs from the ``trig_malformed`` register
+of trv_tlrx through ``tx_stop`` of trv_ctn into the transmit queue of
+trv_ord (``u_tx.u_queue.p_used_reg``). The worst path through ``tx_stop``
+from any start begins at the containment state register of trv_ctn
+(``state``) and ends at the same register of trv_ord.
 
-====  ==========  =====
-Port  Slack (ps)  Depth
-====  ==========  =====
-0     1063.0      23
-1     1063.0      23
-2     1063.0      23
-3     1102.8      22
-====  ==========  =====
+====  ===================  =====  ==============  =====
+Port  trig_malformed (ps)  Depth  Any start (ps)  Depth
+====  ===================  =====  ==============  =====
+0     1090.1               22     1043.8          24
+1     1090.0               22     1043.9          24
+2     1090.1               22     1043.8          24
+3     1129.9               21     1083.8          23
+====  ===================  =====  ==============  =====
 
-The worst paths at the block's own outputs, which carry the delays of
-section 2, are given in the following table.
+The worst setup paths at the block's own ports, which carry the delays of
+section 2, are given in the following table. The worst path from an input
+is also the second path between units above.
 
-==========  =====  ================  ==================  ===========================
-Slack (ps)  Depth  Start             End                 Units on the way
-==========  =====  ================  ==================  ===========================
-385.5       13     ``rst_n``         ``s_axi_wready``    trv_ord, trv_obreq
-620.1       6      ``rst_n``         ``m_axi0_arvalid``  trv_dmar
-620.4       25     trv_tlrx ``ibd``  ``s_rx_ready[3]``   trv_tlrx, trv_ord, trv_tlrx
-==========  =====  ================  ==================  ===========================
+==========  =====  ==========================================  ===================================================  =================================
+Slack (ps)  Depth  Start                                       End                                                  Units on the way
+==========  =====  ==========================================  ===================================================  =================================
+77.8        32     ``txfc_cpld_limit[20]``                     trv_ord ``g_port[1].u_tx.u_queue.p_used_reg[6]``     port, trv_fc, trv_ord
+385.5       13     ``rst_n``                                   ``s_axi_wready``                                     port, trv_ord, trv_obreq, port
+544.9       27     trv_tlrx ``ibd[116]`` (port 3)              ``s_rx_ready[3]``                                    trv_tlrx, trv_ord, trv_tlrx, port
+574.6       10     ``rst_n``                                   ``s_rx_ready[0]``                                    port, trv_ord, trv_tlrx, port
+==========  =====  ==========================================  ===================================================  =================================
 
-6 Timing closure
-================
+6 Hold before layout
+====================
 
-On main commit dfb7d62 the block missed 425 MHz at WC on two paths only,
-the address ready outputs of trv_obreq (-54.5 ps to ``s_axi_awready`` and
--10.3 ps to ``s_axi_arready``), and no path between units missed. The
-changes below removed them. The unit netlists of that commit were each
-timed alone with ``make unit-sta``, which times one unit netlist at WC with
-the constraints of section 2 on the unit's own ports, so that an
-unregistered unit boundary gets 1,603 ps on each side. trv_ord and trv_dmar
-were not timed alone. The results are given in the following table.
+The block misses hold at BC in the timing of ``make synth``, with a worst
+slack of -50.0 ps. Seven of the eight units have an endpoint with negative
+hold slack, and only trv_dmaw meets hold (section 5). The timing has an
+ideal clock at every register and no hold repair, which is a step of
+layout and is not part of ``make synth``. The worst hold paths that the
+report lists are given in the following table.
 
-==============  ==========  ================================================
-Run             Setup WC    Worst path
-                (ps)
-==============  ==========  ================================================
-trv_obreq       -53.7       ``u_ar_decode.s2_len_reg`` to ``s_axi_awready``
-trv_regs        785.0       ``quiesce_ob`` to ``commit``
-trv_dmaw        562.9       ``rst_n`` to ``dw_free_head``
-trv_tlrx_port0  202.0       ``pb_rd_en`` to ``pb_rd_next``
-trv_tlrx_port1  202.0       ``pb_rd_en`` to ``pb_rd_next``
-trv_tlrx_port2  202.0       ``pb_rd_en`` to ``pb_rd_next``
-trv_tlrx_port3  202.0       ``pb_rd_en`` to ``pb_rd_next``
-trv_fc          427.1       ``txfc_cpld_limit`` to ``tx_ok_cpl``
-trv_ctn         781.2       ``trig_malformed`` to ``tx_stop``
-==============  ==========  ================================================
+==========  =====  ====================================  ============================================================  ==================
+Slack (ps)  Depth  Start                                 End                                                           Units on the way
+==========  =====  ====================================  ============================================================  ==================
+-50.0       0      ``s_axi_wdata[0]``                    trv_obreq ``u_wr.u_emit.u_buffer`` macro ``wdata_in[0]``      port, trv_obreq
+-48.6       0      trv_tlrx ``ibd[0]`` (port 0)          trv_ord ``g_port[0].u_rx.u_np_ram`` macro ``wdata_in[0]``     trv_tlrx, trv_ord
+-48.6       0      trv_tlrx ``ibd[0]`` (port 0)          trv_ord ``g_port[0].u_rx.u_store`` macro ``wdata_in[0]``      trv_tlrx, trv_ord
+-3.0        1      trv_tlrx ``ret_pd[0]`` (port 0)       trv_fc ``pd_inc_reg[0]`` (port 0)                             trv_tlrx, trv_fc
+==========  =====  ====================================  ============================================================  ==================
 
-Both failing paths ran from the read decoder through the read admission,
-the tag table of a port and the write admission into the hold of the
-address channel (38 cells to ``s_axi_awready``). They existed because the
-address ready took in the issue stage's take of the same cycle. The ready
-is now computed from the count of requests held by the decoder and its
-queue and from ``commit_pending`` only, which a stream of requests pays
-with a rate of two requests in three cycles on each address channel. The
-number of requests taken behind a full side queue (``r3_side_queue_full``)
-and the MMIO latency (``ob_read``) are unchanged.
-
-The side queues were changed as well. Each entry keeps a copy of its ID's
-state, so each channel's order table is looked up once a cycle instead of
-five times, and the side queue's check starts from flops. This removes the
-ID searches of the park from the paths into the order table, which missed
-by 380.1 ps on main commit 1d24174 and meet on dfb7d62. The two side queues
-fell from 20,740 to 4,591 generic cells and the two order tables, which now
-hold the lookup, grew
-from 43,405 to 47,945 (``make area AREA_UNIT=trv_obreq``, 192,193 cells for
-the unit before and 176,751 after).
-
-The changed trv_obreq was synthesized in its own unit run
-(``make build/syn/results/asap7/trv_obreq/base/1_2_yosys.v``) and timed
-with ``make unit-sta``. It has 211,484 cells and 37,944.9 square
-micrometres, against 224,151 cells and 39,094.2 square micrometres on
-dfb7d62. The worst slacks at the endpoints that the changes concern, as
-``make unit-sta`` lists them per output and per kept sub-module, are
-compared in the following table.
-
-====================================  ==============  ==============
-Endpoint                              dfb7d62 (ps)    Changed (ps)
-====================================  ==============  ==============
-``s_axi_awready``                     -53.7           751.1
-``s_axi_arready``                     -10.3           751.1
-``s_axi_wready``                      467.8           507.6
-Registers of ``u_wr.u_order``         168.8           292.3
-Registers of ``u_wr.u_park``          369.5           291.8
-Registers of ``u_rdissue.u_park``     681.7           559.5
-Worst of the unit                     -53.7           35.6
-====================================  ==============  ==============
-
-The worst path of the changed unit runs from the release input
-``rel_desc`` to ``ev_cpl_err``, from port to port, and so carries both port
-delays of section 2.
-
-The block was then linked and timed again with the link and timing steps of
-``make synth`` (``syn/link.tcl`` and ``syn/sta.tcl``), with this trv_obreq
-netlist and the other unit netlists of dfb7d62. It met 425 MHz at WC
-with 39.7 ps, and none of the 1,868 paths between units among the 200 worst
-endpoints of each unit misses. The worst path, and the worst between units,
-runs from the completion release register of trv_ord (``cpl_rd_reg``)
-through the tag table of a port of trv_obreq into the line links of its
-completion pool (47 cells). About 800 ps of it is a chain of 16 buffers
-that ABC put on one ``rel_desc`` bit, which selects among the 32 tags. The
-round trip from ``rst_n`` through trv_ord to ``s_axi_wready`` has 385.5 ps,
-and the trigger to transmit stop chain of every port at least 1,086 ps.
+A macro data input that is wired straight to a port or a register sees
+only the minimum input delay (50 ps) or the clock to output delay of the
+register, against the 50 ps hold time of the macro and the 50 ps clock
+uncertainty. This gives -50.0 ps from a port and -48.6 ps from a register,
+and these are the worst hold slacks of the four units with register file
+macros (-50.0 ps in trv_obreq, -48.6 ps in trv_ord, trv_dmar and trv_tlrx).
+In the other units the worst hold slack is -3.0 ps (trv_fc), -1.8 ps
+(trv_regs), -0.5 ps (trv_ctn) and 0.2 ps (trv_dmaw). The report gives the worst hold slack of each unit and the three
+worst hold paths between units, and does not count the endpoints that miss.
 
 7 What was run
 ==============
 
-The first ``make synth`` ran on main commit 30a57e4 and the second on main
-commit 1d24174, with the results of those commits kept in the history of
-this document. The third ran on main commit dfb7d62 with every unit
-synthesized again, three at a time, and missed 425 MHz by 54.5 ps (section
-6). The largest run, trv_ord, took 62 minutes and less than 1 GB. The
-fourth synthesized trv_ord and trv_obreq again on commit f1b0478 and
-trv_dmar on commit faf71dd, with the unit rule of ``make synth``, and the
-block was linked and timed by the same steps as in ``make synth``, which
-took 4 minutes and 3.3 GB for the link and about 12 minutes with 6.5 GB for
-the timing. It gives the figures of sections 4 and 5.
+The figures of sections 4 to 6 come from one run of
+``make synth SYN_JOBS=3 JOBS=2`` on commit a4e20f2, whose RTL is that of
+this release. It synthesized the twelve runs of ``SYN_RUNS``, linked the
+block and timed it, and the report found every run finished, no unit
+linked as a black box and exactly the cells of the unit netlists in the
+linked block. The command ran under ``/usr/bin/time``, which reported the
+figures of the following table. The peak memory is that of the largest
+process of the run. The link step logged its own time and memory.
+
+=========================  ============  ==========
+Step                       Wall time     Peak (GiB)
+=========================  ============  ==========
+``make synth``, whole run  25 min 58 s   4.9
+Link (``syn/link.tcl``)    3 min 8 s     3.2
+=========================  ============  ==========
+
+The run used the flow configuration of commit a4e20f2. The present
+``syn/config.mk`` takes the settings of a run from its row of the layout run
+table (Torrevieja-RC Layout, sections 3 and 4), where trv_ord, trv_dmar,
+trv_obreq and trv_dmaw are parent runs with their sub-modules as black
+boxes. ``make synth`` with that configuration would therefore not
+synthesize these four units whole, and it has not been run.
+``make unit-sta`` was not run for this document.
 
 Floorplan, placement and routing are not part of ``make synth``, so no
-figure of sections 4 and 5 includes wire delay, buffering, resizing or a
-clock tree. Hierarchical synthesis maps each kept sub-module on its own, so
-a path that crosses a sub-module boundary is not optimized across it, and
-its slack is pessimistic against a flat mapping. A path between units is
-found among the 200 worst endpoints of each unit, so a path between units
-that is hidden at its endpoint behind a worse path inside the unit is not
-listed.
+figure of sections 4 to 6 includes wire delay, buffering, resizing, hold
+repair or a clock tree. Hierarchical synthesis maps each kept sub-module on
+its own, so a path that crosses a sub-module boundary is not optimized
+across it, and its slack is pessimistic against a flat mapping. A path
+between units is found among the 200 worst endpoints of each unit, so a
+path between units that is hidden at its endpoint behind a worse path
+inside the unit is not listed.
 
 8 Gate-level simulation
 =======================
