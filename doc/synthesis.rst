@@ -465,12 +465,14 @@ Step                       Wall time     Peak (GiB)
 Link (``syn/link.tcl``)    3 min 8 s     3.2
 =========================  ============  ==========
 
-The run used the flow configuration of commit a4e20f2. The present
-``syn/config.mk`` takes the settings of a run from its row of the layout run
-table (Torrevieja-RC Layout, sections 3 and 4), where trv_ord, trv_dmar,
-trv_obreq and trv_dmaw are parent runs with their sub-modules as black
-boxes. ``make synth`` with that configuration would therefore not
-synthesize these four units whole, and it has not been run.
+The run used the flow configuration of commit a4e20f2. The layout run
+table (Torrevieja-RC Layout, sections 3 and 4) later gave trv_ord,
+trv_dmar, trv_obreq and trv_dmaw rows as parent runs, with their
+sub-modules as macros. ``make synth`` sets ``TRV_BLOCK_SYNTH``, under
+which the configuration ignores the macros of a row, so these four units
+are still synthesized whole. That the settings of synthesis are unchanged
+was checked by printing them from the flow for trv_ord and trv_dmaw, and
+the block has not been synthesized again with that configuration.
 ``make unit-sta`` was not run for this document.
 
 Floorplan, placement and routing are not part of ``make synth``, so no
