@@ -29,11 +29,10 @@ export LAYER_PARASITICS_FILE = $(TRV_ROOT)/syn/layout_rc.tcl
 # Buffer limit of the timing repair
 export PRE_CTS_TCL          = $(TRV_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(TRV_ROOT)/syn/hold_repair.tcl
-# The last hold repair is that of global routing, and detailed routing moves
-# a repaired path by up to about 15 ps, so the repair aims 20 ps above zero.
-# trv_fc lost 22 ps on an output path at 20 ps, so it aims at 40 ps.
-TRV_HOLD_MARGIN             = trv_fc:40
-export HOLD_SLACK_MARGIN    = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_HOLD_MARGIN))),20)
+# The last hold repair is that of global routing, and detailed routing moved
+# repaired paths by up to 22 ps (trv_fc, to an output), so the repair aims
+# 40 ps above zero
+export HOLD_SLACK_MARGIN    = 40
 
 # Synthesis
 export SYNTH_HDL_FRONTEND   = slang
