@@ -93,7 +93,8 @@ prints the R demand of its mix.
 | Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger | 96 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
 | Re-enable after containment with a late link-down | Interface Specification, section 11 | CONTAINED only once `link_up` is low, full transmit credit windows after recovery | No CONTAINED read with the link up, posted and non-posted windows 4 of 4 | met | `make test`: `ctn_reenable_link_late:1` |
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
-| Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 55.6 ps of setup slack before placement, 901,849 cells, on units synthesized at commits f1b0478, faf71dd and dfb7d62 | met on older RTL | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
+| Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 55.6 ps of setup slack at WC before placement, 900,752 cells, 177,389 um2 with 228 macros, on commit a4e20f2, whose RTL is that of this release | met | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
+| Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -50.0 ps at BC, from `s_axi_wdata` straight to the write buffer macro of trv_obreq, with ideal clocks, on commit a4e20f2 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
 | Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | No run passes with the port clock on commit f3f935d. trv_fc routes but has -171.62 ps of hold slack, trv_ctn and trv_obreq_bresp stop in global routing on hold, and no run above 5,000 cells has finished | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass with trv_ord, trv_obreq and trv_dmar in RTL (netlist of dfb7d62), the whole netlist not run | partial | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output known after reset, in Icarus | Pass on the whole netlist of dfb7d62 (994,341 cells) | met on older RTL | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
@@ -167,7 +168,7 @@ also listed in `dv/tests/known_failures.txt`.
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | `make gls` has not run on the whole netlist | Yosys now inlines the cell functions before Verilator, which has not yet been run on the whole netlist. Earlier runs kept trv_ord, trv_obreq and trv_dmar in RTL (Torrevieja-RC Synthesis, section 8). |
-| `make synth` figures come from three commits | The units were synthesized on different commits, and the present RTL of trv_tlrx and trv_dmar has not been synthesized whole. trv_dmar alone meets 425 MHz with 666 ps of slack (`make unit-sta`). |
+| Hold at BC before layout, -50.0 ps | A port or register wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
 | Every layout run fails hold with the port clock | The port clock carries the smallest and largest insertion delay of all runs (32 and 341 ps) for both corners, and no run can hold its ports over that spread. trv_ctn, trv_obreq_bresp and trv_fc, which passed before, now fail hold by 172 to 193 ps (Torrevieja-RC Layout, sections 2 and 6). |
 | trv_regs does not pass layout | With the port clock its hold repair added about 16,000 buffers and left 1,368 endpoints, worst -72.5 ps at BC (Torrevieja-RC Layout, section 6). |
 | trv_tlrx_port0 has no finished layout | At 30 % it passed global routing, and detailed routing had not finished when it was recorded (Torrevieja-RC Layout, section 7). |
