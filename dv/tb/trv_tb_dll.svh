@@ -261,7 +261,20 @@ class trv_dll_model;
     vif.rx_data <= beat;
   endfunction
 
+  // The beat taken in the last cycle with link_up high is booked first,
+  // because step_rx only sees it after the link state has been stepped
   function void rx_queue_abort();
+    if (rx_current != null && rx_valid && vif.rx_ready) begin
+      rx_beats_total++;
+      if (rx_beat == 0) rx_current.first_cycle = cycle;
+      rx_beat++;
+      if (rx_beat == rx_beats) begin
+        rx_current.last_cycle = cycle;
+        rx_sent.push_back(rx_current);
+        rx_current = null;
+      end
+      rx_valid = 0;
+    end
     if (rx_current != null) begin
       rx_current = null;
       rx_valid = 0;

@@ -45,6 +45,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_cr::budget_of(name);
     if (cycles == 0) cycles = trv_tests_ctn3::budget_of(name);
     if (cycles == 0) cycles = trv_tests_share::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_probe::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -79,6 +80,7 @@ class trv_tests;
     if (!handled) trv_tests_cr::dispatch(env, name, handled);
     if (!handled) trv_tests_ctn3::dispatch(env, name, handled);
     if (!handled) trv_tests_share::dispatch(env, name, handled);
+    if (!handled) trv_tests_probe::dispatch(env, name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
