@@ -28,6 +28,12 @@ class trv_tests_probe;
   localparam int ALL_DOWN_READS = 8;
   localparam int ANSWER_LIMIT   = 100;
 
+  // A hung drive takes more reads than it has tags, and each of them
+  // times out after this many cycles
+  localparam int HUNG_PERIOD     = 3000;
+  localparam int OVER_TAGS       = 8;
+  localparam int HEALTHY_READS   = 24;
+
   // One write held at memory this long while a port takes the split
   // completions of 32 reads of 512 bytes
   localparam int FLOOD_B_LATENCY = 500;
@@ -82,8 +88,9 @@ class trv_tests_probe;
   // link_disable rises and then loses it, a surprise link-down while the
   // port is CONTAINING, which must not add to CAUSE or start a second
   // containment. Both ports are released together. Directed phases follow:
-  // two links pulled in one cycle, all four pulled in one cycle, and a
-  // completion flood on a port back from containment.
+  // two links pulled in one cycle, all four pulled in one cycle, tag
+  // exhaustion on a hung drive, and a completion flood on a port back from
+  // containment.
   task multi_contain();
     longint took;
     int trigger_item;
@@ -149,6 +156,7 @@ class trv_tests_probe;
     if (error_count > 0) return;
     all_ports_down();
     if (error_count > 0) return;
+    tag_exhaustion();
     completion_flood();
   endtask
 
@@ -394,6 +402,136 @@ class trv_tests_probe;
              $sformatf("port %0d CAUSE %02x after a link-down while CONTAINING, expected %02x", port,
                        cause, 6'(1 << victim_tests.trigger_kind)));
   endtask
+
+  // --------------------------------------------------------------------------
+  // Tag exhaustion on a hung drive
+  // --------------------------------------------------------------------------
+  // The drive of one port stops answering with its link up and its
+  // completion timeout trigger off. Software sends it 40 reads, eight more
+  // than it has tags, and then reads of the other ports with IDs that owe
+  // it nothing. Those reads must not wait for its timeouts. The 32 reads
+  // that hold tags time out with the error response, the device then
+  // answers again, and the eight that waited for a tag are answered
+  // normally. The completions of the timed-out tags arrive late, half of
+  // them while their tags are reused, and every one is unexpected.
+  task tag_exhaustion();
+    int port;
+    longint took;
+    trv_cpu_req hung[$];
+    trv_cpu_req healthy[$];
+    trv_ob_read timed_out[$];
+    longint slowest;
+    bit [31:0] count;
+    int waited;
+    int done;
+    int late;
+
+    port = rand_range(0, PORTS - 1);
+    $display("probe_multi_contain: port %0d hangs with %0d reads for its %0d tags", port, 32 + OVER_TAGS, 32);
+    env.reg_write(port_reg(port, REG_COMPLETION_TIMEOUT), 32'(HUNG_PERIOD));
+    env.reg_write(port_reg(port, REG_TRIG_EN), 32'd0);
+    env.commit(4'(1 << port), took);
+    env.reg_write(port_reg(port, REG_CNT_UNEXP_CPL), 32'd0);
+    env.sb.split_pct = 30;
+    env.sb.auto_respond[port] = 0;
+
+    for (int i = 0; i < 32 + OVER_TAGS; i++) begin
+      trv_cpu_req req;
+      req = trv_cpu_req::make_read(8'(8'h20 + 8'(i)), 48'(mem_window(port)) + 48'h8_0000 + 48'(i) * 48'h40, 4);
+      env.cpu_issue(req);
+      hung.push_back(req);
+    end
+    for (int j = 0; j < HEALTHY_READS; j++) begin
+      trv_cpu_req req;
+      int other;
+      other = (port + 1 + j % (PORTS - 1)) % PORTS;
+      req = trv_cpu_req::make_read(8'(8'h60 + 8'(j)), 48'(mem_window(other)) + 48'h9_0000 + 48'(j) * 48'h1000,
+                                   64);
+      env.cpu_issue(req);
+      healthy.push_back(req);
+    end
+
+    // The first 32 reach the drive, and time out
+    waited = 0;
+    while (env.sb.np_seen[port].size() < 32 && waited < 4000) begin
+      env.cycles(1);
+      waited++;
+    end
+    tb_check(env.sb.np_seen[port].size() == 32,
+             $sformatf("port %0d sent %0d reads to its hung drive, expected one for each of 32 tags", port,
+                       env.sb.np_seen[port].size()));
+    while (env.sb.np_seen[port].size() > 0) begin
+      trv_ob_read read;
+      read = env.sb.np_seen[port].pop_front();
+      read.req.exp_known = 1;
+      read.req.exp_resp = env.model.error_resp(port);
+      read.req.exp_all_ones = env.model.active[port].err_mode;
+      read.req.note = "completion timeout";
+      timed_out.push_back(read);
+    end
+    env.cycles(HUNG_PERIOD / 2);
+
+    // Reads of the other ports do not wait for the hung drive
+    done = 0;
+    foreach (healthy[j]) done += healthy[j].done;
+    tb_check(done == HEALTHY_READS,
+             $sformatf("%0d of %0d reads of the other ports answered %0d cycles after they were issued, beside the hung port %0d",
+                       done, HEALTHY_READS, cycle - healthy[0].issue_cycle, port));
+
+    waited = 0;
+    do begin
+      done = 0;
+      foreach (timed_out[i]) done += timed_out[i].req.done;
+      env.cycles(8);
+      waited += 8;
+    end while (done < 32 && waited < 4 * HUNG_PERIOD);
+    tb_check(done == 32, $sformatf("%0d of the 32 reads holding tags answered by their timeout", done));
+    foreach (timed_out[i]) begin
+      trv_cpu_req req;
+      req = timed_out[i].req;
+      tb_check(!req.done || (req.resp_cycle - req.addr_cycle >= longint'(HUNG_PERIOD)),
+               $sformatf("read id %02x timed out %0d cycles after its address, period %0d", req.id,
+                         req.resp_cycle - req.addr_cycle, HUNG_PERIOD));
+      mix.ctn.drop_read(port, timed_out[i]);
+    end
+
+    // Late completions, half before and half after the waiting reads go out
+    env.sb.auto_respond[port] = 1;
+    late = 0;
+    while (late < 16) late_completion(port, timed_out[late++]);
+    waited = 0;
+    while (env.sb.obr_wait[port].size() > 0 && waited < 4 * HUNG_PERIOD) begin
+      env.cycles(1);
+      waited++;
+      if (waited % 100 == 0 && late < 32) late_completion(port, timed_out[late++]);
+    end
+    tb_check(env.sb.obr_wait[port].size() == 0,
+             $sformatf("port %0d answered %0d of the %0d reads that waited for a tag", port,
+                       OVER_TAGS - env.sb.obr_wait[port].size(), OVER_TAGS));
+    while (late < 32) late_completion(port, timed_out[late++]);
+    env.drain(40000);
+    slowest = 0;
+    foreach (healthy[j])
+      if (healthy[j].done && healthy[j].resp_cycle - healthy[j].issue_cycle > slowest)
+        slowest = healthy[j].resp_cycle - healthy[j].issue_cycle;
+    figure("probe_multi_contain.healthy_beside_hung", real'(slowest), "cycles",
+           $sformatf("(slowest read of the other ports, at most %0d expected, timeout %0d)", HUNG_PERIOD / 2,
+                     HUNG_PERIOD));
+    foreach (hung[i]) tb_check(hung[i].done, $sformatf("read id %02x to the hung port never answered", hung[i].id));
+    env.reg_read(port_reg(port, REG_CNT_UNEXP_CPL), count);
+    tb_check(count == 32, $sformatf("port %0d counted %0d unexpected completions, 32 arrived late", port, count));
+    env.check_host_memory();
+    for (int p = 0; p < PORTS; p++) env.check_credits(p);
+  endtask
+
+  // The answer of a timed-out read, as its drive would send it late
+  function void late_completion(int port, trv_ob_read read);
+    byte_queue_t bytes;
+    if (read.sent == null) return;
+    for (int b = 0; b < 4; b++) bytes.push_back(8'(8'hA0 + b));
+    env.sb.inject(port, trv_tlp::completion(read.sent, device_rid(port), `TRV_CPL_SC, 4,
+                                            7'(read.sent.addr[6:0]), bytes));
+  endfunction
 
   // --------------------------------------------------------------------------
   // Completion flood behind a slow write
