@@ -650,8 +650,9 @@ class trv_tests_probe;
   endtask
 
   // The port committed with another one while an error message or a
-  // malformed TLP of its own arrives, from a few cycles before the commit
-  // to a few cycles after it. It must be contained every time.
+  // malformed TLP of its own arrives, with its eop taken from the cycle of
+  // the commit pulse to some 15 cycles after it. It must be contained every
+  // time.
   task aligned_rounds();
     longint took;
     int kinds[3];
