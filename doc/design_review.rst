@@ -556,3 +556,60 @@ With the former RTL, ``ctn_reenable_link_late`` fails, reading CONTAINED
 while the link is up and losing posted writes in window 3 of 4. With the
 fix it passes on seeds 1, 2, 3 and 1001, and the containment, R10 to R12,
 bring-up, outbound and commit tests of ``make test`` pass on seed 1.
+
+7 Probe of Overlapping Containment
+==================================
+
+Three top-level tests were written from the Interface Specification, the
+Ordering Engine document and the top-level ports, without the RTL bodies:
+``probe_multi_contain`` (two ports contained within 6 cycles of each
+other, two and then four links pulled in one cycle with reads owed, a hung
+drive given more reads than it has tags, and split completions behind a
+slow write), ``probe_commit_contain`` (commits of running ports during a
+containment, and a port's own commit within 16 cycles of its trigger) and
+``probe_link_flap`` (six surprise link-downs of one port under random
+traffic). ``probe_commit_contain`` and ``probe_link_flap`` pass on seeds 1,
+2, 3 and 1001. ``probe_multi_contain`` fails on the two cases of the
+following table, on every seed run, and stays in the test list as a known
+failure. In both cases the scoreboard finds every transaction answered
+once with the right data, so neither loses or corrupts data, and each ends
+when a timeout or a B response ends the wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R15
+     - A drive hangs with its link up, and the CPU sends it 40 reads with
+       distinct IDs for its 32 tags, then 24 reads to the other ports. The
+       33rd read waits for a tag and holds the read address channel, so
+       the other ports' reads wait until a tag of the hung port is free
+       again, one completion timeout and one reuse hold later (7,839
+       cycles with a 3,000-cycle timeout). Section 9.3 of the Interface
+       Specification lets a hung drive delay only the IDs that it owes.
+       At the reset timeout this holds every MMIO read of the block for
+       several milliseconds.
+     - high
+     - None in this release. A read that waits for a tag must be parked in
+       the read side queue, as a read that waits for its ID is.
+     - ``probe_multi_contain`` (known failure)
+   * - R16
+     - 32 reads of 512 bytes are each answered in eight completions of 64
+       bytes while a write of the same port waits 500 cycles for its B.
+       The completions wait behind the write (Ordering Engine, section
+       2.2), and the completion queue of 32 entries, sized by the tags,
+       fills. The port then holds ``s_rx_ready`` low until the B returns,
+       and ``a_no_room_hold`` of the inbound checker fails. Section 2.1 of
+       the Ordering Engine document states that no queue holds the
+       receive stream, and completion credits are advertised as infinite.
+     - medium
+     - None in this release. The completion queue must hold the
+       completions that the outstanding tags can return at the smallest
+       completion boundary, or count them at issue.
+     - ``probe_multi_contain`` (known failure), and ``probe_link_flap``
+       seed 17, which reaches the same assertion under random traffic
