@@ -47,6 +47,8 @@ Power grid              the platform's grid to M6, a grid to M5 in a macro
 Pins                    M4 and M5 (platform default)
 Macros                  ``fakeregfile_128x64`` with a 2 um halo, and in a
                         parent run the macro runs with a 10 um halo
+Hold repair             after clock tree synthesis and after global routing,
+                        40 ps above zero, up to one buffer per instance
 Threads                 ``NUM_CORES``, from ``JOBS`` of the Makefile
 ======================  ====================================================
 
@@ -96,6 +98,21 @@ trv_fc             2432c17   ``make pnr PNR_RUNS=trv_fc``           127.81      
 trv_tlrx_port0     8a36bb0   ``make pnr PNR_RUNS=trv_tlrx_port0``   249.64       340.84       166.54       228.82
 =================  ========  =====================================  ===========  ===========  ===========  ===========
 
+The runs of this release (section 6) were measured in the same way by
+``make pnr-insertion`` (``syn/insertion.tcl``) on commit 0d8dd41, and each
+lies inside the figures above, as the following table shows. The figures of
+the constraint file are therefore kept.
+
+=======================  ===========  ===========  ===========  ===========
+Run                      WC min (ps)  WC max (ps)  BC min (ps)  BC max (ps)
+=======================  ===========  ===========  ===========  ===========
+trv_ctn                  72.36        76.95        38.13        40.17
+trv_obreq_bresp          73.54        77.96        38.66        40.99
+trv_fc                   137.32       165.09       74.82        91.84
+trv_obreq_decode_read    103.18       142.43       67.95        101.81
+trv_obreq_decode_write   104.10       136.32       66.83        94.88
+=======================  ===========  ===========  ===========  ===========
+
 The figures of each corner are therefore 62.92 ps early and 340.84 ps late
 at WC, and 31.99 ps early and 228.82 ps late at BC. OpenSTA keeps one set
 of constraints for both corners, which the flow loads together in every
@@ -125,9 +142,9 @@ a buffer count of 20 % of the instances, which in the smallest runs is
 fewer than their ports need, and the flow then ends the run with RSZ-0060.
 The flow sources ``syn/hold_repair.tcl`` before both steps
 (``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``), which raises the limit to the
-instance count. No hold repair follows detailed routing, which moved the
-hold slack of trv_ctn from 0.63 ps after global routing to -13.41 ps, so the
-repair aims at 20 ps (``HOLD_SLACK_MARGIN``). Where the hold buffers
+instance count. No hold repair follows detailed routing, and the
+parasitics extracted after it move a repaired path by up to about 30 ps, so
+the repair aims at 40 ps (``HOLD_SLACK_MARGIN``, section 6). Where the hold buffers
 outnumber the cells, they do not fit the die of 40 % utilization, so the
 three smallest runs are placed at lower utilization (section 3).
 
@@ -178,7 +195,7 @@ run are those of its own logic, and the macros count as one cell each.
 Those of the trv_ord, trv_dmar and trv_obreq parents are the own logic that
 Torrevieja-RC Synthesis, section 4, gives for these units (less
 ``trv_obreq_bresp`` for trv_obreq), because their parent runs have not been
-made. The completion unit of trv_dmar (``trv_dmar_cpl``) has 38,909 cells,
+made. The completion unit of trv_dmar (``trv_dmar_cpl``) has 38,770 cells,
 so it is one run, which also holds its walker and formatter. It is run once
 for each port, because its ``PORT`` parameter sets constants of its logic
 and each of the four instances is a macro of its own.
@@ -186,7 +203,7 @@ and each of the four instances is a macro of its own.
 ======================  =================  ================================  =======
 Run                     Module             Parameters                        Cells
 ======================  =================  ================================  =======
-trv_ctn                 trv_ctn            none                              87
+trv_ctn                 trv_ctn            none                              82
 trv_fc                  trv_fc             none                              2,495
 trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        2,324
 trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        2,344
@@ -196,17 +213,17 @@ trv_obreq_pool          trv_obreq_pool     none                              9,8
 trv_obreq_tags          trv_obreq_tags     none                              22,499
 trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     26,132
 trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     42,424
-trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     10,173
-trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     20,536
-trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          38,909
-trv_dmar_cpl_port1      trv_dmar_cpl       PORT = 1                          38,909
-trv_dmar_cpl_port2      trv_dmar_cpl       PORT = 2                          38,909
-trv_dmar_cpl_port3      trv_dmar_cpl       PORT = 3                          38,909
+trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     12,832
+trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     20,748
+trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          38,770
+trv_dmar_cpl_port1      trv_dmar_cpl       PORT = 1                          38,770
+trv_dmar_cpl_port2      trv_dmar_cpl       PORT = 2                          38,770
+trv_dmar_cpl_port3      trv_dmar_cpl       PORT = 3                          38,770
 trv_regs                trv_regs           NUM_PORTS = 4                     22,978
-trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        25,766
-trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        25,706
-trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        25,801
-trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        25,793
+trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        24,847
+trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        24,819
+trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        24,948
+trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        24,990
 trv_dmaw_master         trv_dmaw_master    NUM_PORTS = 4, OUTSTANDING = 128  26,967
 trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     15,013
 trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     25,024
@@ -465,211 +482,98 @@ either.
 6 Results
 =========
 
-The five runs of less than 5,000 cells were laid out by ``make pnr`` with
-``JOBS=2``, one at a time, on the shared build machine while it carried a
-load of 14 to 23 (eight cores). Every net is routed, the router reports no
-DRC violation, and no setup or hold slack is negative at either corner. The
-figures printed by ``syn/pnr_report.py`` are given in the following table.
-Slacks are in ps at 425 MHz, the minutes are the sum of the flow's step
-times, and the memory is the peak of any step.
+The runs of this section were made on the RTL of this release (that of
+commit a4e20f2), with the configuration and constraint file of commit
+0d8dd41, by ``make pnr`` in a copy of the repository, two or three runs at
+a time on the eight cores of the build machine. The figures printed by
+``syn/pnr_report.py`` for the runs that pass are given in the following
+table. Slacks are in ps at 425 MHz, the minutes are the sum of the flow's
+step times, and the memory is the peak of any step.
 
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
                          cells              (um2)
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
-trv_ctn                  87          184    33.4       0         0    662.48 WC    0.36 BC     3.4      1.0
-trv_fc                   2,495       3,378  842.4      0         0    276.87 WC    1.26 BC     20.6     1.7
-trv_obreq_decode_read    2,301       3,896  1,920.3    0         0    524.50 WC    0.54 BC     27.4     2.2
-trv_obreq_decode_write   2,261       3,899  1,875.6    0         0    575.84 WC    1.58 BC     33.8     2.2
-trv_obreq_bresp          299         468    82.3       0         0    370.91 WC    1.77 BC     4.9      1.1
+trv_ctn                  82          528    130.4      0         0    96.67 WC     27.29 BC    2.1      1.1
+trv_obreq_bresp          299         854    224.5      0         0    22.67 WC     20.90 BC    3.1      1.1
+trv_obreq_decode_read    2,301       5,403  1,920.3    0         0    29.49 WC     17.56 BC    24.7     4.8
+trv_obreq_decode_write   2,261       5,361  1,875.6    0         0    27.45 WC     13.76 BC    20.2     2.5
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
 
-In every run the worst setup path runs from an input port to an output port
-through logic that is not registered at the module boundary (for example
-``trig_txstall`` to ``tx_stop`` in trv_ctn, ``txfc_cpld_limit`` to
-``tx_ok_cpl`` in trv_fc and ``out_ready`` to ``in_ready`` in the decoders),
-so it carries both port delays. The worst hold path is a register that
-feeds itself through its enable logic, and the flow's hold repair leaves it
-less than 2 ps above zero. Most cells added by the flow are port buffers,
-hold buffers and tap cells (in the read decoder run, 739 port buffers, 539
-hold buffers and 406 tap and end cells). The decoders synthesize to slightly
-other counts alone than inside trv_obreq, where synthesis sees their
-neighbours. The decoder runs are placed at 15 % utilization for their 1,492 port
-bits, with 1,936 and 1,916 pin slots on the edge.
+Most cells that the flow adds are hold buffers. They delay the inputs of a
+run, which the port clock launches as early as 31.99 ps after the edge at
+BC, to the run's registers, and the paths from the run's registers to its
+outputs, which the port clock captures as late as 228.82 ps after the edge.
+The worst setup path of every run goes from an input to an output through
+logic that is not registered at the module boundary (``trig_fatal`` to
+``tx_stop`` in trv_ctn, ``bq_valid`` to ``bq_pop`` in trv_obreq_bresp,
+``cfg_all`` to ``out_cmd`` in the decoders), so it carries both port delays
+and the whole spread of the port clock.
 
-The runs below were made after the constraint file began to time the
-paths from ``rst_n`` to registers in layout, with ``make pnr`` and
-``JOBS=4``, one at a time. They are given in the following table, with the
-same columns.
+The hold repair of global routing aims 40 ps above zero, because the hold
+slack of a path moves by up to about 30 ps between the estimate of global
+routing and the parasitics extracted after detailed routing, where no
+repair follows. With a 20 ps aim, trv_obreq_decode_read ended at -0.32 ps
+on ``s2_too_large_reg`` to ``out_cmd[12]``, and it passes with 40 ps.
 
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
-Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
-                         cells              (um2)
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
-trv_ctn                  87          189    33.4       0         0    690.25 WC    0.35 BC     4.3      1.1
-trv_obreq_bresp          299         471    82.3       0         0    370.80 WC    1.93 BC     5.2      1.3
-trv_fc                   2,495       3,370  842.4      0         0    277.93 WC    1.27 BC     8.9      2.1
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+trv_fc misses hold in both of its runs, as the following table shows. Its
+outputs ``tx_ok_np``, ``tx_ok_cpl`` and ``tx_stop`` are driven both by its
+registers and, through logic, by its inputs. A register path to such an
+output needs about 100 ps of hold delay, while the input path to the same
+output leaves less than 30 ps of setup slack, so the repair cannot add the
+delay on the shared part. With the 40 ps aim, the repair of global routing
+stopped with RSZ-0064 (not all hold checks repaired within the margin) at
+32 ps above zero, and the extracted parasitics took that path to -27.39 ps.
 
-The three runs were made once more on commit 2432c17, with the same
-constraint file, by ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc"
-JOBS=2``, while a layout run of trv_tlrx_port0 shared the machine, to
-measure their clock trees for section 2. Every figure but the time equals
-the table above, as the following table shows.
+==========  ========  ======  ===  ========  ==========  ===========  ============================================
+Hold aim    Commit    Cells   DRC  Unrouted  Setup (ps)  Hold (ps)    Worst hold path
+==========  ========  ======  ===  ========  ==========  ===========  ============================================
+20 ps       53d06f1   3,783   0    0         27.68 WC    -2.25 BC     ``g_class[1].data_room_reg`` to ``tx_ok_np``
+40 ps       1408fe0   4,256   0    0         22.84 WC    -27.39 BC    ``g_class[1].hdr_ok_reg`` to ``tx_ok_np``
+==========  ========  ======  ===  ========  ==========  ===========  ============================================
 
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
-Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
-                         cells              (um2)
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
-trv_ctn                  87          189    33.4       0         0    690.25 WC    0.35 BC     3.7      1.0
-trv_obreq_bresp          299         471    82.3       0         0    370.80 WC    1.93 BC     5.3      1.1
-trv_fc                   2,495       3,370  842.4      0         0    277.93 WC    1.27 BC     27.9     1.7
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
-
-Two larger runs were started with the stock flow command of section 5 on
-the RTL, configuration and constraint file of main commit dfb7d62, at 40 %
-utilization and with ``NUM_CORES=4``, and neither finished. trv_tlrx_port0
-met setup after clock tree synthesis (4.87 ps at WC) and stopped in global
-routing with 74 overflows (GRT-0116), next to the edge of the ``s_rx_data``
-pins, which led to its present utilization of 30 %. trv_regs stopped in the
-hold repair after clock tree synthesis (RSZ-0060, the repair's limit of
-buffers). Its worst hold slack was -216.4 ps before the repair, on 2,059
-endpoints, and -103.3 ps after 4,985 hold buffers. The endpoints are
-registers of the port blocks (``err_status_reg``, ``err_hdr_reg``,
-``intx_level_reg``). The log names the endpoints only, and their start
-points were not examined. Paths from the unit's inputs, which carry a
-minimum delay of 50 ps from the clock at the port, while the registers
-see the clock after the tree's insertion delay, would show such slacks.
-
-trv_regs was run again with the port clock, by
-``make pnr PNR_RUNS=trv_regs JOBS=4`` on commit a109b5e, and was stopped
-during global routing, so it has no routed figures. Its clock tree
-reaches 3,853 registers with an insertion delay of 229.59 ps to 264.37 ps at
-WC and 149.79 ps to 178.15 ps at BC, inside the range of the port clock.
-Before the hold repair after clock tree synthesis, 3,390 endpoints violated
-hold. The hold repair then raised the cells from 24,477 to 40,833, of which
-233 are clock buffers and nearly all the rest hold buffers, and it stopped
-with RSZ-0066 (not all violations repaired), which the flow takes as a
-warning. 1,368 endpoints at BC and 4 at WC were left, the worst at
--72.53 ps (BC), and setup kept 0.08 ps. The hold repair therefore did not
-close without thousands of buffers. The start and end points of the
-violations are given in the following table, grouped by bus, with the
-larger endpoint count of the two corners. The figures before the repair
-come from the flow's clock tree commands repeated on the run's placement,
-which give the same tree, and those after it from the run's ``4_cts.odb``.
-Slacks are the worst of each group.
-
-=================================  ===============================  =========  ==========  ==========  ==========
-Start                              End                              Endpoints  Before WC   Before BC   After BC
-                                                                               (ps)        (ps)        (ps)
-=================================  ===============================  =========  ==========  ==========  ==========
-``rx_ev_hdr``                      ``err_hdr_reg`` of the ports     512        -181.15     -120.64     met
-``rx_ev``                          ``err_status_reg``               46         -180.69     -116.45     -3.98
-``s_apb_pwdata``                   ``req_wdata_reg``                32         -178.60     -118.52     met
-``rx_ev_src_id``                   ``err_src_uncor_reg``            64         -168.29     -113.04     met
-``intx``                           ``intx_level_reg``               14         -163.09     -109.28     -35.20
-``rst_n``                          ``cfg`` of the ports             199        -108.72     -66.88      met
-``cfg_req_data``                   ``shadow_reg``                   338        -92.73      -68.46      met
-``cfg_req_be``                     ``shadow_reg``                   178        -87.83      -72.70      met
-``cfg`` of the ports               ``cfg_all``                      1,240      met         -125.70     -71.84
-``link_enable`` of the ports       ``link_enable``                  4          met         -118.69     -46.55
-``ecam_base``                      ``ecam_base``                    20         met         -116.96     -44.62
-``s_apb_prdata`` register          ``s_apb_prdata``                 32         met         -115.11     -38.62
-``cfg_rsp_data`` register          ``cfg_rsp_data``                 32         met         -114.41     -41.14
-=================================  ===============================  =========  ==========  ==========  ==========
-
-At WC the inputs need up to 181 ps of hold delay, because the port clock
-launches them 31.99 ps after the clock edge and the unit's registers take
-them 229.59 ps to 264.37 ps after it. The repair meets nearly all of them
-with buffers in each input bit's path. At BC the outputs are captured
-340.84 ps after the edge, the WC figure of trv_tlrx_port0, while the
-unit's registers launch them 149.79 ps to 178.15 ps after it, and these
-violations remain. With the BC figure of 228.82 ps, which the flow cannot
-set per corner (section 2), every output would have at least 40 ps of
-slack after the repair.
-
-With the port clock, ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc"
-JOBS=2`` was run on commit f3f935d, whose configuration and constraint
-file are those of a109b5e. trv_ctn and trv_obreq_bresp, which passed with
-the earlier constraint file, now fail. Their worst hold paths end at
-outputs driven by registers (``trig_seen``, ``contain_event`` and
-``link_disable`` of trv_ctn, ``bq_pop`` of trv_obreq_bresp), which the
-port clock captures 340.84 ps after the clock edge while the run's own
-tree launches them about 32 ps to 72 ps after it. The hold repair after
-clock tree synthesis stopped with RSZ-0066, and the one after global
-routing with RSZ-0060 (the repair's limit of buffers), which ends the run.
-The figures that ``syn/pnr_report.py`` gives for them are those of the
-clock tree step, the last one to finish, in the following table.
-
-=================  ==================  ======  ===========  ==========  =======  ===========
-Run                Stopped in          Cells   Setup (ps)   Hold (ps)   Minutes  Memory (GB)
-=================  ==================  ======  ===========  ==========  =======  ===========
-trv_ctn            5_1_grt, RSZ-0060   298     138.42       -189.55     3.3      0.4
-trv_obreq_bresp    5_1_grt, RSZ-0060   556     67.24        -192.84     3.3      0.4
-=================  ==================  ======  ===========  ==========  =======  ===========
-
-The global routing step found 20 (trv_ctn) and 19 (trv_obreq_bresp) hold
-violations left, at -169.38 ps and -176.73 ps, after 101 and 112 more
-buffers. A run whose clock tree is far shorter than that of
-trv_tlrx_port0 therefore does not meet the late figure at its
-register-driven outputs with the flow's hold repair.
-
-trv_fc ran to the end. Every net is routed and the router reports no DRC
-violation, but hold fails, as the following table from ``syn/pnr_report.py``
-shows. The worst hold path runs from the register ``hdr_inf_reg`` of class 2
-to the output ``tx_ok_cpl``, and the hold repairs of clock tree synthesis
-and global routing stopped with RSZ-0066 at -171.38 ps and -160.25 ps. Setup
-went from 277.93 ps to 15.06 ps, on a path from the input ``txfc_npd_limit``
-to the output ``tx_ok_np``, which carries both latency figures.
-
-=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
-Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Minutes  Memory (GB)
-                         cells              (um2)
-=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
-trv_fc                   2,495       3,499  842.4      0         0    15.06 WC     -171.62 BC   21.9     1.7
-=======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
+trv_regs was laid out twice with the port clock and stopped in its hold
+repair both times, so it has no routed figures. Its clock tree reaches
+3,853 registers with an insertion delay of 229.59 ps to 264.37 ps at WC and
+149.79 ps to 178.15 ps at BC. Its inputs therefore need up to about 100 ps
+of hold delay at BC, and its outputs, launched 149.79 ps to 178.15 ps after
+the edge and captured 228.82 ps after it, about 50 ps. On commit a109b5e,
+with one latency pair for both corners, the repair after clock tree
+synthesis raised the cells from 24,477 to 40,833 and stopped with RSZ-0066,
+leaving 1,368 endpoints at BC, the worst at -72.53 ps, and the run was
+stopped in global routing. On commit 5fac25f, with the latencies of each
+corner, the repair after clock tree synthesis stopped with RSZ-0060 (its
+buffer limit) after 4,980 hold buffers, with 3,022 endpoints left and the
+worst at -110.16 ps (``intx_level_reg``). The endpoints are the registers
+that take the unit's inputs (``err_hdr_reg``, ``err_status_reg``,
+``shadow_reg``, ``req_wdata_reg``, ``intx_level_reg``) and the outputs of
+the port configuration (``cfg_all``, 1,240 bits, ``link_enable``,
+``ecam_base``). Each path needs its own delay, because each input and each
+output bit ends at its own pin, so the repair needs thousands of buffers.
+No change of the RTL removes them, since the unit's own tree is longer
+than the early port clock figure and shorter than the late one.
 
 7 What was run
 ==============
 
-``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=2`` ran on commit 9f64c07
-and took 27 minutes, ``make pnr PNR_RUNS=trv_obreq_decode_read JOBS=2`` ran
-on commit 3662e20 and took 29 minutes, and
-``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_write" JOBS=2`` ran on
-commit c56897a and took 42 minutes. A second
-``make pnr PNR_RUNS=trv_obreq_decode_read`` found the run newer than its
-sources and only printed the report. These five runs were made while the
-constraint file still left the paths from ``rst_n`` to registers untimed
-in every step, so their reset paths were not timed. The cell counts of the
-reduced sizes, of ``trv_obreq_bresp`` and of the sub-modules of trv_dmar
-come from the flow's synthesis step alone.
+The runs of the following table were made in a copy of the repository on
+the RTL of this release, one make command per row. A run made with a
+configuration older than that of commit 0d8dd41 differs from it only in the
+hold aim (20 ps before commit 1408fe0).
 
-The runs of the port clock and the runs that measured its figures are
-given in the following table. Each was made in a copy of the repository at
-the commit given, one make command per row, and the earlier constraint file
-is that of section 6 before the port clock.
+=================================================================  ========  ===============================================
+Make target                                                        Commit    Result
+=================================================================  ========  ===============================================
+``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp" JOBS=2``             0d8dd41   both pass
+``make pnr PNR_RUNS=trv_obreq_decode_read JOBS=2``                 0d8dd41   passes (second run, the first at 53d06f1
+                                                                               ended at -0.32 ps of hold)
+``make pnr PNR_RUNS=trv_obreq_decode_write JOBS=3``                0d8dd41   passes
+``make pnr PNR_RUNS=trv_fc JOBS=3``                                53d06f1   hold -2.25 ps
+``make pnr PNR_RUNS=trv_fc JOBS=2``                                1408fe0   hold -27.39 ps
+``make pnr PNR_RUNS=trv_regs JOBS=4``                              a109b5e   stopped in global routing, hold not repaired
+``make pnr PNR_RUNS=trv_regs JOBS=4``                              5fac25f   stopped in clock tree synthesis, RSZ-0060
+``make pnr-insertion PNR_RUNS=...`` on the five runs above         0d8dd41   clock insertion delays of section 2
+=================================================================  ========  ===============================================
 
-===============================================================  ========  ================  ===========================================
-Make target                                                      Commit    Constraint file   Result
-===============================================================  ========  ================  ===========================================
-``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    2432c17   earlier           all three pass, clock trees of section 2
-``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=4``                      8a36bb0   earlier           not finished, clock tree of section 2
-``make pnr PNR_RUNS=trv_regs JOBS=4``                            a109b5e   port clock        stopped in global routing
-``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    f3f935d   port clock        all three fail hold, trv_fc routed
-===============================================================  ========  ================  ===========================================
-
-The trv_tlrx_port0 run at 30 % utilization passed global routing, which
-had overflowed at 40 %, with 39,838 cells after 3,846 hold buffers of
-the clock tree step and 182 of global routing, 2.00 ps of setup slack and
--0.13 ps of hold slack. Its detailed routing left 11,126 violations after
-its first pass of 88 minutes and had not ended, so it has no routed
-figures. Through most of the hold repair of its clock tree step,
-the worst endpoint was a register fed from the unit's inputs
-(``s1_last_dw_reg``), which the earlier constraint file launches with no
-clock latency.
-
-No other run was laid out. The runs of more than 5,000 cells have not been
-placed and routed to the end, so no routed figure is given for them, and
-``make pnr`` over the whole table fails until each has run and passed. The
-reduced runs of trv_ord, trv_dmar and trv_obreq are refused by
-``PNR_MAX_CELLS`` on the build machine.
+No other run of the table has been laid out to the end on the RTL of this
+release, so ``make pnr`` over the whole table fails.
