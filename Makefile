@@ -405,7 +405,8 @@ gls-reset: gls-netlist
 	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/reset/compile.time \
 	  iverilog -g2005 -Irtl -s trv_gls_reset_tb -o $(GLS_BUILD)/reset/reset.vvp \
 	  $(GLS_MODELS) $(GLS_MACRO) $(GLS_DUT) dv/gls/trv_gls_reset_tb.v \
-	  >$(GLS_BUILD)/reset/compile.log 2>&1 || { grep -v 'sorry:' $(GLS_BUILD)/reset/compile.log | head -40; exit 1; }
+	  >$(GLS_BUILD)/reset/compile.log 2>&1 || { grep -v 'sorry:' $(GLS_BUILD)/reset/compile.log | head -40; \
+	  $(call gls_usage,Icarus compile,$(GLS_BUILD)/reset/compile.time); exit 1; }
 	@$(call gls_usage,Icarus compile,$(GLS_BUILD)/reset/compile.time)
 	@ulimit -v $(GLS_VMEM_KB) && $(GLS_TIME) $(GLS_BUILD)/reset/run.time \
 	  vvp -n $(GLS_BUILD)/reset/reset.vvp +RESET_CYCLES=$(GLS_RESET_CYCLES) +AFTER_CYCLES=$(GLS_AFTER_CYCLES) \

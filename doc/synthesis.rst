@@ -573,8 +573,8 @@ The bound checkers of ``dv/checkers`` are left out, because they reach
 into unit internals that the netlist no longer has. The testbench's own
 interface checks, the reference model and the scoreboard stay. Registers
 start from random values, as in ``make test``. The units are built one at
-a time, every step runs under an address space limit of 12 GiB
-(``GLS_VMEM_KB``), and the C++ is compiled at ``-O1``. Each step prints its
+a time, every step runs under an address space limit (``GLS_VMEM_KB``,
+12 GiB unless given), and the C++ is compiled at ``-O1``. Each step prints its
 wall time and peak resident memory.
 
 The tests of ``GLS_TESTS`` run one after the other on one build. The
@@ -628,39 +628,114 @@ Outputs                                                               In reset
 8.4 What was run
 ----------------
 
-Both targets ran on the stitched netlist that ``make synth`` linked from
-the runs of section 4 (main commit dfb7d62, 994,341 cells with 252 macros),
-copied to ``$(BUILD)/syn/block.v``. The runs are listed in the following
-table, with the wall time and peak resident memory that ``/usr/bin/time``
-reported on the shared build machine.
+Both targets ran on the block netlist that ``make synth`` linked on main
+commit a4e20f2, with 900,752 cells and 228 register file macros. No file of
+``rtl/`` differs between that commit and main commit 83d5eaf. The netlist
+was named by ``GLS_NETLIST``, and every step ran under an address space
+limit of 8 GiB on the shared build machine, beside layout runs, with the
+following commands.
 
-=================================================  =================  ======  ===========  ==========
-Run                                                Netlist cells      Result  Wall time    Peak (GB)
-=================================================  =================  ======  ===========  ==========
-``make gls-reset``, Icarus compile                 994,341 (all)              2 min 33 s   9.28
-``make gls-reset``, 8 cycles in reset, 200 after   994,341 (all)      pass    4 min 10 s   3.37
-``make gls``, testbench build                      190,693                    38 min 36 s   4.40
-``make gls``, ``bringup:1``                        190,693            pass    4 s          0.02
-``make gls``, ``main_mix:1``                       190,693            pass    1 min 4 s    0.06
-=================================================  =================  ======  ===========  ==========
+::
 
-``make gls-reset`` ran on the whole netlist. Every control output had its
-reset value from the first check in reset, and every one stayed known for
-the 200 cycles after reset. Run on the same netlist with
-``GLS_RESET_CYCLES=0``, the check fails on 19 of the 25 outputs, which
-shows that the netlist does start from X.
+   make gls JOBS=3 GLS_VMEM_KB=8388608 GLS_NETLIST=<netlist>
+   make gls-reset GLS_VMEM_KB=8388608 GLS_NETLIST=<netlist> GLS_RTL_UNITS=trv_dmar
 
-``make gls`` ran with ``GLS_RTL_UNITS="trv_ord trv_obreq trv_dmar"``, so
-the four receive units, trv_dmaw, trv_regs, the four copies of trv_fc and
-trv_ctn and the top were simulated from the netlist and the three largest
-units from their RTL. Both tests passed. The whole netlist was not built in
-Verilator. Its verilation time grows faster than the cell count of one
-module of the netlist, and every unit is flattened into one module, trv_ord
-alone holding 375,058 cells. The build of the whole netlist is expected to
-exceed the 12 GiB limit and to take several hours, so it was not started.
-Verilator had not built the netlist of trv_dmar alone after 26 minutes
-(4.7 GB). With the cell functions inlined by Yosys, the netlist of
-trv_dmaw built in 38 s instead of 295 s, which led to the inlining step of
-section 8.1. That step was checked on the netlist of trv_ctn, and has not
-yet been run on the whole netlist, so ``make gls`` on the whole netlist is
-still to be run.
+Wall times and peaks are those that ``/usr/bin/time`` reported. A peak is
+the resident memory of the largest single process of the step, so a step
+that compiles with ``JOBS=3`` can hold up to three compilers of that size.
+
+``make gls`` ran on the whole netlist, with every unit in gates. Its steps
+are listed in the following table. trv_ord, trv_obreq and trv_dmar were
+built first, while the block was still being linked. Their unit netlists
+were flattened as ``syn/link.tcl`` does, and their inlining and library
+targets (``$(BUILD)/gls/lib/<unit>.done``) ran with ``JOBS=2``. The split
+of the linked netlist gave the same module text, so ``make gls`` kept those
+libraries. trv_fc and trv_ctn have one library each for their four
+instances, and trv_top is compiled into the testbench build.
+
+==================  =======  ============  ==========  ============  ==========
+Module              Cells    Inlining      Peak (GB)   Library       Peak (GB)
+==================  =======  ============  ==========  ============  ==========
+trv_ord             292,800  2 min 1 s     4.59        9 min 13 s    3.50
+trv_obreq           211,484  1 min 40 s    3.40        6 min 37 s    2.53
+trv_dmar            209,257  1 min 39 s    3.29        4 min 53 s    2.52
+trv_dmaw            54,317   22 s          0.82        1 min 17 s    0.56
+trv_regs            22,978   9 s           0.37        39 s          0.32
+trv_tlrx_port0      24,847   13 s          0.48        1 min 4 s     0.41
+trv_tlrx_port1      24,819   13 s          0.48        1 min 6 s     0.40
+trv_tlrx_port2      24,948   13 s          0.48        1 min 3 s     0.40
+trv_tlrx_port3      24,990   12 s          0.48        57 s          0.41
+trv_fc              2,495    1 s           0.07        10 s          0.28
+trv_ctn             82       0.3 s         0.05        2 s           0.15
+trv_top             4        1 s           0.08
+==================  =======  ============  ==========  ============  ==========
+
+The testbench build and the two tests are listed in the following table.
+The steps add up to about 38 minutes, and no step took more than 4.6 GB.
+
+============================  ============  ==========  ======
+Step                          Wall time     Peak (GB)   Result
+============================  ============  ==========  ======
+Testbench build               1 min 37 s    0.41
+``bringup:1``                 7 s           0.03        pass
+``main_mix:1``                2 min 3 s     0.08        pass
+============================  ============  ==========  ======
+
+The tests printed the following lines.
+
+::
+
+   FIGURE bringup.enable_to_link_up               57.00 cycles         (model delay 40)
+   FIGURE bringup.commit                           8.00 cycles         (APB write to COMMIT clear)
+   TEST bringup PASSED
+   FIGURE main_mix.max_writes_out_m0              41.00 writes         (limit 128)
+   FIGURE main_mix.max_reads_out_m0               32.00 reads          (limit 64)
+   FIGURE main_mix.max_writes_out_m1              24.00 writes         (limit 128)
+   FIGURE main_mix.max_reads_out_m1               25.00 reads          (limit 64)
+   TEST main_mix PASSED
+
+``make gls-reset`` did not fit on the whole netlist. The Icarus compile
+stopped with ``std::bad_alloc`` at the 8 GiB limit after 1 min 17 s, at
+7.99 GB resident. The compile takes about 10 KB per cell, so the whole
+netlist would need about 9 GB. ``make gls-reset`` therefore ran with
+trv_dmar taken from its RTL, so 691,495 cells were simulated in gates,
+among them trv_obreq, trv_ord, trv_ctn and trv_top. The runs are listed
+in the following table.
+
+==============================================  ============  ==========  ======
+Run                                             Wall time     Peak (GB)   Result
+==============================================  ============  ==========  ======
+Icarus compile, whole netlist                   1 min 17 s    7.99        stopped
+Icarus compile, trv_dmar in RTL                 1 min 35 s    6.57
+Reset run, 8 cycles in reset, 200 after         1 min 51 s    2.39        fail
+==============================================  ============  ==========  ======
+
+The reset run printed the following lines.
+
+::
+
+   gls-reset: in reset cycle 0: s_axi_wready = 000000000000000X is not known
+   gls-reset: FAILED, 1 of 25 control outputs wrong
+
+Every other control output had its reset value from the first check in
+reset and stayed known for the 200 cycles after it. ``s_axi_wready`` was
+expected at 0 from the first check and was X there. The check reports an
+output once, so the run does not show it later. With a waveform dump added
+to a copy of the testbench, in a run of 3 cycles in reset and 1 after, it
+was 0 from the second check on.
+
+The X comes from the write state register of trv_obreq. Synthesis
+re-encoded it and folded the reset into its next-state logic. Before the
+first rising edge, ``port_running`` from trv_ctn is X, and it reaches the
+D input of one state bit through reconvergent paths, so that bit stays X
+through the first edge in reset and takes its value at the second. The
+netlist of trv_obreq alone, started from X with only ``port_running`` X
+before the first edge, shows the same. A Yosys SAT proof on the inlined
+trv_obreq (``sat -seq 2`` with ``rst_n`` low in both steps, and every
+register, input and macro output free) finds ``s_axi_wready`` low in the
+second step, so the netlist is correct for every start state and the X is
+the pessimism of the X simulation. The check is kept, and the run fails.
+
+Not run: ``make gls-reset`` on the whole netlist, which needs more than
+8 GiB in Icarus, and ``make gls`` with other tests than the two of
+``GLS_TESTS``.
