@@ -639,6 +639,7 @@ following commands.
 
    make gls JOBS=3 GLS_VMEM_KB=8388608 GLS_NETLIST=<netlist>
    make gls-reset GLS_VMEM_KB=8388608 GLS_NETLIST=<netlist> GLS_RTL_UNITS=trv_dmar
+   make gls-reset GLS_VMEM_KB=8388608 GLS_NETLIST=<netlist> GLS_RTL_UNITS=trv_ord
 
 Wall times and peaks are those that ``/usr/bin/time`` reported. A peak is
 the resident memory of the largest single process of the step, so a step
@@ -697,32 +698,36 @@ The tests printed the following lines.
 ``make gls-reset`` did not fit on the whole netlist. The Icarus compile
 stopped with ``std::bad_alloc`` at the 8 GiB limit after 1 min 17 s, at
 7.99 GB resident. The compile takes about 10 KB per cell, so the whole
-netlist would need about 9 GB. ``make gls-reset`` therefore ran with
-trv_dmar taken from its RTL, so 691,495 cells were simulated in gates,
-among them trv_obreq, trv_ord, trv_ctn and trv_top. The runs are listed
-in the following table.
+netlist would need about 8.5 GB. ``make gls-reset`` therefore ran twice on
+parts of the netlist, once with trv_dmar and once with trv_ord taken from
+its RTL (``GLS_RTL_UNITS``), so that every unit was in gates in at least
+one run. The runs are listed in the following table, with the cells
+simulated in gates.
 
-==============================================  ============  ==========  ======
-Run                                             Wall time     Peak (GB)   Result
-==============================================  ============  ==========  ======
-Icarus compile, whole netlist                   1 min 17 s    7.99        stopped
-Icarus compile, trv_dmar in RTL                 1 min 35 s    6.57
-Reset run, 8 cycles in reset, 200 after         1 min 51 s    2.39        fail
-==============================================  ============  ==========  ======
+=========================================  =======  ============  ==========  ======
+Run                                        Cells    Wall time     Peak (GB)   Result
+=========================================  =======  ============  ==========  ======
+Icarus compile, whole netlist              900,752  1 min 17 s    7.99        stopped
+Icarus compile, trv_dmar in RTL            691,495  1 min 35 s    6.57
+Reset run, trv_dmar in RTL                 691,495  1 min 51 s    2.39        fail
+Icarus compile, trv_ord in RTL             607,952  1 min 2 s     5.79
+Reset run, trv_ord in RTL                  607,952  1 min 17 s    2.10        fail
+=========================================  =======  ============  ==========  ======
 
-The reset run printed the following lines.
+The reset runs kept ``GLS_RESET_CYCLES`` (8) and ``GLS_AFTER_CYCLES``
+(200), and both printed the following lines.
 
 ::
 
    gls-reset: in reset cycle 0: s_axi_wready = 000000000000000X is not known
    gls-reset: FAILED, 1 of 25 control outputs wrong
 
-Every other control output had its reset value from the first check in
-reset and stayed known for the 200 cycles after it. ``s_axi_wready`` was
-expected at 0 from the first check and was X there. The check reports an
-output once, so the run does not show it later. With a waveform dump added
-to a copy of the testbench, in a run of 3 cycles in reset and 1 after, it
-was 0 from the second check on.
+In both runs every other control output had its reset value from the
+first check in reset and stayed known for the 200 cycles after it.
+``s_axi_wready`` was expected at 0 from the first check and was X there.
+The check reports an output once, so the runs do not show it later. With a
+waveform dump added to a copy of the testbench, in a run with trv_dmar in
+RTL, 3 cycles in reset and 1 after, it was 0 from the second check on.
 
 The X comes from the write state register of trv_obreq. Synthesis
 re-encoded it and folded the reset into its next-state logic. Before the
@@ -734,8 +739,9 @@ before the first edge, shows the same. A Yosys SAT proof on the inlined
 trv_obreq (``sat -seq 2`` with ``rst_n`` low in both steps, and every
 register, input and macro output free) finds ``s_axi_wready`` low in the
 second step, so the netlist is correct for every start state and the X is
-the pessimism of the X simulation. The check is kept, and the run fails.
+the pessimism of the X simulation. The check is kept, and both runs fail.
 
 Not run: ``make gls-reset`` on the whole netlist, which needs more than
 8 GiB in Icarus, and ``make gls`` with other tests than the two of
-``GLS_TESTS``.
+``GLS_TESTS``. The largest part that ran in Icarus holds 691,495 of the
+900,752 cells.
