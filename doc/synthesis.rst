@@ -645,41 +645,37 @@ Wall times and peaks are those that ``/usr/bin/time`` reported. A peak is
 the resident memory of the largest single process of the step, so a step
 that compiles with ``JOBS=3`` can hold up to three compilers of that size.
 
-``make gls`` ran on the whole netlist, with every unit in gates. Its steps
-are listed in the following table. trv_ord, trv_obreq and trv_dmar were
-built first, while the block was still being linked. Their unit netlists
-were flattened as ``syn/link.tcl`` does, and their inlining and library
-targets (``$(BUILD)/gls/lib/<unit>.done``) ran with ``JOBS=2``. The split
-of the linked netlist gave the same module text, so ``make gls`` kept those
-libraries. trv_fc and trv_ctn have one library each for their four
-instances, and trv_top is compiled into the testbench build.
+``make gls`` ran on the whole netlist, with every unit in gates, from an
+empty build folder and compiler cache, and took 27 min 57 s. Its steps are
+listed in the following table. trv_fc and trv_ctn have one library each for
+their four instances, and trv_top is compiled into the testbench build.
 
 ==================  =======  ============  ==========  ============  ==========
 Module              Cells    Inlining      Peak (GB)   Library       Peak (GB)
 ==================  =======  ============  ==========  ============  ==========
-trv_ord             292,800  2 min 1 s     4.59        9 min 13 s    3.50
-trv_obreq           211,484  1 min 40 s    3.40        6 min 37 s    2.53
-trv_dmar            209,257  1 min 39 s    3.29        4 min 53 s    2.52
-trv_dmaw            54,317   22 s          0.82        1 min 17 s    0.56
-trv_regs            22,978   9 s           0.37        39 s          0.32
-trv_tlrx_port0      24,847   13 s          0.48        1 min 4 s     0.41
-trv_tlrx_port1      24,819   13 s          0.48        1 min 6 s     0.40
-trv_tlrx_port2      24,948   13 s          0.48        1 min 3 s     0.40
-trv_tlrx_port3      24,990   12 s          0.48        57 s          0.41
-trv_fc              2,495    1 s           0.07        10 s          0.28
-trv_ctn             82       0.3 s         0.05        2 s           0.15
+trv_ord             292,800  1 min 46 s    4.62        6 min 23 s    3.50
+trv_obreq           211,484  1 min 19 s    3.44        4 min 12 s    2.53
+trv_dmar            209,257  1 min 23 s    3.34        4 min 3 s     2.52
+trv_dmaw            54,317   16 s          0.83        59 s          0.56
+trv_regs            22,978   7 s           0.37        30 s          0.32
+trv_tlrx_port0      24,847   9 s           0.48        41 s          0.41
+trv_tlrx_port1      24,819   9 s           0.48        44 s          0.40
+trv_tlrx_port2      24,948   11 s          0.48        47 s          0.40
+trv_tlrx_port3      24,990   10 s          0.49        43 s          0.41
+trv_fc              2,495    1 s           0.07        7 s           0.28
+trv_ctn             82       0.2 s         0.05        7 s           0.30
 trv_top             4        1 s           0.08
 ==================  =======  ============  ==========  ============  ==========
 
-The testbench build and the two tests are listed in the following table.
-The steps add up to about 38 minutes, and no step took more than 4.6 GB.
+The testbench build and the two tests are listed in the following table. No
+step took more than 4.62 GB.
 
 ============================  ============  ==========  ======
 Step                          Wall time     Peak (GB)   Result
 ============================  ============  ==========  ======
-Testbench build               1 min 37 s    0.41
-``bringup:1``                 7 s           0.03        pass
-``main_mix:1``                2 min 3 s     0.08        pass
+Testbench build               1 min 3 s     0.41
+``bringup:1``                 8 s           0.03        pass
+``main_mix:1``                1 min 58 s    0.08        pass
 ============================  ============  ==========  ======
 
 The tests printed the following lines.
