@@ -735,9 +735,9 @@ before the first edge, shows the same. A Yosys SAT proof on the inlined
 trv_obreq (``sat -seq 2`` with ``rst_n`` low in both steps, and every
 register, input and macro output free) finds ``s_axi_wready`` low in the
 second step, so the netlist is correct for every start state and the X is
-the pessimism of the X simulation. The check is kept, and both runs fail.
+pessimism of the four-state simulation. The check is kept, and both runs fail.
 
 Not run: ``make gls-reset`` on the whole netlist, which needs more than
-8 GiB in Icarus, and ``make gls`` with other tests than the two of
+8 GiB in Icarus, and ``make gls`` with tests other than the two of
 ``GLS_TESTS``. The largest part that ran in Icarus holds 691,495 of the
 900,752 cells.
