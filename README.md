@@ -96,8 +96,8 @@ prints the R demand of its mix.
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 55.6 ps of setup slack at WC before placement, 900,752 cells, 177,389 um2 with 228 macros, on commit a4e20f2, whose RTL is that of this release | met | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
 | Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -50.0 ps at BC, from `s_axi_wdata` straight to the write buffer macro of trv_obreq, with ideal clocks, on commit a4e20f2 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
 | Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | No run passes with the port clock on commit f3f935d. trv_fc routes but has -171.62 ps of hold slack, trv_ctn and trv_obreq_bresp stop in global routing on hold, and no run above 5,000 cells has finished | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
-| Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass with trv_ord, trv_obreq and trv_dmar in RTL (netlist of dfb7d62), the whole netlist not run | partial | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
-| Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output known after reset, in Icarus | Pass on the whole netlist of dfb7d62 (994,341 cells) | met on older RTL | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
+| Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of commit a4e20f2 (900,752 cells, every unit in gates), 28 minutes from an empty build folder, 4.62 GB peak | met | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
+| Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | The whole netlist needs about 8.5 GB in Icarus and stopped at the 8 GiB limit. With trv_dmar or trv_ord in RTL (691,495 and 607,952 cells in gates), 24 of 25 outputs pass, and `s_axi_wready` is X at the first check in reset and 0 from the second | miss | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
 | Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.3 % of lines, 98.4 % of branches, 36 of 36 cover points, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
 | Formal proofs | Torrevieja-RC Formal Proofs, section 1 | Pass at 2 ports, 4 tags and 4 AXI transactions outstanding, bounded depth stated | 9 of 9 pass, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` (Torrevieja-RC Formal Proofs, section 2) |
 | Mutants | Torrevieja-RC Mutants, section 1 | 30 one-line faults, half in control logic, each killed, at most two waived as equivalent | 28 killed, M15 and M32 waived, each proved equivalent by eqy | met | `make mutants-ci` and `make mutants-eqy` (Torrevieja-RC Mutants, sections 2 and 3) |
@@ -169,7 +169,7 @@ also listed in `dv/tests/known_failures.txt`.
 | `probe_multi_contain`: reads of healthy ports wait up to 7,839 cycles beside a hung drive | A read to a hung port that waits for a tag holds the read address channel, so reads of the other ports wait for one completion timeout and one reuse hold, several milliseconds at the reset timeout. No data is lost (Torrevieja-RC Design Review Record, section 7, R15). |
 | `probe_multi_contain`: inbound completion queue full | The completion queue of a port has 32 entries, one per tag, but split completions of 32 reads behind a slow write fill it, and the port holds its receive stream until the write's B returns, against the inbound assertion `a_no_room_hold`. No data is lost (Torrevieja-RC Design Review Record, section 7, R16). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
-| `make gls` has not run on the whole netlist | Yosys now inlines the cell functions before Verilator, which has not yet been run on the whole netlist. Earlier runs kept trv_ord, trv_obreq and trv_dmar in RTL (Torrevieja-RC Synthesis, section 8). |
+| `make gls-reset` fails on `s_axi_wready` in the first reset cycle | Synthesis re-encoded the write state of trv_obreq and folded the reset into its next-state logic, and `port_running`, X before the first edge, keeps one state bit X through it. A SAT proof on the trv_obreq netlist finds `s_axi_wready` low after one edge in reset from every start state, so the X is four-state pessimism, and the check is kept. The whole netlist has not been compiled in Icarus within 8 GiB (Torrevieja-RC Synthesis, section 8.4). |
 | Hold at BC before layout, -50.0 ps | A port or register wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
 | Every layout run fails hold with the port clock | The port clock carries the smallest and largest insertion delay of all runs (32 and 341 ps) for both corners, and no run can hold its ports over that spread. trv_ctn, trv_obreq_bresp and trv_fc, which passed before, now fail hold by 172 to 193 ps (Torrevieja-RC Layout, sections 2 and 6). |
 | trv_regs does not pass layout | With the port clock its hold repair added about 16,000 buffers and left 1,368 endpoints, worst -72.5 ps at BC (Torrevieja-RC Layout, section 6). |
