@@ -75,7 +75,7 @@ export MAX_ROUTING_LAYER    = M5
 endif
 
 # Floorplan
-export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PIN_BOUND) $(TRV_HOLD_BOUND))),40)
+export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PIN_BOUND) $(TRV_HOLD_BOUND) $(TRV_ROUTE_BOUND))),40)
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.45
@@ -97,6 +97,10 @@ TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15
 # buffers than they have cells, and at 40 % the detailed placement after
 # the hold repair of global routing finds no room for them.
 TRV_HOLD_BOUND              = trv_ctn:10 trv_obreq_bresp:15 trv_fc:20
+
+# The completion pool, routed to M5 as a macro run, overflowed M2 and M3
+# around its eight register file macros in global routing at 40 %
+TRV_ROUTE_BOUND             = trv_obreq_pool:30
 
 # Receive unit placement
 # The macro placer packs the packet buffer macros in two blocks whose
