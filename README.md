@@ -133,13 +133,15 @@ coverage counting on, and its runs serve both `make test` and
 | `make test-seed2`, `make test-sweep` | Every top-level test on a second seed, and the seed sweep of `dv/tests/sweep.txt`, outside CI |
 | `make model`, `make model-cex` | The Murphi models of the inbound ordering protocol, and the counterexamples under the original rule, outside CI |
 | `make synth` | Full-size synthesis for ASAP7, unit by unit, linked and timed as one block |
-| `make pnr` | Layout for ASAP7, run by run, one at a time (`PNR_RUNS` selects some) |
+| `make pnr`, `make pnr-insertion` | Layout for ASAP7, run by run, one at a time (`PNR_RUNS` selects some), and the clock insertion delay of each run laid out |
 | `make gls`, `make gls-reset` | Top-level tests on the stitched netlist, and the netlist started from X in Icarus |
 
 The block holds about one million cells, so `make pnr` lays it out unit by
-unit. A unit under 40,000 cells is one run, and a larger unit is laid out
-by its sub-modules at full size and once more at a reduced size
-(Torrevieja-RC Layout, sections 1 and 4).
+unit. A unit under 40,000 cells is one run. Each sub-module of a larger
+unit is one run at full size, hardened as a macro, and the unit is placed
+and routed as a parent run over those macros (Torrevieja-RC Layout,
+sections 1 and 4). `make pnr-insertion` reports the clock insertion delay
+of each run, from which the port clock of the constraint file is set.
 
 The repository holds the folders of the following table.
 
