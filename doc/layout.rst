@@ -99,9 +99,13 @@ trv_tlrx_port0     8a36bb0   ``make pnr PNR_RUNS=trv_tlrx_port0``   249.64      
 =================  ========  =====================================  ===========  ===========  ===========  ===========
 
 The runs of this release (section 6) were measured in the same way by
-``make pnr-insertion`` (``syn/insertion.tcl``) on commit 0d8dd41, and each
-lies inside the figures above, as the following table shows. The figures of
-the constraint file are therefore kept.
+``make pnr-insertion`` (``syn/insertion.tcl``), as the following table
+shows. All but trv_tlrx_port0 lie inside the figures above. The tree of
+trv_tlrx_port0 with its present floorplan (section 3), on a core of
+18,029 um2, reaches 430.68 ps at WC and 308.37 ps at BC, above the late
+figures of the constraint file. By the rule of this section
+the late figures must rise to these, and every run must then be laid out
+again. Every figure of section 6 was made with the figures above.
 
 =======================  ===========  ===========  ===========  ===========
 Run                      WC min (ps)  WC max (ps)  BC min (ps)  BC max (ps)
@@ -111,6 +115,7 @@ trv_obreq_bresp          73.54        77.96        38.66        40.99
 trv_fc                   137.32       165.09       74.82        91.84
 trv_obreq_decode_read    103.18       142.43       67.95        101.81
 trv_obreq_decode_write   104.10       136.32       66.83        94.88
+trv_tlrx_port0           316.35       430.68       209.52       308.37
 =======================  ===========  ===========  ===========  ===========
 
 The figures of each corner are therefore 62.92 ps early and 340.84 ps late
@@ -303,8 +308,18 @@ trv_tlrx_port0 to 3      3,421      30 %
 
 The receive unit has slots enough at 40 %, but the wires from its 512-bit
 data input pins and the buffers behind them overflow the global router next
-to that edge at 40 %, so its runs are placed at 30 %. This setting has not
-yet been tried in ``make pnr``.
+to that edge at 40 %, so its runs are placed at 30 %. Its eight packet
+buffer macros are placed by ``syn/tlrx_macros.tcl`` as four back-to-back
+pairs, one in each quadrant of the core, with the signal pin edges facing
+open core. The macro placer had packed them in two blocks whose channels
+had signal pins on both sides. The rotation of the receive data fills M2
+and M3 above its cells, so these runs are placed at a density of 0.35. With
+the three settings, global routing of trv_tlrx_port0 ends with no overflow
+and detailed routing with no violation (section 6).
+
+The completion pool, which holds eight register file macros and is routed
+to M5 as a macro run, overflowed M2 and M3 around its macros in global
+routing at 40 % (16,909 overflows), so it is placed at 30 %.
 
 4 Hierarchical build
 ====================
@@ -532,6 +547,25 @@ Hold aim    Commit    Cells   DRC  Unrouted  Setup (ps)  Hold (ps)    Worst hold
 40 ps       1408fe0   4,256   0    0         22.84 WC    -27.39 BC    ``g_class[1].hdr_ok_reg`` to ``tx_ok_np``
 ==========  ========  ======  ===  ========  ==========  ===========  ============================================
 
+trv_tlrx_port0 routes with every net routed and no router DRC violation,
+but misses setup and hold, as the following table shows. It was made with
+the configuration of commit 53d06f1, whose hold repair aims at 20 ps. Its
+detailed routing was stopped once by the machine's memory limit while
+another run routed, and the run went on from its global routing result
+with the stock flow command of section 5 (``NUM_CORES=4``), so its minutes
+leave out the 22 minutes of the stopped routing. The worst
+setup path runs from the input ``pb_peer_rd_line`` to the output
+``pb_peer_rd_next`` through logic alone, so it carries both port delays and
+the whole port clock spread across the die. The worst hold path runs from
+a register of ``ibd`` to the output of the same name.
+
+=======================  ==========  ======  ======  =========  ========  ===  ===========  ===========  =======  ===========
+Run                      Synthesis   Cells   Macros  Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Minutes  Memory (GB)
+                         cells                       (um2)
+=======================  ==========  ======  ======  =========  ========  ===  ===========  ===========  =======  ===========
+trv_tlrx_port0           24,847      44,123  8       18,028.7   0         0    -64.84 WC    -13.20 BC    99.8     13.8
+=======================  ==========  ======  ======  =========  ========  ===  ===========  ===========  =======  ===========
+
 trv_regs was laid out twice with the port clock and stopped in its hold
 repair both times, so it has no routed figures. Its clock tree reaches
 3,853 registers with an insertion delay of 229.59 ps to 264.37 ps at WC and
@@ -570,9 +604,11 @@ Make target                                                        Commit    Res
 ``make pnr PNR_RUNS=trv_obreq_decode_write JOBS=3``                0d8dd41   passes
 ``make pnr PNR_RUNS=trv_fc JOBS=3``                                53d06f1   hold -2.25 ps
 ``make pnr PNR_RUNS=trv_fc JOBS=2``                                1408fe0   hold -27.39 ps
+``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=3``                        53d06f1   routed, setup -64.84 ps, hold -13.20 ps
+``make pnr PNR_RUNS=trv_obreq_pool JOBS=2``                        0d8dd41   global routing overflow at 40 %
 ``make pnr PNR_RUNS=trv_regs JOBS=4``                              a109b5e   stopped in global routing, hold not repaired
 ``make pnr PNR_RUNS=trv_regs JOBS=4``                              5fac25f   stopped in clock tree synthesis, RSZ-0060
-``make pnr-insertion PNR_RUNS=...`` on the five runs above         0d8dd41   clock insertion delays of section 2
+``make pnr-insertion PNR_RUNS=...`` on the six runs above          0d8dd41   clock insertion delays of section 2
 =================================================================  ========  ===============================================
 
 No other run of the table has been laid out to the end on the RTL of this

@@ -66,10 +66,10 @@ the following table. The Required column states each target, and the Stated
 in column names the Torrevieja-RC document and section that also states it
 or its ceiling (none where only this table states it). The figures of
 `make test`, `make formal`, `make mutants-ci`, `make coverage` and the CI
-time come from one `.ci/run` of main commit d476a77, and the test figures
+time come from one `.ci/run` of main commit 4dcb0b7, and the test figures
 are the FIGURE lines that the named tests printed. In that run `make test`
-passed the four unit testbenches and 97 of the 100 top-level runs, the other
-three being the known failures of section 4. The other figures come from the
+passed the four unit testbenches and 100 of the 105 top-level runs, the other
+five being the known failures of section 4. The other figures come from the
 runs that the cited sections describe. Read rates are completion beats in
 percent of the link beat slots of each port, and every read-rate test also
 prints the R demand of its mix.
@@ -102,7 +102,7 @@ prints the R demand of its mix.
 | Formal proofs | Torrevieja-RC Formal Proofs, section 1 | Pass at 2 ports, 4 tags and 4 AXI transactions outstanding, bounded depth stated | 9 of 9 pass, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` (Torrevieja-RC Formal Proofs, section 2) |
 | Mutants | Torrevieja-RC Mutants, section 1 | 30 one-line faults, half in control logic, each killed, at most two waived as equivalent | 28 killed, M15 and M32 waived, each proved equivalent by eqy | met | `make mutants-ci` and `make mutants-eqy` (Torrevieja-RC Mutants, sections 2 and 3) |
 | Murphi models of inbound ordering | Torrevieja-RC Ordering Engine, section 6 | Each model finishes within 5 minutes | 128 s and 180 s | met | `make model` |
-| CI time | none | `make ci` within half an hour | 23 minutes on a fresh clone with an empty HOME, on 8 cores shared with a layout run | met | `.ci/run` |
+| CI time | none | `make ci` within half an hour | 19 min 35 s on a fresh clone with an empty HOME, with `JOBS=2`, `MUTANT_JOBS=2` and `TEST_JOBS=3`, on 8 cores shared with layout runs | met | `.ci/run` |
 
 Every top-level test was also run on a second seed, and the tests of the
 sweep list on further seeds, outside CI. Their results and the choice of
