@@ -98,7 +98,7 @@ trv_fc             2432c17   ``make pnr PNR_RUNS=trv_fc``           127.81      
 trv_tlrx_port0     8a36bb0   ``make pnr PNR_RUNS=trv_tlrx_port0``   249.64       340.84       166.54       228.82
 =================  ========  =====================================  ===========  ===========  ===========  ===========
 
-The runs of this release (section 6) were measured in the same way by
+The runs of section 6 were measured in the same way by
 ``make pnr-insertion`` (``syn/insertion.tcl``), as the following table
 shows. All but trv_tlrx_port0 lie inside the figures above. The tree of
 trv_tlrx_port0 with its present floorplan (section 3), on a core of
@@ -497,7 +497,7 @@ either.
 6 Results
 =========
 
-The runs of this section were made on the RTL of this release (that of
+The runs of this section were made on the present RTL (that of
 commit a4e20f2), with the configuration and constraint file of commit
 0d8dd41, by ``make pnr`` in a copy of the repository, two or three runs at
 a time on the eight cores of the build machine. The figures printed by
@@ -591,7 +591,7 @@ than the early port clock figure and shorter than the late one.
 ==============
 
 The runs of the following table were made in a copy of the repository on
-the RTL of this release, one make command per row. A run made with a
+the present RTL, one make command per row. A run made with a
 configuration older than that of commit 0d8dd41 differs from it only in the
 hold aim (20 ps before commit 1408fe0).
 
@@ -611,5 +611,5 @@ Make target                                                        Commit    Res
 ``make pnr-insertion PNR_RUNS=...`` on the six runs above          0d8dd41   clock insertion delays of section 2
 =================================================================  ========  ===============================================
 
-No other run of the table has been laid out to the end on the RTL of this
-release, so ``make pnr`` over the whole table fails.
+No other run of the table has been laid out to the end on the present
+RTL, so ``make pnr`` over the whole table fails.

@@ -451,7 +451,7 @@ worst hold paths between units, and does not count the endpoints that miss.
 
 The figures of sections 4 to 6 come from one run of
 ``make synth SYN_JOBS=3 JOBS=2`` on commit a4e20f2, whose RTL is that of
-this release. It synthesized the twelve runs of ``SYN_RUNS``, linked the
+main. It synthesized the twelve runs of ``SYN_RUNS``, linked the
 block and timed it, and the report found every run finished, no unit
 linked as a black box and exactly the cells of the unit netlists in the
 linked block. The command ran under ``/usr/bin/time``, which reported the
