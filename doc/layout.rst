@@ -566,6 +566,15 @@ Run                      Synthesis   Cells   Macros  Core       Unrouted  DRC  S
 trv_tlrx_port0           24,847      44,123  8       18,028.7   0         0    -64.84 WC    -13.20 BC    99.8     13.8
 =======================  ==========  ======  ======  =========  ========  ===  ===========  ===========  =======  ===========
 
+trv_obreq_pool failed in both of its runs. At 40 % its global routing,
+with routing to M5 as a macro run, overflowed M2 and M3 around its eight
+register file macros (16,909 overflows, GRT-0116). At 30 %, 1,704 endpoints
+missed hold after clock tree synthesis, the worst at -206.20 ps at the data
+input ``wdata_in`` of a register file macro, whose hold time is 50 ps. The
+repair inserted 10,641 hold buffers into a run of 10,715 placed cells, and
+the detailed placement that follows it found no site for 10 of them
+(DPL-0036), which ends the run.
+
 trv_regs was laid out twice with the port clock and stopped in its hold
 repair both times, so it has no routed figures. Its clock tree reaches
 3,853 registers with an insertion delay of 229.59 ps to 264.37 ps at WC and
@@ -606,6 +615,7 @@ Make target                                                        Commit    Res
 ``make pnr PNR_RUNS=trv_fc JOBS=2``                                1408fe0   hold -27.39 ps
 ``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=3``                        53d06f1   routed, setup -64.84 ps, hold -13.20 ps
 ``make pnr PNR_RUNS=trv_obreq_pool JOBS=2``                        0d8dd41   global routing overflow at 40 %
+``make pnr PNR_RUNS=trv_obreq_pool JOBS=4``                        aaed1dd   placement failed after hold repair at 30 %
 ``make pnr PNR_RUNS=trv_regs JOBS=4``                              a109b5e   stopped in global routing, hold not repaired
 ``make pnr PNR_RUNS=trv_regs JOBS=4``                              5fac25f   stopped in clock tree synthesis, RSZ-0060
 ``make pnr-insertion PNR_RUNS=...`` on the six runs above          0d8dd41   clock insertion delays of section 2
