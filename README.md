@@ -104,9 +104,10 @@ prints the R demand of its mix.
 | Murphi models of inbound ordering | Torrevieja-RC Ordering Engine, section 6 | Each model finishes within 5 minutes | 128 s and 180 s | met | `make model` |
 | CI time | none | `make ci` within half an hour | 19 min 35 s on a fresh clone with an empty HOME, with `JOBS=2`, `MUTANT_JOBS=2` and `TEST_JOBS=3`, on 8 cores shared with layout runs | met | `.ci/run` |
 
-Every top-level test was also run on a second seed, and the tests of the
-sweep list on further seeds, outside CI. Their results and the choice of
-seeds are given in Torrevieja-RC Verification and Coverage, sections 6 and 7.
+The top-level tests were also run on second seeds, and the tests of the
+sweep list on further seeds, outside CI. Their results, the commits they
+ran on and the choice of seeds are given in Torrevieja-RC Verification and
+Coverage, sections 6 and 7.
 
 ## 3 Build and Test
 
