@@ -314,6 +314,13 @@ tests, ``ob_read``, ``ob_write``, ``ib_write``,
 ``ib_read_rate_unaligned_2``
 =========================================================  ============  ====  ======  ======  =====
 
+Further seeds were run once more on main commit d5eb880, with
+``dv/scripts/run_tests.sh`` and ``TEST_JOBS=2``: the four random traffic
+tests on seeds 3001 to 3024, and ``ctn_reenable_link_late``,
+``rd_share_resume``, ``ctn_window_loss``, ``r10_contain_ar_held``,
+``r11_contain_split_read`` and ``r12_peer_write_contained`` on seeds 3001
+to 3004. All 120 runs passed.
+
 7.4 Unaligned Read Rate
 -----------------------
 
