@@ -211,16 +211,14 @@ been repeated since. With the present rule, ``ib_read``, the three unaligned
 ``r5_half_rate_port`` and ``r7_latency_spread`` were run on seed 1001 and
 pass, the lowest read rate among them being 93.8 % of link beat slots.
 
-The whole run was made again on the testbench binary of the ``.ci/run`` of
-main commit d476a77, with ``dv/scripts/run_tests.sh`` and ``TEST_JOBS=3``.
-Of its 100 runs, 97 passed and three failed, each a rate miss of a known
-failure on its own seed: ``r5_stuck_after_fast`` (75.5 to 76.8 % while
-port 0 waits for containment), ``r6_unaligned_mps512`` (86.5 %) and
-``r13_unaligned_mix`` (89.0 to 89.6 %, ceiling 89.2 %). They are listed in
-``dv/tests/known_failures.txt``. Eight of the passing runs, which read
-golden images, were run a second time from a build folder inside the
-repository, because the first attempt ran from a folder outside it and
-could not find the images.
+The whole run was made again on main commit 4dcb0b7, by
+``make test-seed2`` with ``TEST_JOBS=3`` in the clone of its ``.ci/run``.
+Of its 105 runs, 100 passed and five failed, each a known failure on its
+own seed listed in ``dv/tests/known_failures.txt``: ``r5_stuck_after_fast``
+(76.8 % while port 0 waits for containment), ``r6_unaligned_mps512``
+(86.5 %), ``r13_unaligned_mix`` (89.1 %), ``ib_write_no_ro_default``
+(2.1 % W busy) and ``probe_multi_contain`` (completion queue full on port
+1, ``a_no_room_hold``).
 
 7 Seed Sweep
 ============
