@@ -162,6 +162,18 @@ def run_time(run, logs):
     return minutes, peak
 
 
+def hold_buffers(run, logs):
+    """Hold buffers inserted by the repairs of clock tree synthesis and global routing."""
+    total = 0
+    for step, stage in (("4_1_cts", "cts"), ("5_1_grt", "globalroute")):
+        count = metric(run, read_metrics(run, logs / f"{step}.json"),
+                       f"{stage}__design__instance__count__hold_buffer", f"{step}.json")
+        if count is None:
+            return None
+        total += int(count)
+    return total
+
+
 def stopped_step(run, logs):
     """Step, error and last timing figures of a run that did not reach the final report."""
     if (logs / "6_report.json").is_file():
@@ -226,6 +238,8 @@ def read_run(build, run, macros, is_macro):
     figures["cells"] = metric(run, metrics, "finish__design__instance__count", "6_report.json")
     figures["macros"] = metric(run, metrics, "finish__design__instance__count__macros", "6_report.json")
     figures["core"] = metric(run, metrics, "finish__design__core__area", "6_report.json")
+    figures["util"] = metric(run, metrics, "finish__design__instance__utilization", "6_report.json")
+    figures["hold_buffers"] = hold_buffers(run, logs)
     figures["unrouted"], figures["drc"] = route_figures(run, logs, reports)
 
     final = read_text(run, reports / "6_finish.rpt")
@@ -282,8 +296,8 @@ def main():
                 runs.append(macro)
     macro_runs = {macro for run in runs if run in table for macro in table[run]["macros"]}
 
-    header = ("Run", "Module", "Expected", "Synth", "Cells", "Macros", "Core (um2)", "Unrouted",
-              "DRC", "Setup (ps)", "Hold (ps)", "Minutes", "Peak (GB)")
+    header = ("Run", "Module", "Expected", "Synth", "Cells", "Macros", "Core (um2)", "Util (%)",
+              "Unrouted", "DRC", "Setup (ps)", "Hold (ps)", "Hold buffers", "Minutes", "Peak (GB)")
     rows = []
     for run in runs:
         if run not in table:
@@ -291,7 +305,7 @@ def main():
             continue
         figures = read_run(build, run, table[run]["macros"], run in macro_runs)
         if figures is None:
-            rows.append((run, table[run]["module"], table[run]["cells"]) + ("?",) * 10)
+            rows.append((run, table[run]["module"], table[run]["cells"]) + ("?",) * (len(header) - 3))
             continue
         check(run, figures)
         setup = figures["setup"]
@@ -299,9 +313,11 @@ def main():
         rows.append((run, table[run]["module"], table[run]["cells"],
                      show(figures["synth"], "{}"), show(figures["cells"], "{:.0f}"),
                      show(figures["macros"], "{:.0f}"), show(figures["core"], "{:.1f}"),
+                     show(None if figures["util"] is None else 100 * figures["util"], "{:.1f}"),
                      show(figures["unrouted"], "{}"), show(figures["drc"], "{}"),
                      "?" if setup is None else f"{setup[0]:.2f} {setup[1]}",
                      "?" if hold is None else f"{hold[0]:.2f} {hold[1]}",
+                     show(figures["hold_buffers"], "{}"),
                      f"{figures['minutes']:.1f}", f"{figures['peak']:.1f}"))
 
     widths = [max(len(str(row[column])) for row in rows + [header]) for column in range(len(header))]
