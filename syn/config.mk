@@ -85,10 +85,12 @@ export PLACE_DENSITY        = 0.45
 #
 # The receive unit has slots enough at 40 %, but the wires from its 512-bit
 # data input pins and the buffers behind them overflow the global router
-# next to that edge, so it is placed at 30 %.
+# next to that edge, so it is placed at 30 %. The write master overflowed
+# M2 and M4 in the same way at 30 %, next to the edge of its wr_desc pins,
+# where the hold buffers of those inputs are placed, so it is placed at 25 %.
 TRV_PIN_BOUND               = trv_obreq_decode_read:15 trv_obreq_decode_write:15 trv_obreq_rresp:6 \
                               trv_dmar_issue:20 $(addsuffix :24,$(addprefix trv_dmar_cpl_port,0 1 2 3)) \
-                              trv_dmaw_master:30 \
+                              trv_dmaw_master:25 \
                               $(addsuffix :30,$(addprefix trv_tlrx_port,0 1 2 3))
 
 # The smallest runs hold their ports against the port clock with more
@@ -100,9 +102,12 @@ TRV_HOLD_BOUND              = trv_ctn:10 trv_obreq_bresp:15 trv_fc:20
 # The macro placer packs the packet buffer macros in two blocks whose
 # channels have signal pins on both sides, so their placement is given
 # instead. The rotation of the receive data fills M2 and M3 above its
-# cells, so these runs spread their cells to a lower density.
+# cells, so these runs spread their cells to a lower density. The write
+# master, which routes on M2 to M5 only, is spread in the same way to leave
+# room for its hold buffers.
+TRV_SPREAD_RUNS             = $(addprefix trv_tlrx_port,0 1 2 3) trv_dmaw_master
 export MACRO_PLACEMENT_TCL  = $(if $(TRV_PORT),$(TRV_ROOT)/syn/tlrx_macros.tcl)
-export PLACE_DENSITY       := $(if $(TRV_PORT),0.35,$(PLACE_DENSITY))
+export PLACE_DENSITY       := $(if $(filter $(TRV_RUN),$(TRV_SPREAD_RUNS)),0.35,$(PLACE_DENSITY))
 
 # Settings of a parent run, which come last
 ifneq ($(TRV_RUN_MACROS),)
