@@ -162,16 +162,16 @@ def run_time(run, logs):
     return minutes, peak
 
 
-def hold_buffers(run, logs):
-    """Hold buffers inserted by the repairs of clock tree synthesis and global routing."""
-    total = 0
-    for step, stage in (("4_1_cts", "cts"), ("5_1_grt", "globalroute")):
-        count = metric(run, read_metrics(run, logs / f"{step}.json"),
-                       f"{stage}__design__instance__count__hold_buffer", f"{step}.json")
-        if count is None:
-            return None
-        total += int(count)
-    return total
+def hold_buffers(run, results):
+    """Hold buffers in the final netlist, which the repair names hold<n>.
+
+    The repair's own count (RSZ-0032) falls short of the buffers that it
+    leaves in the netlist, so the netlist is counted.
+    """
+    netlist = read_text(run, results / "6_final.v")
+    if netlist is None:
+        return None
+    return len(re.findall(r"^\s*\S+\s+\\?(?:\S*/)?hold\d+\s*\(", netlist, re.M))
 
 
 def stopped_step(run, logs):
@@ -239,7 +239,7 @@ def read_run(build, run, macros, is_macro):
     figures["macros"] = metric(run, metrics, "finish__design__instance__count__macros", "6_report.json")
     figures["core"] = metric(run, metrics, "finish__design__core__area", "6_report.json")
     figures["util"] = metric(run, metrics, "finish__design__instance__utilization", "6_report.json")
-    figures["hold_buffers"] = hold_buffers(run, logs)
+    figures["hold_buffers"] = hold_buffers(run, build / "results" / "asap7" / run / "base")
     figures["unrouted"], figures["drc"] = route_figures(run, logs, reports)
 
     final = read_text(run, reports / "6_finish.rpt")
