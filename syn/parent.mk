@@ -27,7 +27,15 @@ SPACE                      := $(subst ,, )
 # utilization the parent's global placement did not reach its routability
 # target, so the halo is 10 um, and the die is made larger to fit it.
 export MACRO_PLACE_HALO     = 10 10
-export CORE_UTILIZATION     = 30
+export CORE_UTILIZATION     = $(or $(patsubst $(TRV_RUN):%,%,$(filter $(TRV_RUN):%,$(TRV_PARENT_BOUND))),30)
+
+# The macro placer put the two write masters of trv_dmaw in one column
+# against the west edge, and global routing overflowed over the macros and
+# beside them, where only M6 and M7 or a 12 um strip were left for the wires
+# of their shared pb_rd_data pins. They are placed side by side instead, on
+# a die large enough for a 70 um channel between them and 35 um beside them.
+TRV_PARENT_BOUND            = trv_dmaw:21
+export MACRO_PLACEMENT_TCL  = $(if $(filter trv_dmaw,$(TRV_RUN)),$(TRV_ROOT)/syn/dmaw_macros.tcl)
 
 # Power grid with M6 straps over the macros
 export PDN_TCL              = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
