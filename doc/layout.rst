@@ -37,10 +37,11 @@ Port clock latency      62.92 ps to 340.84 ps for setup (WC), 31.99 ps to
                         228.82 ps for hold (BC), section 2
 Corners                 WC (SS) and BC (FF), both loaded in every step
 Core utilization        40 %, lower for runs with many port bits, 30 % in a
-                        parent run
+                        parent run, 21 % in the trv_dmaw parent
 Aspect ratio            1
 Core margin             2 um
-Placement density       0.45
+Placement density       0.45, and 0.35 in the receive unit runs and the
+                        write master run (section 3)
 Routing layers          M2 to M7 (platform default), M2 to M5 in a macro run
 Power grid              the platform's grid to M6, a grid to M5 in a macro
                         run (``syn/pdn_macro.tcl``)
@@ -280,14 +281,26 @@ trv_obreq_decode_write   1,492      15 %
 trv_obreq_rresp          2,889      6 %
 trv_dmar_issue           2,434      20 %
 trv_dmar_cpl_port0 to 3  4,627      24 %
-trv_dmaw_master          3,620      30 %
+trv_dmaw_master          3,620      25 %
 trv_tlrx_port0 to 3      3,421      30 %
 =======================  =========  ===========
 
 The receive unit has slots enough at 40 %, but the wires from its 512-bit
 data input pins and the buffers behind them overflow the global router next
 to that edge at 40 %, so its runs are placed at 30 %. This setting has not
-yet been tried in ``make pnr``.
+yet been tried in ``make pnr``. The rotation of the receive data also fills
+M2 and M3 above its cells, so these runs are placed at a density of 0.35.
+
+The write master run (``trv_dmaw_master``) routes on M2 to M5 only, because
+it is hardened as a macro (section 4). At 30 % utilization and a density of
+0.45 its global routing ended with 178 overflows (GRT-0116), all within 11
+um of the left edge, where 756 of its port bits are placed, 503 of them
+``wr_desc``. Clock tree synthesis and its hold repair had raised the run
+from 30,326 cells after placement to 56,216, of which 25,331 are hold
+buffers. The strip of 11 um along that edge held 1.7 times the average cell
+count for its area, and 5,351 of its 8,448 cells are hold buffers. The run
+is therefore placed at 25 % and at a density of 0.35, which gives a die of
+125.4 um against 114.9 um and 5,164 pin slots against 4,724.
 
 4 Hierarchical build
 ====================
@@ -339,7 +352,13 @@ models, so that they hold the macro's own clock tree and logic alone. The
 Makefile copies the three views into ``macro.lef``, ``macro_WC.lib`` and
 ``macro_BC.lib`` of the run's results folder, with the macro named after
 the run (``trv_dmaw_master_macro``, for example) and each library after its
-corner.
+corner. In the model of trv_dmaw_master, every setup check at an input
+carries the macro's own clock tree delay (240.09 ps in the WC model).
+
+The views are written once the macro run has its final GDS, whether or not
+the run passes, so a parent can be laid out over a macro that fails its own
+checks. ``syn/pnr_report.py`` then fails on the macro run, which it reports
+with every parent selected.
 
 The parent run reads the abstracts as additional LEF files and the timing
 models as the additional libraries of their corners (``syn/parent.mk``).
@@ -354,12 +373,29 @@ of trv_dmar therefore each get the macro that was hardened with their own
 parameters.
 
 The macros are placed by the flow's macro placer, with a halo of 10 um at
-30 % utilization. Every macro has pins on all four edges, about eight a
-micrometre, and the wires from its M4 pins must leave it beside it. With a
+30 % utilization, except in the trv_dmaw parent. Every macro has pins on
+all four edges, about eight a micrometre, and the wires from its M4 pins
+must leave it beside it. With a
 halo of 2 um at 40 % utilization, the global placement of the trv_dmaw
 parent ended with a weighted routing congestion of 1.58, above its target,
 and the wider halo does not fit two macros of trv_dmaw_master side by side
-on the die of 40 %. The parent's power grid is the platform's grid for
+on the die of 40 %.
+
+In the trv_dmaw parent, the macro placer put both masters in one column
+against the west edge of the die of 30 %, 12 um from it and 20 um apart,
+and global routing overflowed over the macros and in the strip beside them
+(section 6.1). Both masters read every bit of ``pb_rd_data`` (2,048 bits),
+and the pins of these bits lie on all four edges of the macro, 867 of them
+on the east edge. The parent run therefore places the two macros itself
+(``syn/dmaw_macros.tcl``, ``MACRO_PLACEMENT_TCL``). ``u_master0`` is placed
+in R0 and ``u_master1`` mirrored (MY), side by side and centred in the core,
+so that their east edges face each other across a channel of 70 um and
+each shared bit on that edge crosses it straight. The die is made at 21 %
+utilization, which leaves about 35 um beside each macro for the wires of
+the west edges, where the ``wr_desc`` pins lie. The flow's macro placer
+then finds no macro left to place.
+
+The parent's power grid is the platform's grid for
 designs with hardened blocks, with M5 and M6 straps over the core and a connection from M6 to
 the M5 stripes of every macro. The merged layout of the parent keeps the
 macros as empty cells (``GDS_ALLOW_EMPTY``), as in the flow's own
@@ -394,17 +430,17 @@ command, which leaves the flow's folders ``logs``, ``reports``,
    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk TRV_RUN=<run> WORK_HOME=build/pnr
 
 A run whose final GDS is newer than the RTL files of its unit, the shared
-modules and headers, the configuration, the constraint file, the macro
-power grid and its own row of the run table (the cell count aside) is not
-run again. Otherwise its folders are removed and it starts from synthesis.
-A parent run also depends on ``syn/parent.mk``, ``syn/macro_cells.tcl`` and
-the abstract of each of its macro runs. The abstract depends on the macro
-run's final GDS, so ``make pnr PNR_RUNS=trv_dmaw`` first brings
-``trv_dmaw_master`` up to date, then writes its views with the flow's
-``generate_abstract`` target, and only then runs the parent. A macro run
-that is up to date is reused, and one that fails leaves its parent
-unstarted. Every run is tried even when another fails, and the report
-script then runs on all runs selected.
+modules and headers, the configuration, the constraint file, the macro power
+grid and its own row of the run table (the cell count aside) is not run
+again. Otherwise its folders are removed and it starts from synthesis. A
+parent run also depends on ``syn/parent.mk``, ``syn/macro_cells.tcl``,
+``syn/dmaw_macros.tcl`` and the abstract of each of its macro runs. The
+abstract depends on the macro run's final GDS, so ``make pnr
+PNR_RUNS=trv_dmaw`` first brings ``trv_dmaw_master`` up to date, then writes
+its views with the flow's ``generate_abstract`` target, and only then runs
+the parent. A macro run that is up to date is reused, and one that fails
+leaves its parent unstarted. Every run is tried even when another fails, and
+the report script then runs on all runs selected.
 
 ``make pnr`` does not start a run whose cells in the run table exceed
 ``PNR_MAX_CELLS`` (60,000 by default, which takes about 18 GB), and the run
@@ -431,12 +467,18 @@ Cells, macros            ``logs/6_report.json``, final instance counts (cells
                          include tap cells, clock tree and repair buffers,
                          but no fill cells)
 Core area                ``logs/6_report.json``, final core area
+Utilization              ``logs/6_report.json``, final instance area over
+                         the core area, macros included
 Unrouted nets            ``logs/5_2_route.log``. The detailed routing step
                          stops with an error when a net is unrouted, and
                          prints the design area only after that check.
 Router DRC violations    ``logs/5_2_route.log``, last violation count, which
                          must equal the count in ``logs/5_2_route.json`` and
                          the entries of ``reports/5_route_drc.rpt``
+Hold buffers             ``results/6_final.v``, instances that the hold
+                         repair names ``hold<n>``. The repair's own count
+                         (RSZ-0032) falls short of the buffers that it
+                         leaves in the netlist.
 Setup slack              ``reports/6_finish.rpt``, worst path of
                          ``report_checks -path_delay max``, with its corner
 Hold slack               ``reports/6_finish.rpt``, worst path of
@@ -629,6 +671,98 @@ Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)
 trv_fc                   2,495       3,499  842.4      0         0    15.06 WC     -171.62 BC   21.9     1.7
 =======================  ==========  =====  =========  ========  ===  ===========  ===========  =======  ===========
 
+6.1 Hierarchical build of trv_dmaw
+----------------------------------
+
+The trv_dmaw parent and its macro run were laid out by
+``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``, with ``NUM_CORES``
+of 3, one run at a time, on the shared build machine. Each run was made at
+most twice, and a run changed between the two only in the settings named
+below. The figures printed by ``syn/pnr_report.py`` for the runs that
+reached the final report are given in the following table, with the same
+units as above. The core is in um2 and the utilization in percent.
+
+=================  ========  ==========  ======  ========  ====  ========  ===  ===========  ==========  =======  =======  ===========
+Run                Commit    Synthesis   Cells   Core      Util  Unrouted  DRC  Setup (ps)   Hold (ps)   Hold     Minutes  Memory (GB)
+                             cells                                                                       buffers
+=================  ========  ==========  ======  ========  ====  ========  ===  ===========  ==========  =======  =======  ===========
+trv_dmaw_master    8302958   26,973      56,772  14,716.4  40.3  0         0    43.56 WC     -23.76 BC   25,711   76.5     13.9
+=================  ========  ==========  ======  ========  ====  ========  ===  ===========  ==========  =======  =======  ===========
+
+The first trv_dmaw_master run, on commit 83d5eaf at 30 % utilization and a
+density of 0.45, stopped in global routing with GRT-0116 (section 3). After
+clock tree synthesis it had 56,216 cells, 6.45 ps of setup slack and
+20.03 ps of hold slack, and its steps took 22.3 minutes. The second run, at
+25 % and 0.35, routed every net without a DRC violation after five passes
+of the detailed router, and met setup with 43.56 ps. It fails hold by
+23.76 ps at BC, on the path from the register ``u_awq.mem[0][28]`` through
+one gate and the output buffer to the port ``m_axi_awaddr[7]``, and the
+final report counts 707 hold violations. The hold repair of global routing
+had left the run with 20.00 ps of hold slack and none violated. The path
+has no hold buffer. Its launch clock reaches the register 170.03 ps after
+the clock edge at BC with the parasitics that global routing estimates,
+and 129.52 ps after it with the parasitics extracted from the routed
+layout, while the port clock captures the output at 228.82 ps in both. Over
+both corners, the rising clock insertion delay of the run is 163.99 ps to
+287.30 ps on the estimated parasitics and 126.98 ps to 240.09 ps on the
+extracted ones. The slack of this output fell by 43.76 ps after the last
+hold repair, 40.51 ps of it in the launch clock, which is more than twice
+the margin of the repair (``HOLD_SLACK_MARGIN``, section 2). The peak
+memory of 13.9 GB is that of detailed routing.
+
+Hold buffers make up 25,711 of the 56,772 cells. The hold repair reported
+(RSZ-0032) 1,587 buffers after clock tree synthesis and 255 after global
+routing. The per-step hold buffer counts given above for trv_regs, and in
+section 7 for trv_tlrx_port0, have the form of these messages and may fall
+short in the same way.
+
+The first trv_dmaw parent run, over these views, was made on the
+configuration of commit 8302958, with the macros placed by the flow's macro
+placer at 30 % utilization (section 4). Its synthesis bound ``u_master0``
+and ``u_master1`` to ``trv_dmaw_master_macro`` and kept 347 cells of its own
+logic, and its die is 328.1 um wide. Global routing ended its fifth pass
+over the congestion with at least 70,820 tracks of overflow in the 20,000
+gcells that its report lists, nearly all over the macros, where only M6 and
+M7 are left, and in the 12 um strip between the macros and the west edge.
+The run was stopped there, in its sixth pass. ``syn/pnr_report.py`` gives
+it as stopped in global routing with, after clock tree synthesis,
+-1,204.23 ps of setup slack, 22.13 ps of hold slack and 17,459 cells, in
+19.7 minutes of steps and 1.7 GB.
+
+The second parent run, on commit efd4c12, places the macros side by side
+across a channel of 70 um on a die of 391.3 um (section 4). Its global
+routing ended with no overflow after 14 passes over the congestion, which
+had been 5,012 tracks after five, nearly all over the macros. Clock tree
+synthesis and its hold repair raised the run from 18,933 cells after
+placement to 43,726. After clock tree synthesis it had -811.79 ps of setup
+slack on 160 endpoints and -550.18 ps of hold slack on 1,158. The worst
+hold path runs from ``rst_n`` to the one register of the parent's own logic
+(``tie_reg``), whose clock the tree delays through a chain of eight buffers
+to 621.83 ps at WC, which balances it against the clock trees inside the
+macros. The hold repair stopped with RSZ-0064 (not all violations repaired
+within the margin).
+
+Setup fails by far in both parent runs, and the paths that fail start at
+``rst_n``. A write master gates its handshake outputs (``want``,
+``wr_ready``, ``free_valid`` and the AXI valid outputs) with ``rst_n``, so
+the port has a combinational path to them, and in the trv_dmaw_master run
+``rst_n`` is buffered to the reset logic of its registers. The timing model
+gives 427.50 ps from ``rst_n`` to ``want`` of one master and 565.00 ps from
+``other_want`` to ``pick`` of the other, whose picks the parent compares to
+cancel a port that both masters picked (``pick_cancel``). The path from
+``rst_n`` through ``want`` of one master and ``pick`` of the other, back to
+``pick_cancel``, therefore carries the input delay of 700 ps at the
+parent's port, both macro paths and the setup time of ``pick_cancel``.
+Timed on the floorplan of the first parent run, with ideal clocks, it has
+-671.86 ps of slack, and the 10 endpoints that fail setup all start at
+``rst_n``. The worst path that starts at a register, which also runs
+through both masters, has 487.36 ps, and the worst from another input
+38.41 ps. Each macro run times its part of the path between two port
+delays, while the parent puts the parts and the reset's input delay into
+one cycle. A repair of the layout flow cannot shorten the macros' own
+paths, so setup in the parent is a matter of the RTL or of the reset's port
+delay. The same paths keep the hold repair from delaying ``rst_n``.
+
 7 What was run
 ==============
 
@@ -656,7 +790,16 @@ Make target                                                      Commit    Const
 ``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=4``                      8a36bb0   earlier           not finished, clock tree of section 2
 ``make pnr PNR_RUNS=trv_regs JOBS=4``                            a109b5e   port clock        stopped in global routing
 ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``    f3f935d   port clock        all three fail hold, trv_fc routed
+``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``          83d5eaf   port clock        trv_dmaw_master stopped in global routing
+``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``          8302958   port clock        trv_dmaw_master routed, fails hold, parent
+                                                                                             stopped in global routing
+``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``          efd4c12   port clock        parent only, macro run up to date, see
+                                                                                             section 6.1
 ===============================================================  ========  ================  ===========================================
+
+The three trv_dmaw commands were run in this repository, one after
+another. The first two took 22.9 minutes and 1 hour 38 minutes of wall
+time.
 
 The trv_tlrx_port0 run at 30 % utilization passed global routing, which
 had overflowed at 40 %, with 39,838 cells after 3,846 hold buffers of
@@ -668,8 +811,9 @@ the worst endpoint was a register fed from the unit's inputs
 (``s1_last_dw_reg``), which the earlier constraint file launches with no
 clock latency.
 
-No other run was laid out. The runs of more than 5,000 cells have not been
-placed and routed to the end, so no routed figure is given for them, and
+No other run was laid out. Apart from trv_dmaw_master (section 6.1), the
+runs of more than 5,000 cells have not been placed and routed to the end,
+so no routed figure is given for them, and
 ``make pnr`` over the whole table fails until each has run and passed. The
 reduced runs of trv_ord, trv_dmar and trv_obreq are refused by
 ``PNR_MAX_CELLS`` on the build machine.
