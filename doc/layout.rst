@@ -730,17 +730,17 @@ it as stopped in global routing with, after clock tree synthesis,
 19.7 minutes of steps and 1.7 GB.
 
 The second parent run, on commit efd4c12, places the macros side by side
-across a channel of 70 um on a die of 391.3 um (section 4). Its global
-routing ended with no overflow after 14 passes over the congestion, which
-had been 5,012 tracks after five, nearly all over the macros. Clock tree
+across a channel of 70 um on a die of 391.3 um (section 4). Clock tree
 synthesis and its hold repair raised the run from 18,933 cells after
-placement to 43,726. After clock tree synthesis it had -811.79 ps of setup
-slack on 160 endpoints and -550.18 ps of hold slack on 1,158. The worst
-hold path runs from ``rst_n`` to the one register of the parent's own logic
-(``tie_reg``), whose clock the tree delays through a chain of eight buffers
-to 621.83 ps at WC, which balances it against the clock trees inside the
-macros. The hold repair stopped with RSZ-0064 (not all violations repaired
-within the margin).
+placement to 43,726, of which 24,780 are hold buffers. After clock tree
+synthesis it had -811.79 ps of setup slack on 160 endpoints and -550.18 ps
+of hold slack on 1,158. The worst hold path runs from ``rst_n`` to the one
+register of the parent's own logic (``tie_reg``), whose clock the tree
+delays through a chain of 17 buffers (``delaybuf``) to 621.83 ps at WC. The
+hold repair stopped with RSZ-0064 (not all violations repaired within the
+margin). Global routing ended with no overflow after 14 passes over the
+congestion, which had been 5,012 tracks after five, nearly all over the
+macros.
 
 Setup fails by far in both parent runs, and the paths that fail start at
 ``rst_n``. A write master gates its handshake outputs (``want``,
