@@ -740,7 +740,12 @@ delays through a chain of 17 buffers (``delaybuf``) to 621.83 ps at WC. The
 hold repair stopped with RSZ-0064 (not all violations repaired within the
 margin). Global routing ended with no overflow after 14 passes over the
 congestion, which had been 5,012 tracks after five, nearly all over the
-macros.
+macros. Its setup repair ended at -1,083.11 ps on 178 endpoints, and its
+hold repair found 1,726 endpoints that violate hold. The run was stopped in
+that repair after 130 iterations, at -556.86 ps, so it has no routed
+figures. ``syn/pnr_report.py`` gives it as stopped in global routing with
+the figures of clock tree synthesis above, in 80.6 minutes of steps and 2.6
+GB.
 
 Setup fails by far in both parent runs, and the paths that fail start at
 ``rst_n``. A write master gates its handshake outputs (``want``,
@@ -761,7 +766,8 @@ through both masters, has 487.36 ps, and the worst from another input
 delays, while the parent puts the parts and the reset's input delay into
 one cycle. A repair of the layout flow cannot shorten the macros' own
 paths, so setup in the parent is a matter of the RTL or of the reset's port
-delay. The same paths keep the hold repair from delaying ``rst_n``.
+delay. These paths also leave the hold repair no setup slack to delay
+``rst_n``.
 
 7 What was run
 ==============
@@ -793,13 +799,14 @@ Make target                                                      Commit    Const
 ``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``          83d5eaf   port clock        trv_dmaw_master stopped in global routing
 ``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``          8302958   port clock        trv_dmaw_master routed, fails hold, parent
                                                                                              stopped in global routing
-``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``          efd4c12   port clock        parent only, macro run up to date, see
-                                                                                             section 6.1
+``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``          efd4c12   port clock        parent only, macro run up to date, parent
+                                                                                             stopped in global routing
 ===============================================================  ========  ================  ===========================================
 
 The three trv_dmaw commands were run in this repository, one after
-another. The first two took 22.9 minutes and 1 hour 38 minutes of wall
-time.
+another, and took 22.9 minutes, 1 hour 38 minutes and 1 hour 22 minutes of
+wall time. The last two were stopped in global routing of the parent
+(section 6.1).
 
 The trv_tlrx_port0 run at 30 % utilization passed global routing, which
 had overflowed at 40 %, with 39,838 cells after 3,846 hold buffers of
