@@ -607,6 +607,20 @@ Run                      Synthesis   Cells   Macros  Core       Unrouted  DRC  S
 trv_tlrx_port0           24,847      44,123  8       18,028.7   0         0    -64.84 WC    -13.20 BC    99.8     13.8
 =======================  ==========  ======  ======  =========  ========  ===  ===========  ===========  =======  ===========
 
+trv_obreq_rresp routes every net with no router DRC violation and meets
+hold, but misses setup, as the following table shows. Its worst setup path
+runs from the input ``pool_rd_data`` to the output ``s_axi_rdata`` through
+the read data multiplexer alone, across a die of 6 % utilization that its
+2,889 port bits need (section 3), so it carries both port delays and the
+whole port clock spread. It has had one run.
+
+=======================  ==========  ======  =========  ========  ===  ===========  ==========  =======  ===========
+Run                      Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
+                         cells               (um2)
+=======================  ==========  ======  =========  ========  ===  ===========  ==========  =======  ===========
+trv_obreq_rresp          5,256       18,131  8,407.4    0         0    -25.92 WC    11.26 BC    54.5     7.3
+=======================  ==========  ======  =========  ========  ===  ===========  ==========  =======  ===========
+
 trv_obreq_pool failed in both of its runs. At 40 % its global routing,
 with routing to M5 as a macro run, overflowed M2 and M3 around its eight
 register file macros (16,909 overflows, GRT-0116). At 30 %, 1,704 endpoints
@@ -752,6 +766,7 @@ Make target                                                        Commit    Res
 ``make pnr PNR_RUNS=trv_fc JOBS=3``                                53d06f1   hold -2.25 ps
 ``make pnr PNR_RUNS=trv_fc JOBS=2``                                1408fe0   hold -27.39 ps
 ``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=3``                        53d06f1   routed, setup -64.84 ps, hold -13.20 ps
+``make pnr PNR_RUNS=trv_obreq_rresp JOBS=4``                       aaed1dd   routed, setup -25.92 ps
 ``make pnr PNR_RUNS=trv_obreq_pool JOBS=2``                        0d8dd41   global routing overflow at 40 %
 ``make pnr PNR_RUNS=trv_obreq_pool JOBS=4``                        aaed1dd   placement failed after hold repair at 30 %
 ``make pnr PNR_RUNS=trv_regs JOBS=4``                              a109b5e   stopped in global routing, hold not repaired
