@@ -610,7 +610,7 @@ trv_tlrx_port0           24,847      44,123  8       18,028.7   0         0    -
 trv_obreq_rresp routes every net with no router DRC violation and meets
 hold, but misses setup, as the following table shows. Its worst setup path
 runs from the input ``pool_rd_data`` to the output ``s_axi_rdata`` through
-the read data multiplexer alone, across a die of 6 % utilization that its
+logic alone, across a die of 6 % utilization that its
 2,889 port bits need (section 3), so it carries both port delays and the
 whole port clock spread. It has had one run.
 

@@ -174,6 +174,6 @@ also listed in `dv/tests/known_failures.txt`.
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | `make gls-reset` fails on `s_axi_wready` in the first reset cycle | Synthesis re-encoded the write state of trv_obreq and folded the reset into its next-state logic, and `port_running`, X before the first edge, keeps one state bit X through it. A SAT proof on the trv_obreq netlist finds `s_axi_wready` low after one edge in reset from every start state, so the X is four-state pessimism, and the check is kept. The whole netlist has not been compiled in Icarus within 8 GiB (Torrevieja-RC Synthesis, section 8.4). |
 | Hold at BC before layout, -50.0 ps | A port or register wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
-| Layout runs not passed | Of the 29 runs of the table, four pass on the present RTL. trv_fc misses hold at an output that its inputs also drive through logic, whose setup slack leaves no room for hold delay (-2.25 ps and -27.39 ps in its two runs). trv_tlrx_port0 misses setup by 64.84 ps on an input-to-output path and hold by 13.20 ps, and trv_obreq_rresp misses setup by 25.92 ps on its read data multiplexer from input to output. trv_obreq_pool overflowed global routing at 40 % and, at 30 %, took 10,641 hold buffers at its register file data inputs, for which detailed placement found no room. trv_regs needs thousands of hold buffers, because its tree is longer than the early port clock figure at its inputs and shorter than the late one at its outputs, and its hold repair stopped in both of its runs. Of the hierarchical build, only the trv_dmaw parent and its macro run have been run, and the parent stopped in global routing. The other runs have not been laid out to the end (Torrevieja-RC Layout, sections 6 and 7). |
+| Layout runs not passed | Of the 29 runs of the table, four pass on the present RTL. trv_fc misses hold at an output that its inputs also drive through logic, whose setup slack leaves no room for hold delay (-2.25 ps and -27.39 ps in its two runs). trv_tlrx_port0 misses setup by 64.84 ps on an input-to-output path and hold by 13.20 ps, and trv_obreq_rresp misses setup by 25.92 ps on an input-to-output path. trv_obreq_pool overflowed global routing at 40 % and, at 30 %, took 10,641 hold buffers at its register file data inputs, for which detailed placement found no room. trv_regs needs thousands of hold buffers, because its tree is longer than the early port clock figure at its inputs and shorter than the late one at its outputs, and its hold repair stopped in both of its runs. Of the hierarchical build, only the trv_dmaw parent and its macro run have been run, and the parent stopped in global routing. The other runs have not been laid out to the end (Torrevieja-RC Layout, sections 6 and 7). |
 | The trv_dmaw parent cannot meet setup | A write master gates its handshake outputs (`want`, `wr_ready`, `free_valid` and the AXI valids) with `rst_n`, so the path from `rst_n` through `want` of one master and `pick` of the other to `pick_cancel` of the parent carries the 700 ps input delay and both masters' logic, and misses by about 670 ps before layout. Gating by a register that follows reset would remove the path. The hardened trv_dmaw_master itself misses hold by 23.76 ps, because its routed clock tree reaches an output's register about 40 ps earlier at BC than global routing estimated (Torrevieja-RC Layout, section 6.1). |
 | Port clock figures below the measured tree of trv_tlrx_port0 | The clock tree of trv_tlrx_port0 with its present floorplan reaches 430.68 ps at WC and 308.37 ps at BC, above the late figures of the constraint file (340.84 ps and 228.82 ps). The constraint file must take these, and every run must then be laid out again (Torrevieja-RC Layout, section 2). |
