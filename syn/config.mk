@@ -29,9 +29,9 @@ export LAYER_PARASITICS_FILE = $(TRV_ROOT)/syn/layout_rc.tcl
 # Buffer limit of the timing repair
 export PRE_CTS_TCL          = $(TRV_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(TRV_ROOT)/syn/hold_repair.tcl
-# The last hold repair is that of global routing, and detailed routing moved
-# repaired paths by up to 22 ps (trv_fc, to an output), so the repair aims
-# 40 ps above zero
+# The last hold repair is that of global routing, and the parasitics
+# extracted after detailed routing moved repaired paths by up to about 30 ps,
+# so the repair aims 40 ps above zero
 export HOLD_SLACK_MARGIN    = 40
 
 # Synthesis
