@@ -218,7 +218,7 @@ pnr_cells    = $(shell awk '$$1 == "$1" { print $$5 }' $(PNR_TABLE))
 # Macros of a parent run
 pnr_macros   = $(subst $(COMMA), ,$(filter-out -,$(shell awk '$$1 == "$1" { print $$6 }' $(PNR_TABLE))))
 pnr_views    = $(foreach run,$(call pnr_macros,$1),$(PNR_RESULTS)/$(run)/base/macro.lef)
-pnr_parent   = $(if $(call pnr_macros,$1),syn/parent.mk syn/macro_cells.tcl syn/dmaw_macros.tcl)
+pnr_parent   = $(if $(call pnr_macros,$1),syn/parent.mk syn/macro_cells.tcl syn/dmaw_macros.tcl syn/macro_grid.tcl)
 COMMA       := ,
 
 # A run's row, without its cell count, is kept in a file that changes only

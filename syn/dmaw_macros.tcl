@@ -8,22 +8,8 @@
 # a channel and each shared bit crosses it in a straight line. The west edges
 # face open core on either side.
 
-set block       [ord::get_db_block]
-set dbu         [$block getDbUnitsPerMicron]
-set core        [$block getCoreArea]
-set core_llx    [expr {double([$core xMin]) / $dbu}]
-set core_lly    [expr {double([$core yMin]) / $dbu}]
-set core_width  [expr {double([$core dx]) / $dbu}]
-set core_height [expr {double([$core dy]) / $dbu}]
+source [file join [file dirname [info script]] macro_grid.tcl]
 set channel     70.0
-
-# Placement grid
-set site_width  0.054
-set row_height  0.270
-
-proc dmaw_snap { value pitch } {
-  return [format %.3f [expr {round($value / $pitch) * $pitch}]]
-}
 
 set west [$block findInst u_master0]
 set east [$block findInst u_master1]
@@ -37,9 +23,9 @@ set macro_height [expr {double([$master getHeight]) / $dbu}]
 
 # Pair centred in the core
 set centre_x [expr {$core_llx + $core_width / 2.0}]
-set y        [dmaw_snap [expr {$core_lly + ($core_height - $macro_height) / 2.0}] $row_height]
-set x_west   [dmaw_snap [expr {$centre_x - $channel / 2.0 - $macro_width}] $site_width]
-set x_east   [dmaw_snap [expr {$centre_x + $channel / 2.0}] $site_width]
+set y        [macro_snap [expr {$core_lly + ($core_height - $macro_height) / 2.0}] $row_height]
+set x_west   [macro_snap [expr {$centre_x - $channel / 2.0 - $macro_width}] $site_width]
+set x_east   [macro_snap [expr {$centre_x + $channel / 2.0}] $site_width]
 
 place_macro -macro_name u_master0 -location [list $x_west $y] -orientation R0
 place_macro -macro_name u_master1 -location [list $x_east $y] -orientation MY

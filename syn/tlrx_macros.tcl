@@ -7,21 +7,7 @@
 # edge, and the pairs turn these edges away from each other, so that every
 # pin faces open core and no two macros face each other across a channel.
 
-set block       [ord::get_db_block]
-set dbu         [$block getDbUnitsPerMicron]
-set core        [$block getCoreArea]
-set core_llx    [expr {double([$core xMin]) / $dbu}]
-set core_lly    [expr {double([$core yMin]) / $dbu}]
-set core_width  [expr {double([$core dx]) / $dbu}]
-set core_height [expr {double([$core dy]) / $dbu}]
-
-# Placement grid
-set site_width  0.054
-set row_height  0.270
-
-proc tlrx_snap { value pitch } {
-  return [format %.3f [expr {round($value / $pitch) * $pitch}]]
-}
+source [file join [file dirname [info script]] macro_grid.tcl]
 
 # Macros in tile order
 set macros {}
@@ -52,9 +38,9 @@ foreach fraction_y {0.25 0.75} {
 set index 0
 foreach centre $centres {
   lassign $centre centre_x centre_y
-  set y [tlrx_snap [expr {$centre_y - $macro_height / 2.0}] $row_height]
-  set x_west [tlrx_snap [expr {$centre_x - $macro_width}] $site_width]
-  set x_east [tlrx_snap [expr {$x_west + $macro_width}] 0.001]
+  set y [macro_snap [expr {$centre_y - $macro_height / 2.0}] $row_height]
+  set x_west [macro_snap [expr {$centre_x - $macro_width}] $site_width]
+  set x_east [macro_snap [expr {$x_west + $macro_width}] 0.001]
 
   place_macro -macro_name [lindex $macros $index] -location [list $x_west $y] -orientation R0
   place_macro -macro_name [lindex $macros [expr {$index + 1}]] -location [list $x_east $y] -orientation MY
