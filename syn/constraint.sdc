@@ -57,12 +57,32 @@ set_input_delay  -min $input_min  -clock clk_port $data_inputs
 set_output_delay -max $output_max -clock clk_port [all_outputs]
 set_output_delay -min $output_min -clock clk_port [all_outputs]
 
-# Reset to register paths are timed in layout, where the reset is buffered.
-# Before placement the reset is one unbuffered net to every register, and its
-# delay would hide the data paths that the timing of synthesis is run to
-# find, so the block and unit timing of synthesis leave them out.
+# Port drive, load and limits
+# A unit's ports face other units across trv_top, so each input is driven
+# as by a BUFx2 of the neighbour and each output carries the input of one
+# BUFx2 (0.51 fF) and 20 um of signal wire (3.47 fF at 0.173 fF/um). The
+# transition limit is the library's own default, and the capacitance limit
+# of an input is what its BUFx2 may drive at the slow corner.
+set port_driver   BUFx2_ASAP7_75t_R
+set port_load     4.0
+set max_slew      320
+set max_input_cap 92.16
+
+set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
+set_load $port_load [all_outputs]
+set_max_transition $max_slew [current_design]
+set_max_capacitance $max_input_cap $data_inputs
+
+# Reset
+# Every path from rst_n is timed, in synthesis and in layout alike. Before
+# placement the reset is one unbuffered net to every register, so it is
+# given an ideal drive there in place of the BUFx2, which layout's buffer
+# tree stands for.
 set_input_delay  -max $input_max  -clock clk_port [get_ports rst_n]
 set_input_delay  -min $input_min  -clock clk_port [get_ports rst_n]
 if { [info exists ::env(TRV_PRELAYOUT)] } {
-  set_false_path -from [get_ports rst_n] -to [all_registers]
+  set_drive 0 [get_ports rst_n]
+} else {
+  set_driving_cell -lib_cell $port_driver -pin Y [get_ports rst_n]
+  set_max_capacitance $max_input_cap [get_ports rst_n]
 }

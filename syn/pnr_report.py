@@ -109,6 +109,18 @@ def worst_path(run, text, title):
     return worst
 
 
+def limit_violations(run, text, kind, label):
+    """Count of one kind of design rule violation from the final report."""
+    body = report_section(run, text, f"{kind}_violation_count")
+    if body is None:
+        return None
+    match = re.search(rf"^{label} violation count (\d+)$", body, re.M)
+    if not match:
+        fail(run, f"unparsed section '{kind}_violation_count' of 6_finish.rpt")
+        return None
+    return int(match.group(1))
+
+
 def route_figures(run, logs, reports):
     """Unrouted nets and router DRC violations after detailed routing."""
     log = read_text(run, logs / "5_2_route.log")
@@ -243,8 +255,10 @@ def read_run(build, run, macros, is_macro):
     figures["unrouted"], figures["drc"] = route_figures(run, logs, reports)
 
     final = read_text(run, reports / "6_finish.rpt")
-    figures["setup"] = figures["hold"] = None
+    figures["setup"] = figures["hold"] = figures["slew"] = figures["cap"] = None
     if final is not None:
+        figures["slew"] = limit_violations(run, final, "max_slew", "max slew")
+        figures["cap"] = limit_violations(run, final, "max_cap", "max cap")
         figures["setup"] = worst_path(run, final, "report_checks -path_delay max")
         figures["hold"] = worst_path(run, final, "report_checks -path_delay min")
 
@@ -268,6 +282,9 @@ def check(run, figures):
         fail(run, "unrouted nets after detailed routing")
     if figures["drc"]:
         fail(run, f"{figures['drc']} router DRC violations")
+    for kind, name in (("slew", "transition"), ("cap", "capacitance")):
+        if figures[kind]:
+            fail(run, f"{figures[kind]} {name} limit violations")
     for kind, name in (("setup", "setup"), ("hold", "hold")):
         path = figures[kind]
         if path is None:
@@ -297,7 +314,7 @@ def main():
     macro_runs = {macro for run in runs if run in table for macro in table[run]["macros"]}
 
     header = ("Run", "Module", "Expected", "Synth", "Cells", "Macros", "Core (um2)", "Util (%)",
-              "Unrouted", "DRC", "Setup (ps)", "Hold (ps)", "Hold buffers", "Minutes", "Peak (GB)")
+              "Unrouted", "DRC", "Slew viol.", "Cap viol.", "Setup (ps)", "Hold (ps)", "Hold buffers", "Minutes", "Peak (GB)")
     rows = []
     for run in runs:
         if run not in table:
@@ -315,6 +332,7 @@ def main():
                      show(figures["macros"], "{:.0f}"), show(figures["core"], "{:.1f}"),
                      show(None if figures["util"] is None else 100 * figures["util"], "{:.1f}"),
                      show(figures["unrouted"], "{}"), show(figures["drc"], "{}"),
+                     show(figures["slew"], "{}"), show(figures["cap"], "{}"),
                      "?" if setup is None else f"{setup[0]:.2f} {setup[1]}",
                      "?" if hold is None else f"{hold[0]:.2f} {hold[1]}",
                      show(figures["hold_buffers"], "{}"),
