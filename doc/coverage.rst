@@ -119,7 +119,7 @@ Point                           Hit when
                                 128), and at each pair of the two
 ``c_linkdown_split_read``       A port enters CONTAINING on surprise link-down while a read
                                 has some but not all of its completions
-``c_timeout_meets_completion``  A completion arrives or is released for a tag in the cycle
+``c_timeout_meets_completion``  A completion arrives at the tag table for a tag in the cycle
                                 its timer expires
 ``c_commit_old_window``         A running port is committed while TLPs routed under the
                                 old window wait in its transmit queues

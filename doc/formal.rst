@@ -60,7 +60,7 @@ Proof              Property  Engine          Depth        Run time  CPU     Resu
 ``order_late``     O1-O3     abc bmc3 -c     12           488 s     100 s   pass
 ``counts``         C1        abc bmc3 -c     7            346 s     61 s    pass
 ``progress``       P1        abc bmc3 -c     12           359 s     61 s    pass
-``tags``           T1-T4     smtbmc yices    induction 8  33 s      8 s     pass
+``tags``           T1-T5     smtbmc yices    induction 8  33 s      8 s     pass
 ``commit``         R1-R5     smtbmc yices    induction 4  33 s      4 s     pass
 =================  ========  ==============  ===========  ========  ======  ======
 
@@ -114,8 +114,9 @@ The proof is run on trv_obreq_tags with 4 tags, so the tag field carries a
 6-bit generation. Each port has its own tag table and shares no tag state
 with the others, so one table stands for every port. The configuration
 (timeout period, error mode), the flush, allocation requests and their
-fields, and the fields of each released completion (status, poison, length,
-byte count, lower address, data) are free in every cycle.
+fields, the fields of each arriving completion (status, length, byte count,
+lower address) and those of each released completion (poison, data) are
+free in every cycle.
 
 The environment is restricted by the rules in the following table.
 
@@ -123,7 +124,7 @@ The environment is restricted by the rules in the following table.
 Input                              Rule
 =================================  ===========================================
 ``rst_n``                          Low in the first cycle, high afterwards.
-``cpl_end_ok``                     Only for a pending tag of the current
+``arrive_valid``                   Only for a pending tag of the current
                                    generation, with the tag bits above the
                                    generation zero, as trv_tlrx checks it.
 Completion release                 In arrival order, at most 4 completions
@@ -137,8 +138,9 @@ Completion release                 In arrival order, at most 4 completions
 
 The harness follows one allocation, chosen freely, from allocation to
 retirement. It counts the answers delivered for it and the completions for
-its tag that the ordering engine holds. A completion that is still waiting
-for its epoch when the flush comes is one of these. The properties are
+its tag that have arrived and are not yet released, which the harness holds
+as trv_tlrx and the ordering engine would. A completion that is still
+waiting for its epoch when the flush comes is one of these. The properties are
 listed in the following table with their twins in ``trv_obreq_fv_chk``
 (bound into every trv_obreq_tags).
 
@@ -150,16 +152,22 @@ T1    The answer of a tag (read answer popped,    ``a_read_answer_once``,
       delivered at most once per allocation.
 T2    A tag is retired only after exactly one     ``a_retire_clean``
       answer and when no completion for it is
-      held by the ordering engine.
+      held.
 T3    A tag becomes answered only in the cycle    ``g_tag[*].a_answer_cause``
       after a release of a completion for it,
       a timeout for it or the flush.
 T4    The flush answers every open tag in the     ``a_flush_answers``
       next cycle.
+T5    A timeout never fires for a tag whose last  ``a_arrived_no_timeout``
+      completion has arrived, nor in the cycle    (trv_obreq_chk),
+      in which it arrives, and while such a tag   ``g_tag[*].a_ended_due``
+      is unanswered it is not pending and that
+      completion is still held.
 ====  ==========================================  ============================
 
 Together, T1 and T2 make every retired tag answered exactly once, and T3
-names the cause. The watched tag stays allocated until it retires, so it is
+names the cause. T5 keeps a tag ended by its completion from being answered
+by the timer, and leaves its release to answer it. The watched tag stays allocated until it retires, so it is
 freed once per allocation.
 
 3.3 Induction
@@ -182,7 +190,7 @@ L2    An allocated tag whose answer has not been popped is held exactly once
       in the order queue of its kind (read answer or configuration write B),
       and no other tag is held there.
 L3    An allocated tag whose answer has been popped is answered.
-L4    Every completion held by the ordering engine is for an allocated tag
+L4    Every completion held by the harness is for an allocated tag
       of the current generation, and ``queued_reg`` of each tag equals the
       number held for it.
 L5    For the watched allocation, the answers delivered equal

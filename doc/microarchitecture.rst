@@ -190,6 +190,15 @@ tag generation (``TAG[7:5]``) equals ``tag_gen`` of that index, and its
 Requester ID is the port's own ID (bus 0, device equal to the port number,
 function 0). An unexpected completion writes nothing to the pool.
 
+The tag is checked at the sop, to decide whether the payload is stored, and
+again in the first cycle in which the eop beat sits in the line stage, the
+cycle after the beat is accepted on ``s_rx``. The second check decides the
+outcome and is held until the TLP ends, so a completion that then waits for
+the descriptor register, or for trv_ord behind a full epoch ring, keeps it.
+A well-formed completion that passes it arrives at the tag table in that
+cycle (``cpl_arrive_valid``, with its fields in ``cpl_arrive_desc``), and
+exactly these completions make a descriptor.
+
 4.3 trv_ord inbound
 -------------------
 
@@ -736,23 +745,45 @@ nothing older of its ID is owed, and its B beats are not counted for the
 ID. Bursts finish in write order (``posted_done``, at most one per
 cycle), which lets one counter serve the whole posted B queue.
 
-The tag table marks a read whose completion is poisoned or has lost pool
-data and answers it with the error response when its last completion is
-released. A completion status other than SC ends the read at once.
+The tag table follows each read at the arrival of its completions. An
+arrival counts the completion in ``queued_reg`` until its release, and
+checks its byte count and lower address against the bytes still owed
+(``remain_reg``, ``next_addr_reg``). The completion ends the read when its
+status is not SC, when either field is wrong, or when it carries the last
+bytes. The tag then sets ``arrived_reg``, which stops its timer and clears
+it from ``tag_pending``, so a repeated completion is unexpected from the
+next cycle on. ``ended_error_reg`` keeps whether it ended with an error. No
+completion of the tag arrives after that one, and completions are released
+in arrival order, so the read is answered at the release that leaves
+``queued_reg`` at zero with ``arrived_reg`` set. A tag is retired only with
+``queued_reg`` at zero, so every release is for the generation that its
+completion arrived for.
+
+The read is answered with the error response, and CPL_ERR logged, when the
+completion that ended it had an error. A poisoned completion, or one whose
+data was lost from the pool, marks the read, which is answered with the
+error response at its last release.
 
 The completion timer of each tag counts quarter periods of
-COMPLETION_TIMEOUT. The search for an expired tag is registered
+COMPLETION_TIMEOUT while the tag is allocated, unanswered and without
+``arrived_reg``. The search for an expired tag is registered
 (``expired_found_reg``, ``expired_index_reg``, and the same pick one-hot in
 ``expired_pick_reg``). It takes in a tag that expires at the current tick
 and leaves out the tag being tried, so in the usual case the timeout fires
 in the cycle in which the tag's age reaches its limit, as an unregistered
 search would. The registered tag is checked again against its own state in
-the firing cycle, because a completion, a release or the flush may have
-reached it meanwhile, and a completion arriving or released for it in the
-firing cycle still wins. A tag whose last queued completion is released
-without ending it is found one cycle after it could fire. ``trig_cto``
-therefore depends on the release and arrival inputs through a 5-bit
-compare only.
+the firing cycle, because an arrival or the flush may have reached it
+meanwhile, and a completion that ends the tag and arrives in the firing
+cycle still wins. An arrival comes one cycle after the eop beat is
+accepted, so the timeout at the pins is the cycle before ``trig_cto``
+rises (section 6). ``trig_cto`` depends on the arrival inputs through a
+5-bit compare and the end test of the arriving completion, whose operands
+come from flops in trv_tlrx and trv_obreq_tags.
+
+The flush answers every unanswered tag, including one whose last completion
+has arrived and waits in trv_ord for earlier writes. Its completions are
+still counted as expected and are freed at their release without an
+answer.
 
 5.2 Transmit queues and trv_fc
 ------------------------------
@@ -909,7 +940,7 @@ Trigger                               At trv_ctn     Transmit     Receive
                                                      stopped      discarded
 ===================================== ============== ============ ===============
 ERR_FATAL, ERR_NONFATAL, malformed    2              2            3
-Completion timeout                    0              1            1
+Completion timeout                    1              2            2
 Transmit stall                        1              1            2
 Surprise link-down                    0              1            1
 ===================================== ============== ============ ===============

@@ -29,9 +29,10 @@ module trv_obreq_tags (
     output wire [ `TRV_TAG_W-1:0] alloc_tag,
 
     // Completion arrival
-    input wire                  cpl_end_valid,
-    input wire                  cpl_end_ok,
-    input wire [`TRV_TAG_W-1:0] cpl_end_tag,
+    input wire                  arrive_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`TRV_IBD_W-1:0] arrive_desc,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Completion release
     input  wire                  rel_valid,
@@ -101,6 +102,8 @@ module trv_obreq_tags (
   // Control state
   reg  [          TAGS-1:0] alloc_reg;
   reg  [          TAGS-1:0] answered_reg;
+  reg  [          TAGS-1:0] arrived_reg;
+  reg  [          TAGS-1:0] ended_error_reg;
   reg  [          TAGS-1:0] issued_reg;
   reg  [          TAGS-1:0] cool_reg;
   reg  [          TAGS-1:0] error_reg;
@@ -176,10 +179,7 @@ module trv_obreq_tags (
   wire                  rel_fire;
   wire                  rel_known;
   wire                  rel_live;
-  wire                  rel_status_error;
-  wire                  rel_mismatch;
   wire                  rel_error;
-  wire [          12:0] rel_carried;
   wire                  rel_last;
   wire [           6:0] rel_nlines;
   wire                  rel_short;
@@ -192,21 +192,13 @@ module trv_obreq_tags (
   assign rel_fire = rel_valid && rel_ready;
   assign rel_known = alloc_reg[rel_index] && (gen_reg[rel_index] == rel_gen);
   assign rel_live = rel_known && !answered_reg[rel_index];
-  // A status other than SC ends the request. Poisoned or lost data only marks
-  // it, and the answer waits for the last completion so that the tag stays
-  // expected while completions for it are due.
-  assign rel_status_error = (rel_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC);
-  assign rel_error = rel_status_error || rel_mismatch || rel_desc[`TRV_IBD_EP] ||
-      (rel_data && chain_bad) || error_reg[rel_index];
-  assign rel_carried      = {(rel_desc[`TRV_IBD_LEN] == 10'd0), rel_desc[`TRV_IBD_LEN], 2'b00} -
-      {6'd0, rel_desc[`TRV_IBD_LOWADDR] & 7'h03};
-  assign rel_last = rel_status_error || rel_mismatch ||
-      (rel_desc[`TRV_IBD_BYTECNT] <= rel_carried);
 
-  // Each completion must continue its read where the previous one ended
-  assign rel_mismatch = !rel_status_error &&
-      ((rel_desc[`TRV_IBD_BYTECNT] != {3'd0, remain_reg[rel_index]}) ||
-       (rel_desc[`TRV_IBD_LOWADDR] != next_addr_reg[rel_index]));
+  // Completions leave in arrival order and none arrives after the one that
+  // ended the read, so the last release of an ended tag is that completion.
+  // Poisoned or lost data only marks the read for the answer.
+  assign rel_last = arrived_reg[rel_index] && (queued_reg[rel_index] == 4'd1);
+  assign rel_error = (rel_last && ended_error_reg[rel_index]) || rel_desc[`TRV_IBD_EP] ||
+      (rel_data && chain_bad) || error_reg[rel_index];
   assign rel_nlines = nlines_reg[rel_index] + (rel_data ? chain_nlines : 7'd0);
   assign rel_short = (rel_nlines != {3'd0, nblocks_reg[rel_index]});
 
@@ -218,7 +210,35 @@ module trv_obreq_tags (
   assign dead_free_head = chain_head;
   assign dead_free_tail = chain_tail;
   assign dead_free_nlines = chain_nlines;
-  assign ev_cpl_err = rst_n && rel_fire && rel_live && (rel_status_error || rel_mismatch);
+  assign ev_cpl_err = rst_n && rel_fire && rel_live && rel_last && ended_error_reg[rel_index];
+
+  // ==========================================================================
+  // Arrival
+  // ==========================================================================
+  // A completion arrives in the cycle after its eop beat is accepted, and only
+  // for a tag that is still expected. A status other than SC, a byte count or
+  // lower address that does not continue the read, or the last bytes end the
+  // read there.
+  // verilator lint_off UNUSEDSIGNAL
+  // The receive unit has matched the generation
+  wire [`TRV_TAG_W-1:0] arrive_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [     IDX_W-1:0] arrive_index;
+  wire                  arrive_status_error;
+  wire                  arrive_mismatch;
+  wire [          12:0] arrive_carried;
+  wire                  arrive_last;
+
+  assign arrive_tag = arrive_desc[`TRV_IBD_TAG];
+  assign arrive_index = arrive_tag[IDX_W-1:0];
+  assign arrive_status_error = (arrive_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC);
+  assign arrive_carried = {(arrive_desc[`TRV_IBD_LEN] == 10'd0), arrive_desc[`TRV_IBD_LEN], 2'b00} -
+      {6'd0, arrive_desc[`TRV_IBD_LOWADDR] & 7'h03};
+  assign arrive_mismatch = !arrive_status_error &&
+      ((arrive_desc[`TRV_IBD_BYTECNT] != {3'd0, remain_reg[arrive_index]}) ||
+       (arrive_desc[`TRV_IBD_LOWADDR] != next_addr_reg[arrive_index]));
+  assign arrive_last = arrive_status_error || arrive_mismatch ||
+      (arrive_desc[`TRV_IBD_BYTECNT] <= arrive_carried);
 
   // ==========================================================================
   // Completion timer
@@ -233,24 +253,16 @@ module trv_obreq_tags (
   reg              expired_found_reg;
   wire [IDX_W-1:0] expired_index;
   wire             expired_still;
-  wire             arrival;
-  wire [IDX_W-1:0] arrival_index;
-  wire             arrival_known;
   wire             timeout_fire;
 
-  assign arrival = cpl_end_valid && cpl_end_ok;
-  assign arrival_index = cpl_end_tag[IDX_W-1:0];
-  assign arrival_known = arrival && alloc_reg[arrival_index] &&
-      (gen_reg[arrival_index] == cpl_end_tag[`TRV_TAG_W-1:IDX_W]);
-
   // The search looks one cycle ahead and is registered, so the timeout
-  // trigger leaves the unit a few gates after the release input. A tag that
+  // trigger leaves the unit a few gates after the arrival input. A tag that
   // expires at this tick is taken in, and the tag tried now is left out.
   always @* begin
     search_found = 1'b0;
     search_index = {IDX_W{1'b0}};
     for (tag = TAGS - 1; tag >= 0; tag = tag - 1) begin
-      tag_open[tag] = alloc_reg[tag] && !answered_reg[tag] && (queued_reg[tag] == 4'd0);
+      tag_open[tag] = alloc_reg[tag] && !answered_reg[tag] && !arrived_reg[tag];
       tag_expired[tag] = tag_open[tag] && (age_reg[tag] == AGE_EXPIRED);
       tag_candidate[tag] = tag_open[tag] && !expired_pick_reg[tag] &&
           ((age_reg[tag] == AGE_EXPIRED) || (tick && (age_reg[tag] == AGE_LAST_TICK)));
@@ -281,10 +293,9 @@ module trv_obreq_tags (
   assign expired_index = expired_index_reg;
   assign expired_still = ((expired_pick_reg & tag_expired) != {TAGS{1'b0}});
 
-  // A completion arriving or released for the tag in this cycle wins
+  // The last completion arriving for the tag in this cycle wins
   assign timeout_fire = expired_found_reg && expired_still && !flush &&
-      !(arrival && (arrival_index == expired_index)) &&
-      !(rel_fire && (rel_index == expired_index));
+      !(arrive_valid && arrive_last && (arrive_index == expired_index));
   assign trig_cto = rst_n && timeout_fire;
 
   // ==========================================================================
@@ -407,6 +418,8 @@ module trv_obreq_tags (
     if (!rst_n) begin
       alloc_reg        <= {TAGS{1'b0}};
       answered_reg     <= {TAGS{1'b0}};
+      arrived_reg      <= {TAGS{1'b0}};
+      ended_error_reg  <= {TAGS{1'b0}};
       issued_reg       <= {TAGS{1'b0}};
       cool_reg         <= {TAGS{1'b0}};
       error_reg        <= {TAGS{1'b0}};
@@ -449,13 +462,17 @@ module trv_obreq_tags (
       end
 
       // Arrival
-      if (arrival_known) begin
-        queued_reg[arrival_index] <= queued_reg[arrival_index] + 1'b1;
+      if (arrive_valid) begin
+        queued_reg[arrive_index] <= queued_reg[arrive_index] + 1'b1;
+        if (arrive_last) begin
+          arrived_reg[arrive_index]     <= 1'b1;
+          ended_error_reg[arrive_index] <= arrive_status_error || arrive_mismatch;
+        end
       end
 
       // Release
       if (rel_fire && rel_known) begin
-        if (arrival_known && (arrival_index == rel_index)) begin
+        if (arrive_valid && (arrive_index == rel_index)) begin
           queued_reg[rel_index] <= queued_reg[rel_index];
         end else begin
           queued_reg[rel_index] <= queued_reg[rel_index] - 1'b1;
@@ -489,6 +506,7 @@ module trv_obreq_tags (
       if (alloc_fire) begin
         alloc_reg[free_index]    <= 1'b1;
         answered_reg[free_index] <= 1'b0;
+        arrived_reg[free_index]  <= 1'b0;
         issued_reg[free_index]   <= 1'b0;
         cool_reg[free_index]     <= 1'b0;
         error_reg[free_index]    <= 1'b0;
@@ -514,12 +532,14 @@ module trv_obreq_tags (
     if (timeout_fire) begin
       {resp_reg[expired_index], mode_reg[expired_index], ones_reg[expired_index]} <= timeout_answer;
     end
+    if (arrive_valid) begin
+      remain_reg[arrive_index]    <= remain_reg[arrive_index] - arrive_carried[BYTES_W-1:0];
+      next_addr_reg[arrive_index] <= next_addr_reg[arrive_index] + arrive_carried[6:0];
+    end
     if (rel_fire && rel_live) begin
       if (rel_last) begin
         {resp_reg[rel_index], mode_reg[rel_index], ones_reg[rel_index]} <= rel_answer;
       end
-      remain_reg[rel_index]    <= remain_reg[rel_index] - rel_carried[BYTES_W-1:0];
-      next_addr_reg[rel_index] <= next_addr_reg[rel_index] + rel_carried[6:0];
       if (rel_data) begin
         tail_reg[rel_index] <= chain_tail;
         if (nlines_reg[rel_index] == 7'd0) begin
@@ -560,7 +580,7 @@ module trv_obreq_tags (
     end
   end
 
-  assign tag_pending = alloc_reg & ~answered_reg;
+  assign tag_pending = alloc_reg & ~answered_reg & ~arrived_reg;
   assign owes = ((alloc_reg & ~(answered_reg & issued_reg)) != {TAGS{1'b0}}) ||
       (rq_count != {COUNT_W{1'b0}}) || (bq_count != {COUNT_W{1'b0}}) || queued_any;
 

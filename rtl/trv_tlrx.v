@@ -63,7 +63,8 @@ module trv_tlrx #(
     output wire [                       `TRV_DATA_W-1:0] cpl_wr_data,
     output wire                                          cpl_end_valid,
     output wire                                          cpl_end_ok,
-    output wire [                        `TRV_TAG_W-1:0] cpl_end_tag,
+    output wire                                          cpl_arrive_valid,
+    output wire [                        `TRV_IBD_W-1:0] cpl_arrive_desc,
     input  wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
     input  wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
 
@@ -194,6 +195,8 @@ module trv_tlrx #(
   wire                        desc_cpl;
   wire                        desc_intx;
   wire                        cpl_tag_live;
+  wire                        cpl_tag_now;
+  reg                         cpl_live_reg;
   wire [       TAG_IDX_W-1:0] cpl_tag_index;
   wire [  `TRV_TAG_GEN_W-1:0] cpl_tag_generation;
   wire [        NLINES_W-1:0] chain_lines;
@@ -208,14 +211,12 @@ module trv_tlrx #(
   reg                         out_valid_reg;
   reg                         out_is_cpl_reg;
   reg  [      `TRV_IBD_W-1:0] out_ibd_reg;
-  reg  [      `TRV_TAG_W-1:0] out_tag_reg;
   reg  [      `TRV_IBD_W-1:0] ibd_next;
   wire                        out_load;
   wire                        out_take;
 
   // Completion end
   reg                         fail_end_reg;
-  reg  [      `TRV_TAG_W-1:0] fail_tag_reg;
   wire                        abort_fail_end;
 
   // Own disposal and credits
@@ -239,7 +240,7 @@ module trv_tlrx #(
   reg                         trig_fatal_reg;
   reg                         trig_nonfatal_reg;
   reg                         trig_malformed_reg;
-  reg                         trig_eop_reg;
+  reg                         eop_first_reg;
 
   // ==========================================================================
   // Header decode, held from sop
@@ -448,11 +449,25 @@ module trv_tlrx #(
   assign peer_select = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << tlp_peer_port;
   assign peer_ok = !tlp_peer_check || |(port_running & peer_select);
 
-  // Tag state is checked again at eop because a timeout can retire the tag
+  // The tag is checked again in the first cycle of the eop beat, because a
+  // timeout or an earlier completion can end the tag after the sop. The
+  // result is held, so a completion that waits for the descriptor register
+  // keeps the outcome of its arrival.
   assign cpl_tag_index = tlp_tag[TAG_IDX_W-1:0];
   assign cpl_tag_generation = tag_gen[cpl_tag_index*`TRV_TAG_GEN_W+:`TRV_TAG_GEN_W];
-  assign cpl_tag_live       = tlp_cpl_expected && tag_pending[cpl_tag_index] &&
+  assign cpl_tag_now        = tlp_cpl_expected && tag_pending[cpl_tag_index] &&
                               (cpl_tag_generation == tlp_tag[`TRV_TAG_W-1:TAG_IDX_W]);
+  assign cpl_tag_live = eop_first_reg ? cpl_tag_now : cpl_live_reg;
+
+  always @(posedge clk) begin
+    if (eop_first_reg) begin
+      cpl_live_reg <= cpl_tag_now;
+    end
+  end
+
+  // Arrival at the tag table
+  assign cpl_arrive_valid = eop_first_reg && cpl_tag_now && !tlp_malformed && !tlp_discard_reg;
+  assign cpl_arrive_desc = ibd_next;
 
   // A discarded TLP is dropped as a malformed one is, without its event. A
   // non-posted one keeps a drop descriptor for its credits.
@@ -549,7 +564,6 @@ module trv_tlrx #(
     if (out_load) begin
       out_ibd_reg    <= ibd_next;
       out_is_cpl_reg <= tlp_is_cpl;
-      out_tag_reg    <= tlp_tag;
     end
   end
 
@@ -567,13 +581,8 @@ module trv_tlrx #(
     end
   end
 
-  always @(posedge clk) begin
-    fail_tag_reg <= tlp_tag;
-  end
-
   assign cpl_end_valid  = (out_take && out_is_cpl_reg) || fail_end_reg;
   assign cpl_end_ok     = !fail_end_reg;
-  assign cpl_end_tag    = fail_end_reg ? fail_tag_reg : out_tag_reg;
 
   // ==========================================================================
   // Own disposal and credit return
@@ -657,15 +666,15 @@ module trv_tlrx #(
       trig_fatal_reg     <= 1'b0;
       trig_nonfatal_reg  <= 1'b0;
       trig_malformed_reg <= 1'b0;
-      trig_eop_reg       <= 1'b0;
+      eop_first_reg      <= 1'b0;
     end else begin
       ev_reg             <= final_fire ? final_events : {`TRV_EV_W{1'b0}};
       // Triggers are taken from the eop beat's first cycle in the line stage,
       // not from final_fire, so that a tail line or a stall never delays them.
-      trig_eop_reg       <= beat_load && s_rx_eop;
-      trig_fatal_reg     <= trig_eop_reg && !tlp_discard_reg && !tlp_malformed && tlp_msg_fatal;
-      trig_nonfatal_reg  <= trig_eop_reg && !tlp_discard_reg && !tlp_malformed && tlp_msg_nonfatal;
-      trig_malformed_reg <= trig_eop_reg && !tlp_discard_reg && tlp_malformed;
+      eop_first_reg      <= beat_load && s_rx_eop;
+      trig_fatal_reg     <= eop_first_reg && !tlp_discard_reg && !tlp_malformed && tlp_msg_fatal;
+      trig_nonfatal_reg  <= eop_first_reg && !tlp_discard_reg && !tlp_malformed && tlp_msg_nonfatal;
+      trig_malformed_reg <= eop_first_reg && !tlp_discard_reg && tlp_malformed;
     end
   end
 

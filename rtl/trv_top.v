@@ -268,7 +268,8 @@ module trv_top #(
   wire [   NUM_PORTS*`TRV_DATA_W-1:0] cpl_wr_data;
   wire [               NUM_PORTS-1:0] cpl_end_valid;
   wire [               NUM_PORTS-1:0] cpl_end_ok;
-  wire [    NUM_PORTS*`TRV_TAG_W-1:0] cpl_end_tag;
+  wire [               NUM_PORTS-1:0] cpl_arrive_valid;
+  wire [    NUM_PORTS*`TRV_IBD_W-1:0] cpl_arrive_desc;
   wire [              NUM_PORTS*TAGS-1:0] tag_pending;
   wire [NUM_PORTS*TAGS*`TRV_TAG_GEN_W-1:0] tag_gen;
   wire                                rel_valid;
@@ -370,7 +371,8 @@ module trv_top #(
           .cpl_wr_data     (cpl_wr_data[port*`TRV_DATA_W+:`TRV_DATA_W]),
           .cpl_end_valid   (cpl_end_valid[port]),
           .cpl_end_ok      (cpl_end_ok[port]),
-          .cpl_end_tag     (cpl_end_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
+          .cpl_arrive_valid(cpl_arrive_valid[port]),
+          .cpl_arrive_desc (cpl_arrive_desc[port*`TRV_IBD_W+:`TRV_IBD_W]),
           .tag_pending     (tag_pending[port*TAGS+:TAGS]),
           .tag_gen         (tag_gen[port*TAGS*`TRV_TAG_GEN_W+:TAGS*`TRV_TAG_GEN_W]),
           .ret_ph          (ret_ph[port*2+:2]),
@@ -711,7 +713,8 @@ module trv_top #(
       .cpl_wr_data   (cpl_wr_data),
       .cpl_end_valid (cpl_end_valid),
       .cpl_end_ok    (cpl_end_ok),
-      .cpl_end_tag   (cpl_end_tag),
+      .cpl_arrive_valid(cpl_arrive_valid),
+      .cpl_arrive_desc (cpl_arrive_desc),
       .tag_pending   (tag_pending),
       .tag_gen       (tag_gen),
       .rel_valid     (rel_valid),

@@ -166,12 +166,8 @@ module trv_cov #(
       assign timeout_meets_completion = u_obreq.g_port[port].u_tags.expired_found_reg &&
           u_obreq.g_port[port].u_tags.expired_still &&
           !u_obreq.g_port[port].u_tags.flush &&
-          ((u_obreq.g_port[port].u_tags.arrival &&
-            (u_obreq.g_port[port].u_tags.arrival_index ==
-             u_obreq.g_port[port].u_tags.expired_index)) ||
-           (u_obreq.g_port[port].u_tags.rel_fire &&
-            (u_obreq.g_port[port].u_tags.rel_index ==
-             u_obreq.g_port[port].u_tags.expired_index)));
+          u_obreq.g_port[port].u_tags.arrive_valid &&
+          (u_obreq.g_port[port].u_tags.arrive_index == u_obreq.g_port[port].u_tags.expired_index);
 
       assign poison_among_several = u_obreq.g_port[port].u_tags.rel_fire &&
           u_obreq.g_port[port].u_tags.rel_live &&

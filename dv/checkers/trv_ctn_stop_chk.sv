@@ -39,6 +39,7 @@ module trv_ctn_stop_chk #(
   // Trigger latency from cycle 0 at the pins to the trv_ctn input
   localparam [2:0] LAG_RX       = 3'd2;
   localparam [2:0] LAG_STALL    = 3'd1;
+  localparam [2:0] LAG_CTO      = 3'd1;
   localparam [2:0] LAG_NOW      = 3'd0;
   // verilog_format: on
 
@@ -63,6 +64,7 @@ module trv_ctn_stop_chk #(
       wire                          running;
       wire                          from_rx;
       wire                          from_stall;
+      wire                          from_cto;
       wire                          from_now;
       wire                          cause;
       reg  [                   2:0] lag;
@@ -81,9 +83,9 @@ module trv_ctn_stop_chk #(
           || (trig_nonfatal[port] && trig_en[`TRV_TRIG_NONFATAL])
           || (trig_malformed[port] && trig_en[`TRV_TRIG_MALFORMED]));
       assign from_stall = running && trig_txstall[port] && trig_en[`TRV_TRIG_TXSTALL];
-      assign from_now = running && ((trig_cto[port] && trig_en[`TRV_TRIG_CTO])
-          || (link_up_q[port] && !link_up[port]));
-      assign cause = from_rx || from_stall || from_now;
+      assign from_cto = running && trig_cto[port] && trig_en[`TRV_TRIG_CTO];
+      assign from_now = running && link_up_q[port] && !link_up[port];
+      assign cause = from_rx || from_stall || from_cto || from_now;
 
       // The earliest cycle 0 wins when causes meet
       always @(*) begin
@@ -91,6 +93,8 @@ module trv_ctn_stop_chk #(
           lag = LAG_RX;
         end else if (from_stall) begin
           lag = LAG_STALL;
+        end else if (from_cto) begin
+          lag = LAG_CTO;
         end else begin
           lag = LAG_NOW;
         end

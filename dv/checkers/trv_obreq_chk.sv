@@ -72,7 +72,8 @@ module trv_obreq_chk #(
     input wire [                       NUM_PORTS*`TRV_DATA_W-1:0] cpl_wr_data,
     input wire [                                   NUM_PORTS-1:0] cpl_end_valid,
     input wire [                                   NUM_PORTS-1:0] cpl_end_ok,
-    input wire [                        NUM_PORTS*`TRV_TAG_W-1:0] cpl_end_tag,
+    input wire [                                   NUM_PORTS-1:0] cpl_arrive_valid,
+    input wire [                        NUM_PORTS*`TRV_IBD_W-1:0] cpl_arrive_desc,
     input wire [               NUM_PORTS*(1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
     input wire [NUM_PORTS*(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
 
@@ -285,6 +286,7 @@ module trv_obreq_chk #(
   // Per-port invariants
   // ==========================================================================
   genvar port;
+  genvar tag;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port_check
       a_idle_no_tags :
@@ -341,8 +343,33 @@ module trv_obreq_chk #(
 
       a_queued_no_wrap :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       g_port[port].u_tags.arrival_known |->
-                       g_port[port].u_tags.queued_reg[g_port[port].u_tags.arrival_index] != 4'hf);
+                       g_port[port].u_tags.arrive_valid |->
+                       g_port[port].u_tags.queued_reg[g_port[port].u_tags.arrive_index] != 4'hf);
+
+      // A tag whose last completion has arrived is no longer expected, its
+      // timer is stopped, and that completion is still due until its release
+      // answers the tag
+      a_arrive_expected :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       cpl_arrive_valid[port] |->
+                       tag_pending[port*TAGS+g_port[port].u_tags.arrive_index]);
+
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_tag_check
+        a_arrived_due :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         g_port[port].u_tags.arrived_reg[tag] &&
+                         g_port[port].u_tags.alloc_reg[tag] &&
+                         !g_port[port].u_tags.answered_reg[tag] |->
+                         !tag_pending[port*TAGS+tag] &&
+                         (g_port[port].u_tags.queued_reg[tag] != 4'd0));
+      end
+
+      a_arrived_no_timeout :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.timeout_fire |->
+                       !g_port[port].u_tags.arrived_reg[g_port[port].u_tags.expired_index] &&
+                       !(g_port[port].u_tags.arrive_valid && g_port[port].u_tags.arrive_last &&
+                         (g_port[port].u_tags.arrive_index == g_port[port].u_tags.expired_index)));
     end
   endgenerate
 

@@ -15,12 +15,12 @@ module trv_obreq_fv_chk (
 
     input wire [(1<<`TRV_TAG_IDX_W)-1:0] alloc_reg,
     input wire [(1<<`TRV_TAG_IDX_W)-1:0] answered_reg,
+    input wire [(1<<`TRV_TAG_IDX_W)-1:0] arrived_reg,
     input wire                           alloc_fire,
     input wire [    `TRV_TAG_IDX_W-1:0] free_index,
 
-    input wire                      cpl_end_valid,
-    input wire                      cpl_end_ok,
-    input wire [    `TRV_TAG_W-1:0] cpl_end_tag,
+    input wire                      arrive_valid,
+    input wire [`TRV_TAG_IDX_W-1:0] arrive_index,
     input wire                      rel_fire,
     input wire [`TRV_TAG_IDX_W-1:0] rel_index,
 
@@ -44,15 +44,14 @@ module trv_obreq_fv_chk (
   // ==========================================================================
   // Shadow per tag index
   // ==========================================================================
-  // Answers delivered since allocation, and completions taken by the
-  // ordering engine and not yet released
+  // Answers delivered since allocation, and completions arrived and not yet
+  // released
   int unsigned answers[TAGS];
   int unsigned pending[TAGS];
   bit          rq_first;
   bit          bq_first;
   bit          retire_clean;
-
-  wire [`TRV_TAG_IDX_W-1:0] arrival_index = cpl_end_tag[`TRV_TAG_IDX_W-1:0];
+  bit [TAGS-1:0] due;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -61,7 +60,7 @@ module trv_obreq_fv_chk (
         pending[t] = 0;
       end
     end else begin
-      if (cpl_end_valid && cpl_end_ok) pending[arrival_index] = pending[arrival_index] + 1;
+      if (arrive_valid) pending[arrive_index] = pending[arrive_index] + 1;
       if (rel_fire && pending[rel_index] != 0) pending[rel_index] = pending[rel_index] - 1;
       if (rq_pop) answers[rq_index] = answers[rq_index] + 1;
       if (bq_pop && bq_config) answers[bq_index] = answers[bq_index] + 1;
@@ -73,6 +72,7 @@ module trv_obreq_fv_chk (
     rq_first     = (answers[rq_index] == 0);
     bq_first     = (answers[bq_index] == 0);
     retire_clean = (answers[retire_index] == 1) && (pending[retire_index] == 0);
+    for (int t = 0; t < TAGS; t++) due[t] = (pending[t] != 0);
   end
 
   // ==========================================================================
@@ -115,6 +115,11 @@ module trv_obreq_fv_chk (
       a_answer_cause :
       assert property (disable iff (!rst_n)
                        (answered_reg[tag] && !answered_prev[tag] && alloc_prev[tag]) |-> cause_prev[tag]);
+
+      // The completion that ended the tag is still due while it is unanswered
+      a_ended_due :
+      assert property (disable iff (!rst_n)
+                       (alloc_reg[tag] && arrived_reg[tag] && !answered_reg[tag]) |-> due[tag]);
     end
   endgenerate
 

@@ -66,7 +66,8 @@ module trv_tlrx_chk #(
     input wire [                       `TRV_DATA_W-1:0] cpl_wr_data,
     input wire                                          cpl_end_valid,
     input wire                                          cpl_end_ok,
-    input wire [                        `TRV_TAG_W-1:0] cpl_end_tag,
+    input wire                                          cpl_arrive_valid,
+    input wire [                        `TRV_IBD_W-1:0] cpl_arrive_desc,
     input wire [               (1<<`TRV_TAG_IDX_W)-1:0] tag_pending,
     input wire [(1<<`TRV_TAG_IDX_W)*`TRV_TAG_GEN_W-1:0] tag_gen,
 
@@ -90,6 +91,8 @@ module trv_tlrx_chk #(
     input wire                  tlp_discard_reg,
     input wire                  tlp_is_posted,
     input wire                  final_fire,
+    input wire                  eop_first_reg,
+    input wire                  tlp_is_cpl,
     input wire                  abort_fire,
     input wire                  own_credit_now,
     input wire                  out_load,
@@ -252,8 +255,36 @@ module trv_tlrx_chk #(
   a_cpl_end_ok_with_desc :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cpl_end_valid && cpl_end_ok |->
-                   ibd_fire && (ibd[`TRV_IBD_CLASS] == `TRV_CLASS_CPL) &&
-                   (ibd[`TRV_IBD_TAG] == cpl_end_tag));
+                   ibd_fire && (ibd[`TRV_IBD_CLASS] == `TRV_CLASS_CPL));
+
+  // A completion arrives at the tag table in the first cycle of its eop
+  // beat, and exactly the arrived completions make a descriptor
+  reg arrived_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_reg <= 1'b0;
+    end else if (final_fire) begin
+      arrived_reg <= 1'b0;
+    end else if (cpl_arrive_valid) begin
+      arrived_reg <= 1'b1;
+    end
+  end
+
+  a_arrive_at_eop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_arrive_valid |-> eop_first_reg && tlp_is_cpl && !arrived_reg &&
+                   (cpl_arrive_desc[`TRV_IBD_CLASS] == `TRV_CLASS_CPL));
+
+  a_arrive_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_arrive_valid |->
+                   tag_pending[cpl_arrive_desc[`TRV_IBD_TAG] & ((1 << `TRV_TAG_IDX_W) - 1)]);
+
+  a_cpl_desc_arrived :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   final_fire && tlp_is_cpl |->
+                   (out_load == (cpl_arrive_valid || arrived_reg)));
 
   a_cpl_desc_with_end :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,9 +26,8 @@ module trv_obreq_fv #(
     input wire [            6:0] alloc_lowaddr,
 
     // Completions from the link and their release by the ordering engine
-    input wire                  cpl_end_valid,
-    input wire                  cpl_end_ok,
-    input wire [`TRV_TAG_W-1:0] cpl_end_tag,
+    input wire                  arrive_valid,
+    input wire [`TRV_IBD_W-1:0] arrive_fields,
     input wire                  rel_offer,
     input wire [`TRV_IBD_W-1:0] rel_fields,
     input wire                  chain_valid,
@@ -89,9 +88,8 @@ module trv_obreq_fv #(
       .alloc_bytes     (alloc_bytes),
       .alloc_lowaddr   (alloc_lowaddr),
       .alloc_tag       (alloc_tag),
-      .cpl_end_valid   (cpl_end_valid),
-      .cpl_end_ok      (cpl_end_ok),
-      .cpl_end_tag     (cpl_end_tag),
+      .arrive_valid    (arrive_valid),
+      .arrive_desc     (arrive_fields),
       .rel_valid       (rel_valid),
       .rel_ready       (rel_ready),
       .rel_desc        (rel_desc),
@@ -145,10 +143,13 @@ module trv_obreq_fv #(
   // ==========================================================================
   // Environment
   // ==========================================================================
-  wire               alloc_fire = alloc_valid && alloc_ready;
-  wire [  IDX_W-1:0] arrival_index = cpl_end_tag[IDX_W-1:0];
-  wire [UPPER_W-1:0] arrival_upper = cpl_end_tag[`TRV_TAG_W-1:IDX_W];
-  wire               arrival = rst_n && cpl_end_valid && cpl_end_ok;
+  wire                  alloc_fire = alloc_valid && alloc_ready;
+  wire [`TRV_TAG_W-1:0] arrival_tag = arrive_fields[`TRV_IBD_TAG];
+  wire [     IDX_W-1:0] arrival_index = arrival_tag[IDX_W-1:0];
+  wire [   UPPER_W-1:0] arrival_upper = arrival_tag[`TRV_TAG_W-1:IDX_W];
+  wire                  arrival = rst_n && arrive_valid;
+  wire                  arrival_last = u_dut.arrive_last;
+  wire [      TAGS-1:0] arrived_state = u_dut.arrived_reg;
 
   // The parser passes only completions for a pending tag of the right
   // generation, and the ordering engine has room for every one of them
@@ -186,7 +187,7 @@ module trv_obreq_fv #(
         end
       end
       if (arrival) begin
-        cpl_tag_reg[cpl_slot] <= cpl_end_tag;
+        cpl_tag_reg[cpl_slot] <= arrival_tag;
       end
     end
   end
@@ -272,6 +273,15 @@ module trv_obreq_fv #(
     end
   end
 
+  // The last completion wins over a timeout in its cycle and stops the
+  // timer, and it stays due until its release answers the tag
+  always @(posedge clk) begin
+    if (rst_n && timeout) begin
+      assert (!arrived_state[expired_index]);
+      assert (!(arrival && arrival_last && (arrival_index == expired_index)));
+    end
+  end
+
   // ==========================================================================
   // Lemmas for the induction
   // ==========================================================================
@@ -343,6 +353,10 @@ module trv_obreq_fv #(
           assert (read_entries == ((owed && !write) ? 3'd1 : 3'd0));
           assert (write_entries == ((owed && write) ? 3'd1 : 3'd0));
           assert (u_dut.queued_reg[tag] == held);
+          if (alloc_state[tag] && arrived_state[tag] && !answered_state[tag]) begin
+            assert (held != 4'd0);
+            assert (!tag_pending[tag]);
+          end
           if (alloc_state[tag] && issued_state[tag]) begin
             assert (answered_state[tag]);
           end

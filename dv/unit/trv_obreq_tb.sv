@@ -81,7 +81,8 @@ module trv_obreq_tb;
   logic [        P*`TRV_DATA_W-1:0] cpl_wr_data = '0;
   logic [                    P-1:0] cpl_end_valid = '0;
   logic [                    P-1:0] cpl_end_ok = '0;
-  logic [         P*`TRV_TAG_W-1:0] cpl_end_tag = '0;
+  logic [                    P-1:0] cpl_arrive_valid = '0;
+  logic [         P*`TRV_IBD_W-1:0] cpl_arrive_desc = '0;
   logic [               P*TAGS-1:0] tag_pending;
   logic [P*TAGS*`TRV_TAG_GEN_W-1:0] tag_gen;
 
@@ -421,17 +422,6 @@ module trv_obreq_tb;
         if ($urandom_range(3) == 0) @(negedge clk);
       end
     end
-    // The ordering engine takes a completion only with room in its queue
-    @(negedge clk);
-    while (ok && (rel_queue[p].size() >= CPL_QUEUE) && (epoch == reset_epoch)) @(negedge clk);
-    if (epoch != reset_epoch) return;
-    cpl_end_valid[p] = 1'b1;
-    cpl_end_ok[p] = ok;
-    cpl_end_tag[p*8+:8] = tag;
-    @(negedge clk);
-    cpl_end_valid[p] = 1'b0;
-    cpl_end_ok[p] = 1'b0;
-    if (!ok) return;
     len_dw = with_data ? (int'(lo_addr[1:0]) + bytes + 3) / 4 : 0;
     d[`TRV_IBD_CLASS] = `TRV_CLASS_CPL;
     d[`TRV_IBD_TAG] = tag;
@@ -441,6 +431,28 @@ module trv_obreq_tb;
     d[`TRV_IBD_BYTECNT] = 13'(bytecnt);
     d[`TRV_IBD_LOWADDR] = is_cfg ? 7'd0 : lo_addr[6:0];
     d[`TRV_IBD_DATA] = with_data;
+
+    // Arrival at eop, with the tag checked again
+    @(negedge clk);
+    if (epoch != reset_epoch) return;
+    if (ok && !tag_pending[p*TAGS+int'(tag[`TRV_TAG_IDX_W-1:0])]) begin
+      unexpected_cpls++;
+      ok = 0;
+    end
+    cpl_arrive_valid[p] = ok;
+    cpl_arrive_desc[p*`TRV_IBD_W+:`TRV_IBD_W] = d;
+    @(negedge clk);
+    cpl_arrive_valid[p] = 1'b0;
+
+    // The ordering engine takes a completion only with room in its queue
+    while (ok && (rel_queue[p].size() >= CPL_QUEUE) && (epoch == reset_epoch)) @(negedge clk);
+    if (epoch != reset_epoch) return;
+    cpl_end_valid[p] = 1'b1;
+    cpl_end_ok[p] = ok;
+    @(negedge clk);
+    cpl_end_valid[p] = 1'b0;
+    cpl_end_ok[p] = 1'b0;
+    if (!ok) return;
     rel_queue[p].push_back('{desc: d, ready_cycle: cycle + $urandom_range(rel_delay_max)});
   endtask
 
@@ -1753,6 +1765,7 @@ module trv_obreq_tb;
       end
       cpl_wr_valid = '0;
       cpl_end_valid = '0;
+      cpl_arrive_valid = '0;
       s_axi_arvalid = 1'b0;
       s_axi_awvalid = 1'b0;
       s_axi_wvalid = 1'b0;

@@ -53,7 +53,8 @@ module trv_tlrx_tb;
   logic [             DATA_W-1:0] cpl_wr_data;
   logic                           cpl_end_valid;
   logic                           cpl_end_ok;
-  logic [         `TRV_TAG_W-1:0] cpl_end_tag;
+  logic                           cpl_arrive_valid;
+  logic [         `TRV_IBD_W-1:0] cpl_arrive_desc;
   logic [               TAGS-1:0] tag_pending = '0;
   logic [TAGS*`TRV_TAG_GEN_W-1:0] tag_gen = '0;
   logic [                    1:0] ret_ph;
@@ -118,7 +119,8 @@ module trv_tlrx_tb;
       .cpl_wr_data     (cpl_wr_data),
       .cpl_end_valid   (cpl_end_valid),
       .cpl_end_ok      (cpl_end_ok),
-      .cpl_end_tag     (cpl_end_tag),
+      .cpl_arrive_valid(cpl_arrive_valid),
+      .cpl_arrive_desc (cpl_arrive_desc),
       .tag_pending     (tag_pending),
       .tag_gen         (tag_gen),
       .ret_ph          (ret_ph),
