@@ -119,7 +119,9 @@ is cut into 64-byte beats. TLP prefixes and ECRC are not carried (TD must be
 
 ``s_rx_ready`` is high whenever the block can take a beat. It is low in reset
 and may be low for any number of cycles. The block does not require a gap
-between TLPs and takes one beat per cycle at most.
+between TLPs and takes one beat per cycle at most. Once the DLL presents a
+beat, it must hold every ``s_rx`` signal of that beat unchanged until the beat
+is taken, the don't-care DWs above ``s_rx_last_dw`` included.
 
 3.3 Transmit
 ------------
@@ -128,7 +130,10 @@ Once a TLP has started, the block presents its next beat in every cycle
 until eop, so ``m_tx_valid`` stays high from sop to eop while ``m_tx_ready`` is
 low. A TLP is only ended early by containment (section 11). It then ends
 with a beat carrying ``m_tx_eop`` and ``m_tx_nullify``, and the DLL must
-discard the whole TLP. ``m_tx_nullify`` is low on every other beat. While
+discard the whole TLP. ``m_tx_nullify`` is low on every other beat. From the
+cycle in which containment stops the port's transmit, a presented beat that
+has not been taken is withdrawn (``m_tx_valid`` falls) when its TLP has not
+started, and is replaced by the nullified eop beat when it has. While
 ``link_disable`` is high the DLL must take every beat presented to it and
 discard it, because its link is held down. A DLL that had stopped taking
 beats therefore releases the nullified eop beat of a contained port.
@@ -159,9 +164,12 @@ CPLD      infinite     As CPLH
 
 A TLP returns the credits it took, whatever its outcome. A posted TLP's
 credits (one PH, and PD equal to its length field in DW divided by 4 and
-rounded up) return after the TLP has been disposed of: written to memory as
-far as the last W beat, copied to a peer port, or dropped. A non-posted
-TLP's credits (one NPH, and NPD counted the same way) return when it leaves
+rounded up) return after the TLP has been disposed of. A write to memory is
+disposed of when its last line has been read from the posted buffer for the
+W channel, which can be before its AW or last W handshake on ``m_axi``. A
+peer write is disposed of when it has been copied to the peer port, and a
+dropped TLP when it is dropped. A non-posted TLP's credits (one NPH,
+and NPD, for a TLP with data, counted the same way) return when it leaves
 the non-posted queue. A malformed non-posted TLP also passes through that
 queue, without any other effect, so its credits return behind those of the
 non-posted TLPs received before it. A prefixed TLP is counted in the class
@@ -233,8 +241,8 @@ prefetchable window                           is enabled on the receiving port a
                                               running, otherwise dropped and logged (P2P_DROP)
 MWr while the port's Bus Master Enable is     Dropped and logged (UNSUP_REQ)
 clear
-MRd while the port's Bus Master Enable is     Answered with a UR completion, no memory access
-clear
+MRd while the port's Bus Master Enable is     Answered with a UR completion, no memory access,
+clear                                         logged (UNSUP_REQ)
 MRd (3 DW or 4 DW)                            Read through m_axi, answered with CplD (section 6.4)
 MRd with length 1 and first byte enables 0    Zero-length read: answered with one CplD of one DW, byte count 1, no
                                               memory access, after every earlier write
@@ -246,7 +254,7 @@ Assert_INTx, Deassert_INTx                    INTx level of the port changes aft
 PM_PME                                        Logged (PME)
 Other messages                                Dropped and counted (MSG_OTHER)
 I/O, configuration, atomic, locked read,      Posted: dropped and logged (UNSUP_REQ). Non-posted: answered
-vendor and other request types                with a UR completion, no memory access
+vendor and other request types                with a UR completion, no memory access, logged (UNSUP_REQ)
 ============================================= ===============================================
 
 A memory write is routed by the first rule that applies in this order:
@@ -254,7 +262,7 @@ the checks of section 6.2, Bus Master Enable, the MSI window, the receiving
 port's own windows, the other ports' windows, and memory. A read that passes
 the checks is answered with a UR completion when Bus Master Enable is clear,
 and also when it hits any port's window, because it is then a peer-to-peer
-non-posted request.
+non-posted request. Both cases are logged (UNSUP_REQ).
 
 Bus Master Enable is bit 2 of the command register in the port's root port
 header (section 12.3) and is taken from the active set, so it changes at a
@@ -517,8 +525,13 @@ Anything else                                         DECERR
 
 When windows of two ports overlap, or bus ranges do, the lowest port
 claims the request. A request to a port that is not RUNNING sends no TLP
-and is answered at once with the port's error response (all-ones for
-configuration reads, OKAY for configuration writes).
+and is answered locally with the port's error response (all-ones for
+configuration reads, OKAY for configuration writes). No latency bound is
+given for a request answered locally. This covers the outcomes of the table
+that send no TLP, the root port header included, the requests of section
+9.2 and those to a port that is not RUNNING. Such an answer is given after
+the earlier responses of its ID (section 9.3), in its turn on R or B among
+the other answers.
 
 9.2 Requests
 ------------
@@ -528,17 +541,23 @@ Outbound TLPs carry the port's Requester ID, TC 0, attributes 0 and a
 indexes per port (index in bits 4:0, generation in bits 7:5). A write
 becomes one or more MWr TLPs, split at the port's maximum payload size and
 wherever the strobes of a beat can't be expressed with first and last byte
-enables. Its B response (OKAY) is given once every TLP of the write is in
-the transmit queue. A read becomes one MRd of the bytes it spans. A
-configuration read or write becomes a CfgRd or CfgWr of one DW, and a
-configuration write is answered when its completion returns.
+enables. Bytes without a strobe are not written. Its B response (OKAY) is
+given once every TLP of the write is in the transmit queue, and a write with
+no strobe set sends no TLP and is answered OKAY. A read becomes one MRd of
+the bytes it spans. A configuration read or write becomes a CfgRd or CfgWr
+of one DW, and a configuration write is answered when its completion
+returns. An ECAM access must not be wider than one DW. When a single-beat
+ECAM access is wider, only the DW at its start address is read or written.
 
 The requests in the following list are answered locally with no TLP:
 
 * reads longer than 512 bytes, and reads of more than 64 beats (SLVERR)
 * WRAP and FIXED bursts, and bursts with AxSIZE above 6 (SLVERR)
 * ECAM accesses of more than one beat (SLVERR)
-* writes whose strobe pattern would need more than one TLP per beat (SLVERR)
+
+These cases are checked before the decode of section 9.1 and take
+precedence over every outcome of that section, so a read over 512 bytes that
+hits no window gets SLVERR, not DECERR.
 
 9.3 Response order
 ------------------
@@ -572,19 +591,29 @@ share one entry, up to 63 B responses. Requests of other IDs pass the
 parked ones, and a parked write does not hold the W channel. Only a request
 that must wait while its side queue is full holds its address channel. Two
 further reads are taken into the decoder behind a full read side queue, so
-the read address channel is held from the seventh read that must wait. At most 32 posted writes wait for their B
-responses, and a further posted write waits at the head of the write
-address channel.
+the read address channel is held from the seventh read that must wait. A
+write that must wait while the write side queue is full is taken on AW,
+with one more write behind it, and ``s_axi_wready`` stays low until that
+write can park, so the write channels are held from that write on. A held
+posted write that can join no entry of its ID waits in the same way.
+
+At most 32 posted writes can wait for their TLPs to be queued. A posted
+write that is not held also keeps its place among the 32 until its B is
+given. A held posted write leaves them once its TLPs are queued and waits
+for its B in its side queue entry, so up to 252 held posted writes (4
+entries of 63) can wait for their B. A further posted write beyond the 32
+waits in the decoder and holds the W channel in the same way.
 
 A parked request leaves once every earlier response of its ID has been
 given, or once those still owed come from its own destination. Its
 destination is its port for a read or configuration write to a running
 port, and the block itself for every request answered locally, root port
 header accesses included. It is then issued as if it had just arrived, so a
-port that has stopped running by then answers it at once. A root port
-header write reaches the header only when it leaves the side queue. Parked
-requests of one ID leave in request order. A port that holds a request
-unanswered, such as a drive that has hung with its link up, therefore
+request to a port that has stopped running by then sends no TLP and is
+answered locally (section 9.1). A root port header write reaches the header
+only when it leaves the side queue. Parked requests of one ID leave in
+request order. A port that holds a request unanswered, such as a drive that
+has hung with its link up, therefore
 delays only the IDs that have responses owed by that port, until the
 completion timeout or the containment flush answers.
 
@@ -610,8 +639,13 @@ and 0.
 
 The port's error response (ERR_MODE) decides how an error is answered: SLVERR
 (mode 0), or all-ones data with OKAY (mode 1). Configuration reads always get
-all-ones data with OKAY on an error, and configuration writes OKAY. The error
-cases are given in the following table.
+all-ones data with OKAY on an error, and configuration writes OKAY. The mode
+is the one in the port's active set when the answer is decided. For a
+request that holds a tag this is the release of the completion that ends
+it, the timeout or the containment flush. For a request answered locally it
+is the cycle in which the request leaves the decoder, or the read side queue
+for a parked read. A write parked with its answer keeps the answer decided
+when it left the decoder. The error cases are given in the following table.
 
 ==================================== =============================================================
 Case                                 Answer
@@ -674,19 +708,27 @@ is processed, and one that ends in cycle 1 or 2 is either processed or
 dropped whole.
 
 Processed TLPs keep their normal outcome, except that completions toward the
-port are dropped. Every outstanding outbound request of the port is answered
-with the port's error response within 100 cycles of cycle 0, and these
-answers take priority on R and B. Requests queued toward the port are
-dropped and answered the same way. Reads of the port already issued on m_axi
-finish there and their completions are dropped. A read of the port that has
-not begun to issue by cycle 3 is dropped, owing nothing, and presents no AR.
+port are dropped. Every outbound request that holds a tag of the port is
+answered with the port's error response within 100 cycles of cycle 0, and
+these answers take priority on R and B. Requests queued toward the port are
+dropped and answered the same way. A request parked in a side queue, or
+held in the decoder behind a full side queue, is not covered by the bound.
+It is answered when it leaves them (section 9.3).
+
+Reads of the port already issued on m_axi finish there and their
+completions are dropped. A read of the port that has not begun to issue by
+cycle 3 is dropped, owing nothing, and presents no AR.
 A read that has begun to issue presents every AR of its split, each held
 until ARREADY as AXI requires, and its data is dropped as it returns. Its
 ARID is not reused until that data has returned. One read at a time is split
 into ARs, and each master queues up to two ARs, so at most five reads of the
-port present an AR for the first time after cycle 3. While the port is not
-RUNNING, requests to it are answered at once, and peer writes toward it are
-dropped as accepted. The port's INTx levels are cleared on entry to
+port present an AR for the first time after cycle 3.
+
+While the port is not RUNNING, a request to it that leaves the decoder
+sends no TLP and is answered locally (section 9.1), and peer writes toward
+it are dropped as accepted. After a trigger the port is no longer RUNNING from cycle 3, or
+from cycle 1 for a completion timeout or a surprise link-down and from
+cycle 2 for a transmit stall. The port's INTx levels are cleared on entry to
 CONTAINING and again on entry to CONTAINED, and INTx messages released while
 the port is not RUNNING change nothing. The port reaches CONTAINED when
 nothing is owed, its buffers are empty and ``link_up`` has been low for a
@@ -710,8 +752,12 @@ shadow copy only. A commit of a port copies its whole shadow set to the
 active set at one clock edge, at a point where no routing decision is part
 way through, so every TLP and every s_axi request is routed entirely under
 the old or entirely under the new set. Requests routed before the commit
-keep their routing. While a commit is pending no s_axi request is accepted
-(``s_axi_arready`` and ``s_axi_awready`` are low), whatever the ports are
+keep their routing. The MWr TLPs of an s_axi write are split with the
+maximum payload size in force when the write is decoded. The completions of
+a received read are split with the maximum payload size and read completion
+boundary in force when the read leaves the port's non-posted queue, and a
+commit while they are being sent does not change them. While a commit is
+pending no s_axi request is accepted (``s_axi_arready`` and ``s_axi_awready`` are low), whatever the ports are
 doing. The active set changes at the end of the second cycle after the one
 in which the APB write to COMMIT completes, or earlier, and COMMIT reads back
 the ports still pending.

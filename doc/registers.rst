@@ -103,6 +103,12 @@ Offset  Register             Bits   Field        Type, reset   Description
 A write of 3 to 7 to PORT_CTRL.MPS, by APB or ECAM, stores 2. The active set reaches the rest
 of the block only through a commit (section 12.2.5).
 
+A COMPLETION_TIMEOUT below 8, 0 included, makes each quarter period one
+cycle long, so every request times out as soon as it is queued unless its
+last completion arrives within a few cycles. The timeout is seen no earlier
+than the sixth cycle after the request is queued, and in that cycle when no
+completion for it has arrived and no other tag of the port expires with it.
+
 12.2.4 Port control and status registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -176,10 +182,18 @@ Bit  Name          Set by
 
 The header log (ERR_HDR0 to ERR_HDR3) is written in the cycle in which
 ERR_STATUS turns from zero to non-zero, with the header of the received TLP
-that caused bits 0 to 10. It is zero when only bits 11 to 16 are set in that
-cycle. The log is then frozen until ERR_STATUS reads zero again. ERR_SRC_ID
-and the counters are not cleared by a write to ERR_STATUS. Each counter
-counts its event (UNEXP_CPL, MSG_OTHER or MALFORMED) and stops at 0xFFFF.
+that caused bits 0 to 10. It holds the first four DWs of that TLP as
+received, so a TLP with a prefix is logged with the prefix in ERR_HDR0.
+ERR_HDR3 reads 0 for a TLP with a 3-DW header and no prefix. The log is zero
+when only bits 11 to 16 are set in that cycle. It is then frozen until
+ERR_STATUS reads zero again. ERR_SRC_ID and the counters are not cleared by
+a write to ERR_STATUS. Each counter counts its event (UNEXP_CPL, MSG_OTHER
+or MALFORMED) and stops at 0xFFFF.
+
+The events of a received TLP reach ERR_STATUS, the header log, ERR_SRC_ID and
+the counters when the TLP is processed. No bound is given from its eop beat
+to that cycle, unlike its containment trigger, which is taken from the eop
+beat (section 11).
 
 ``irq_err[p]`` is high while any bit of ERR_STATUS AND ERR_INT_EN of port p is
 set, from the cycle after the event. The INTx levels of a port change when
