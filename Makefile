@@ -63,7 +63,8 @@ ORD_SRC    := $(BLOCKS) rtl/trv_ord_epoch.v rtl/trv_ord_tx_queue.v rtl/trv_ord_t
               dv/checkers/trv_ord_rx_chk.sv dv/checkers/trv_ord_peer_chk.sv dv/checkers/trv_ord_bind.sv \
               $(UNIT_CHK) dv/unit/trv_ord_tb.sv
 TLRX_SRC   := $(BLOCKS) rtl/trv_tlrx_pbuf.v rtl/trv_tlrx_decode.v rtl/trv_tlrx.v \
-              dv/checkers/trv_tlrx_chk.sv dv/checkers/trv_tlrx_bind.sv $(UNIT_CHK) dv/unit/trv_tlrx_tb.sv
+              dv/checkers/trv_tlrx_chk.sv dv/checkers/trv_tlrx_bind.sv dv/checkers/trv_tlrx_decode_chk.sv \
+              dv/checkers/trv_tlrx_decode_bind.sv $(UNIT_CHK) dv/unit/trv_tlrx_tb.sv
 # Smaller tag tables for the proofs, for example +define+TRV_TAG_IDX_W=2
 OBREQ_DEFINES ?=
 OBREQ_SRC  := $(BLOCKS) $(sort $(wildcard rtl/trv_obreq_*.v)) rtl/trv_obreq.v \

@@ -160,6 +160,18 @@ fields change only at a sop. The only other configuration bit on the
 inbound path is the relaxed mode, which trv_ord reads once per TLP at
 enqueue.
 
+The credit class (posted, non-posted or completion) is decoded from Fmt and
+Type together, and every class needs Fmt bit 2 clear. A TLP with Fmt 101,
+110 or 111, or with such a Fmt in the header behind its prefix, is
+malformed and has no class, so it produces no descriptor and returns no
+credit. The events known from the header follow the check order of the
+Interface Specification, section 6.2. Each check is gated by the success of
+the checks above it, and every routing decision and routing event is gated
+by the success of all of them. A TLP therefore raises at most one of
+MALFORMED, BUS_RANGE and POISONED, and nothing else with it. The bound
+assertions ``a_reserved_fmt_no_class`` and ``a_check_event_alone`` check
+these two rules at every sop.
+
 4.2 Descriptor hand-off
 -----------------------
 

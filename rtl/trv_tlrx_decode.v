@@ -191,14 +191,17 @@ module trv_tlrx_decode #(
   assign g_type = g0[`TRV_H0_TYPE];
   assign g_len_dw = (g0[`TRV_H0_LEN] == 10'd0) ? 11'd1024 : {1'b0, g0[`TRV_H0_LEN]};
   assign g_mem = (g_type == `TRV_TYPE_MEM);
-  assign g_is_cpl = ((g_type == `TRV_TYPE_CPL) || (g_type == `TRV_TYPE_CPLLK)) && !g_fmt[0];
-  assign g_is_posted = (g_mem && g_fmt[1]) ||
-                       (((g_type & `TRV_TYPE_MSG_MASK) == `TRV_TYPE_MSG) && g_fmt[0]);
-  assign g_is_np     = (g_mem && !g_fmt[1]) || ((g_type == `TRV_TYPE_MEMLK) && !g_fmt[1]) ||
+  // Fmt 1xx behind the prefix is a second prefix or reserved and has no class
+  assign g_is_cpl    = !g_fmt[2] && ((g_type == `TRV_TYPE_CPL) || (g_type == `TRV_TYPE_CPLLK)) &&
+                       !g_fmt[0];
+  assign g_is_posted = !g_fmt[2] && ((g_mem && g_fmt[1]) ||
+                       (((g_type & `TRV_TYPE_MSG_MASK) == `TRV_TYPE_MSG) && g_fmt[0]));
+  assign g_is_np     = !g_fmt[2] && ((g_mem && !g_fmt[1]) ||
+                       ((g_type == `TRV_TYPE_MEMLK) && !g_fmt[1]) ||
                        (((g_type == `TRV_TYPE_IO) || (g_type == `TRV_TYPE_CFG0) ||
                          (g_type == `TRV_TYPE_CFG1)) && !g_fmt[0]) ||
                        (((g_type == `TRV_TYPE_FETCHADD) || (g_type == `TRV_TYPE_SWAP) ||
-                         (g_type == `TRV_TYPE_CAS)) && g_fmt[1]);
+                         (g_type == `TRV_TYPE_CAS)) && g_fmt[1]));
 
   // ==========================================================================
   // Selected header
@@ -249,6 +252,7 @@ module trv_tlrx_decode #(
   wire k_msg;
   wire k_cpl;
   wire k_cpllk;
+  wire fmt_defined;
   wire type_ok;
 
   assign t_mem = (ttype == `TRV_TYPE_MEM);
@@ -261,18 +265,22 @@ module trv_tlrx_decode #(
                     (ttype == `TRV_TYPE_CAS);
   assign t_msg = ((ttype & `TRV_TYPE_MSG_MASK) == `TRV_TYPE_MSG);
 
-  assign k_mrd = t_mem && !p_has_data;
-  assign k_mwr = t_mem && p_has_data;
-  assign k_mrdlk = t_memlk && !p_has_data;
-  assign k_io = t_io && !four_dw;
-  assign k_cfg = t_cfg && !four_dw;
-  assign k_atomic = t_atomic && p_has_data;
-  assign k_msg = t_msg && four_dw;
-  assign k_cpl = t_cpl && !four_dw;
-  assign k_cpllk = t_cpllk && !four_dw;
+  // Fmt 101, 110 and 111 are reserved. Every kind, and with it the credit
+  // class, needs Fmt bit 2 clear, so that such a TLP returns no credit.
+  assign fmt_defined = !fmt[2];
 
-  assign type_ok  = !fmt[2] && (k_mrd || k_mwr || k_mrdlk || k_io || k_cfg || k_atomic ||
-                                k_msg || k_cpl || k_cpllk);
+  assign k_mrd = fmt_defined && t_mem && !p_has_data;
+  assign k_mwr = fmt_defined && t_mem && p_has_data;
+  assign k_mrdlk = fmt_defined && t_memlk && !p_has_data;
+  assign k_io = fmt_defined && t_io && !four_dw;
+  assign k_cfg = fmt_defined && t_cfg && !four_dw;
+  assign k_atomic = fmt_defined && t_atomic && p_has_data;
+  assign k_msg = fmt_defined && t_msg && four_dw;
+  assign k_cpl = fmt_defined && t_cpl && !four_dw;
+  assign k_cpllk = fmt_defined && t_cpllk && !four_dw;
+
+  assign type_ok = k_mrd || k_mwr || k_mrdlk || k_io || k_cfg || k_atomic || k_msg || k_cpl ||
+                   k_cpllk;
 
   assign p_is_posted = k_mwr || k_msg;
   assign p_is_np = k_mrd || k_mrdlk || k_io || k_cfg || k_atomic;
@@ -430,8 +438,8 @@ module trv_tlrx_decode #(
   assign master_enabled = own_cfg[`TRV_CFG_BME];
 
   // Memory write
-  assign mwr_poisoned = plain && k_mwr && p_ep;
-  assign mwr_bus_fail = plain && k_mwr && !p_ep && !bus_ok;
+  assign mwr_bus_fail = plain && k_mwr && !bus_ok;
+  assign mwr_poisoned = request_ok && k_mwr && p_ep;
   assign mwr_master_off = request_ok && k_mwr && !p_ep && !master_enabled;
   assign mwr_routed = request_ok && k_mwr && !p_ep && master_enabled;
   assign mwr_msi = mwr_routed && msi_hit;
@@ -467,8 +475,8 @@ module trv_tlrx_decode #(
 
   // Messages
   assign msg_code = h1[`TRV_H1_MSGCODE];
-  assign msg_poisoned = plain && k_msg && p_has_data && p_ep;
-  assign msg_bus_fail = plain && k_msg && !(p_has_data && p_ep) && !bus_ok;
+  assign msg_bus_fail = plain && k_msg && !bus_ok;
+  assign msg_poisoned = request_ok && k_msg && p_has_data && p_ep;
   assign msg_ok = request_ok && k_msg && !(p_has_data && p_ep);
   assign intx_msg = msg_ok && (msg_code[7:3] == 5'b00100);
   assign intx = {!msg_code[2], msg_code[1:0]};
@@ -486,7 +494,7 @@ module trv_tlrx_decode #(
   always @(*) begin
     events = {`TRV_EV_W{1'b0}};
     events[`TRV_EV_MALFORMED] = malformed;
-    events[`TRV_EV_UNSUP_REQ]    = (plain && is_np && (!k_mrd || mrd_window)) ||
+    events[`TRV_EV_UNSUP_REQ]    = (request_ok && is_np && (!k_mrd || mrd_window)) ||
                                    mwr_own || mwr_master_off || mrd_master_off;
     events[`TRV_EV_UNEXP_CPL] = plain && k_cpllk;
     events[`TRV_EV_POISONED] = mwr_poisoned || msg_poisoned || (cpl_store && p_ep);

@@ -201,6 +201,13 @@ module trv_tlrx_tb;
     for (int i = 0; i < len; i++) t.push_back(32'hC0000000 + i);
   endfunction
 
+  function automatic void io_read(ref logic [31:0] t[$], input logic [15:0] rid);
+    t.delete();
+    t.push_back(dw0(3'b000, 5'b00010, 1));
+    t.push_back({rid, 8'h0A, 4'h0, 4'hF});
+    t.push_back(32'h0000_1000);
+  endfunction
+
   function automatic void cfg_write(ref logic [31:0] t[$], input logic [15:0] rid);
     t.delete();
     t.push_back(dw0(3'b010, 5'b00100, 1));
@@ -334,6 +341,11 @@ module trv_tlrx_tb;
     $display("case %-44s done", what);
   endtask
 
+  task automatic expect_event_alone(string what, int exp_event);
+    if (ev_seen != (`TRV_EV_W'(1) << exp_event))
+      fail($sformatf("%s: events %h logged, expected event %0d alone", what, ev_seen, exp_event));
+  endtask
+
   // A discarded TLP logs nothing, triggers nothing and writes no completion
   task automatic expect_discarded(string what);
     if (ev_seen != '0) fail($sformatf("%s: events %h logged", what, ev_seen));
@@ -365,6 +377,21 @@ module trv_tlrx_tb;
     expect_outcome("MRd from outside the bus range", t, `TRV_CLASS_NP, `TRV_NK_UR, 0, 0, 0,
                    `TRV_EV_BUS_RANGE);
 
+    // A failed check stops the later checks and the routing
+    mem_req(t, 1, 64'h1_0000_0000, 1, RID_IN, 4'hF, 4'h0);
+    t[0][14] = 1'b1;
+    expect_outcome("poisoned MWr", t, -1, 0, 0, 1, 1, `TRV_EV_POISONED);
+    expect_event_alone("poisoned MWr", `TRV_EV_POISONED);
+    mem_req(t, 1, 64'h1_0000_0000, 1, RID_OUT, 4'hF, 4'h0);
+    t[0][14] = 1'b1;
+    expect_outcome("poisoned MWr from outside the bus range", t, -1, 0, 0, 1, 1,
+                   `TRV_EV_BUS_RANGE);
+    expect_event_alone("poisoned MWr from outside the bus range", `TRV_EV_BUS_RANGE);
+    io_read(t, RID_OUT);
+    expect_outcome("IORd from outside the bus range", t, `TRV_CLASS_NP, `TRV_NK_UR, 0, 0, 0,
+                   `TRV_EV_BUS_RANGE);
+    expect_event_alone("IORd from outside the bus range", `TRV_EV_BUS_RANGE);
+
     // Peer writes need the target port running
     mem_req(t, 1, 64'h0000_0000_A000_0100, 8, RID_IN, 4'hF, 4'hF);
     expect_outcome("peer MWr", t, `TRV_CLASS_P, `TRV_PK_PEER, 2, 1, 2, -1);
@@ -393,6 +420,17 @@ module trv_tlrx_tb;
     t.push_front(32'h9000_0000);
     expect_outcome("MRd behind a prefix", t, `TRV_CLASS_NP, `TRV_NK_DROP, 0, 0, 0,
                    `TRV_EV_MALFORMED);
+
+    // Fmt 101, 110 and 111 name no class, so no credit returns
+    mem_req(t, 0, 64'h1_0000_0000, 1, RID_IN, 4'hF, 4'h0);
+    t[0][31:29] = 3'b101;
+    expect_outcome("MRd with Fmt 101", t, -1, 0, 0, 0, 0, `TRV_EV_MALFORMED);
+    mem_req(t, 1, 64'h0000_0000_1000_0000, 1, RID_IN, 4'hF, 4'h0);
+    t[0][31:29] = 3'b110;
+    expect_outcome("MWr with Fmt 110", t, -1, 0, 0, 0, 0, `TRV_EV_MALFORMED);
+    mem_req(t, 1, 64'h1_0000_0000, 1, RID_IN, 4'hF, 4'h0);
+    t[0][31:29] = 3'b111;
+    expect_outcome("MWr with Fmt 111", t, -1, 0, 0, 0, 0, `TRV_EV_MALFORMED);
 
     // The length and data flag of a dropped TLP give its data credits
     mem_req(t, 1, 64'h1_0000_0000, 256, RID_IN, 4'hF, 4'hF);
