@@ -68,7 +68,8 @@ TLRX_SRC   := $(BLOCKS) rtl/trv_tlrx_pbuf.v rtl/trv_tlrx_decode.v rtl/trv_tlrx.v
 # Smaller tag tables for the proofs, for example +define+TRV_TAG_IDX_W=2
 OBREQ_DEFINES ?=
 OBREQ_SRC  := $(BLOCKS) $(sort $(wildcard rtl/trv_obreq_*.v)) rtl/trv_obreq.v \
-              dv/checkers/trv_obreq_chk.sv dv/checkers/trv_obreq_bind.sv $(UNIT_CHK) dv/unit/trv_obreq_tb.sv
+              dv/checkers/trv_obreq_chk.sv dv/checkers/trv_obreq_bind.sv dv/checkers/trv_obreq_decode_chk.sv \
+              dv/checkers/trv_obreq_decode_bind.sv $(UNIT_CHK) dv/unit/trv_obreq_tb.sv
 
 # ----------------------------------------------------------------------------
 # Top-level testbench

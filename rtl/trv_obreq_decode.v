@@ -229,30 +229,27 @@ module trv_obreq_decode #(
   reg [`TRV_OB_KIND_W-1:0] kind;
   reg [               1:0] target;
   reg [               1:0] resp;
-  reg                      sec_found;
-  reg                      sub_found;
+  reg                      bus_found;
+  reg                      bus_secondary;
   reg                      window_found;
-  reg [               1:0] sec_port;
-  reg [               1:0] sub_port;
+  reg [               1:0] bus_port;
   reg [               1:0] window_port;
   reg [               2:0] port_mps;
 
-  // Lowest port wins an overlap
+  // Lowest port wins an overlap. The bus is claimed first and only then
+  // split into type 0 and type 1, so a higher port whose secondary bus lies
+  // inside a lower port's range never takes the request.
   always @* begin
-    sec_found    = 1'b0;
-    sub_found    = 1'b0;
-    window_found = 1'b0;
-    sec_port     = 2'd0;
-    sub_port     = 2'd0;
-    window_port  = 2'd0;
+    bus_found     = 1'b0;
+    bus_secondary = 1'b0;
+    window_found  = 1'b0;
+    bus_port      = 2'd0;
+    window_port   = 2'd0;
     for (index = NUM_PORTS - 1; index >= 0; index = index - 1) begin
-      if (s2_sec_equal_reg[index]) begin
-        sec_found = 1'b1;
-        sec_port  = index[1:0];
-      end
-      if (s2_sub_inside_reg[index]) begin
-        sub_found = 1'b1;
-        sub_port  = index[1:0];
+      if (s2_sec_equal_reg[index] || s2_sub_inside_reg[index]) begin
+        bus_found     = 1'b1;
+        bus_secondary = s2_sec_equal_reg[index];
+        bus_port      = index[1:0];
       end
       if (s2_window_hit_reg[index]) begin
         window_found = 1'b1;
@@ -277,14 +274,14 @@ module trv_obreq_decode #(
           kind   = `TRV_OB_KIND_REGS;
           target = s2_addr_reg[16:15];
         end
-      end else if (sec_found) begin
+      end else if (bus_found && bus_secondary) begin
         if (s2_dev_zero_reg) begin
           kind   = `TRV_OB_KIND_CFG0;
-          target = sec_port;
+          target = bus_port;
         end
-      end else if (sub_found) begin
+      end else if (bus_found) begin
         kind   = `TRV_OB_KIND_CFG1;
-        target = sub_port;
+        target = bus_port;
       end
     end else if (s2_too_large_reg) begin
       kind = `TRV_OB_KIND_ERR;

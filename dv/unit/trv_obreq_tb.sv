@@ -271,6 +271,7 @@ module trv_obreq_tb;
   tlp_t   posted_tlps         [$];
   longint np_first_cycle      [P];
   tlp_t   np_tlps             [P] [$];
+  int     np_count            [P];
   tlp_t   building;
   longint cfgwr_cycle         [P];
   bit     in_tlp = 0;
@@ -299,6 +300,7 @@ module trv_obreq_tb;
           cfgwr_cycle[building.port] = cycle;
         if (building.np) begin
           np_tlps[building.port].push_back(building);
+          np_count[building.port]++;
           np_first_cycle[building.port] = building.first_cycle;
         end else posted_tlps.push_back(building);
       end
@@ -1166,6 +1168,25 @@ module trv_obreq_tb;
     config_read_case("CfgRd type 1 port 3", 3, sec_bus(3) + 8'd2, 5'd7, 10'h041, 1);
     config_write_case("CfgWr type 0 port 1", 1, sec_bus(1), 5'd0, 10'h004, 0);
     config_write_case("CfgWr type 1 port 0", 0, sec_bus(0) + 8'd1, 5'd3, 10'h100, 1);
+
+    // Port 0 spans buses 0x10 to 0x2F and so claims port 1's secondary bus
+    begin
+      logic [`TRV_CFG_W-1:0] saved;
+      logic [`TRV_CFG_W-1:0] widened;
+      int np_before[P];
+      saved = cfg_all[0+:`TRV_CFG_W];
+      widened = saved;
+      widened[`TRV_CFG_SUB_BUS] = sec_bus(1) + 8'h0f;
+      cfg_all[0+:`TRV_CFG_W] = widened;
+      np_before = np_count;
+      config_read_case("overlap, port 1 secondary bus, device 0", 0, sec_bus(1), 5'd0, 10'h003, 1);
+      config_read_case("overlap, port 1 secondary bus, device 3", 0, sec_bus(1), 5'd3, 10'h003, 1);
+      config_read_case("overlap, port 1 subordinate bus", 0, sec_bus(1) + 8'd1, 5'd0, 10'h003, 1);
+      check(np_count[0] == np_before[0] + 3 && np_count[1] == np_before[1], $sformatf(
+            "overlap: %0d TLPs to port 0 and %0d to port 1, expected 3 and 0",
+            np_count[0] - np_before[0], np_count[1] - np_before[1]));
+      cfg_all[0+:`TRV_CFG_W] = saved;
+    end
     begin
       logic [511:0] data [$];
       logic [ 63:0] strb [$];
