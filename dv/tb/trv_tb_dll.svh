@@ -285,6 +285,7 @@ class trv_dll_model;
   // Receive stream toward the block
   // --------------------------------------------------------------------------
   function bit credits_ok(trv_tlp tlp);
+    if (!tlp.has_class()) return 1;
     case (tlp.tlp_class())
       CLASS_P:
       return credits_free(FC_PH) >= 1 && credits_free(FC_PD) >= longint'(tlp.data_credits());
@@ -295,6 +296,7 @@ class trv_dll_model;
   endfunction
 
   function void take_credits(trv_tlp tlp);
+    if (!tlp.has_class()) return;
     case (tlp.tlp_class())
       CLASS_P: begin
         credit_used[FC_PH] += 1;

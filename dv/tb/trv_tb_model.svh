@@ -180,11 +180,13 @@ class trv_ref_model;
   function string inbound_check(int port, trv_tlp tlp, output bit answer_ur);
     bit [7:0] bus;
     answer_ur = 0;
+    if (!tlp.has_class() || tlp.td) return "malformed";
     if (tlp.has_data() && tlp.length_dws() * 4 > active[port].mps_bytes())
       return "payload above MPS";
-    if (tlp.is_cpl() || tlp.is_msg()) return "";
     if (tlp.is_mem() && int'(tlp.addr[11:0]) + tlp.length_dws() * 4 > 4096)
       return "crosses 4 KB";
+    if (!tlp.is_cpl() && !tlp.is_msg() && !byte_enables_valid(tlp)) return "byte enables";
+    if (tlp.is_cpl()) return "";
     bus = tlp.requester[15:8];
     if (bus < active[port].sec || bus > active[port].sub) begin
       answer_ur = tlp.tlp_class() == CLASS_NP;
@@ -200,6 +202,11 @@ class trv_ref_model;
       end
     end
     return "";
+  endfunction
+
+  // LBE is zero exactly when the request is one DW long
+  function bit byte_enables_valid(trv_tlp tlp);
+    return (tlp.length_dws() > 1) == (tlp.lbe != 0);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -64,6 +64,11 @@ class trv_tlp;
     return header_dws() + payload_dws();
   endfunction
 
+  // Fmt 101 to 111 are reserved and name no credit class
+  function bit has_class();
+    return fmt < 3'b101;
+  endfunction
+
   function bit is_mem();
     return tlp_type == `TRV_TYPE_MEM && fmt[2] == 1'b0;
   endfunction
