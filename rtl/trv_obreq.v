@@ -308,6 +308,9 @@ module trv_obreq #(
   wire [           NUM_PORTS-1:0] alloc_ready;
   wire [           NUM_PORTS-1:0] alloc_write;
   wire [NUM_PORTS*`TRV_TAG_W-1:0] alloc_tag;
+  wire [           NUM_PORTS-1:0] read_free;
+  wire [         NUM_PORTS*7-1:0] pool_avail;
+  wire [         NUM_PORTS*7-1:0] beat_budget;
 
   // Configuration writes are rare and go first when both want one port. A
   // write claims its port one cycle before it takes a tag there, so neither
@@ -364,6 +367,9 @@ module trv_obreq #(
       .alloc_nblocks(rd_alloc_nblocks),
       .alloc_nbeats (rd_alloc_nbeats),
       .alloc_tag    (alloc_tag[rd_alloc_port*`TRV_TAG_W+:`TRV_TAG_W]),
+      .port_free    (read_free),
+      .port_blocks  (pool_avail),
+      .port_beats   (beat_budget),
       .hdr_valid    (hdr_valid),
       .hdr_ready    (hdr_ready),
       .hdr_port     (hdr_port),
@@ -599,6 +605,9 @@ module trv_obreq #(
           .alloc_bytes     (alloc_config_any ? 10'd4 : rd_sel_cmd[`TRV_OB_CMD_BYTES]),
           .alloc_lowaddr   (alloc_config_any ? 7'd0 : rd_sel_cmd[`TRV_OB_CMD_LOWADDR]),
           .alloc_tag       (alloc_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
+          .read_free       (read_free[port]),
+          .pool_avail      (pool_avail[port*7+:7]),
+          .beat_budget     (beat_budget[port*7+:7]),
           .cpl_end_valid   (cpl_end_valid[port]),
           .cpl_end_ok      (cpl_end_ok[port]),
           .cpl_end_tag     (cpl_end_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),

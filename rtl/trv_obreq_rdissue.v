@@ -30,6 +30,11 @@ module trv_obreq_rdissue #(
     output wire [           6:0] alloc_nbeats,
     input  wire [`TRV_TAG_W-1:0] alloc_tag,
 
+    // Room for a read at each port
+    input wire [  NUM_PORTS-1:0] port_free,
+    input wire [NUM_PORTS*7-1:0] port_blocks,
+    input wire [NUM_PORTS*7-1:0] port_beats,
+
     // Request headers toward the transmit queues
     output wire         hdr_valid,
     input  wire         hdr_ready,
@@ -79,6 +84,7 @@ module trv_obreq_rdissue #(
   wire                                        park_push;
   wire                                        park_ready;
   wire                                        bucket_parked;
+  wire [                       NUM_PORTS-1:0] port_waiting;
   wire                                        use_park;
   wire                                        fire;
   reg                                         regs_shown_reg;
@@ -127,6 +133,11 @@ module trv_obreq_rdissue #(
   wire [`TRV_OB_DEST_W-1:0] new_dest;
   wire [`TRV_OB_DEST_W-1:0] dest;
   wire                      new_order_ok;
+  wire [               3:0] new_blocks;
+  wire [               8:0] new_beats;
+  wire                      new_room;
+  wire                      new_starved;
+  wire                      new_no_room;
   wire                      new_valid;
 
   assign new_kind = cmd[`TRV_OB_CMD_KIND];
@@ -139,9 +150,20 @@ module trv_obreq_rdissue #(
   assign new_order_ok = !bucket_parked && (!check_busy || (check_dest == new_dest));
   assign dest = to_tag ? {1'b0, port} : DEST_LOCAL;
 
-  // A read that would overtake an earlier one of its ID is parked
-  assign park_push = cmd_valid && !new_order_ok;
-  assign new_valid = cmd_valid && new_order_ok && !use_park;
+  // Room at the port, as the tag table will judge it
+  assign new_blocks = (new_kind == `TRV_OB_KIND_MEM) ? cmd[`TRV_OB_CMD_NBLOCKS] : 4'd1;
+  assign new_beats = cmd[`TRV_OB_CMD_NBEATS];
+  assign new_room = port_free[new_port[PORT_W-1:0]] &&
+      (port_blocks[new_port[PORT_W-1:0]*7+:7] >= {3'd0, new_blocks}) &&
+      ({2'b00, port_beats[new_port[PORT_W-1:0]*7+:7]} >= new_beats);
+  assign new_no_room = new_to_tag && !new_room;
+  assign new_starved = new_no_room || (new_to_tag && port_waiting[new_port[PORT_W-1:0]]);
+
+  // A read that would overtake an earlier one of its ID is parked. So is a
+  // read that finds no room at its port, or a parked read still waiting for
+  // room there, because waiting at the head would hold the channel.
+  assign park_push = cmd_valid && (!new_order_ok || new_starved);
+  assign new_valid = cmd_valid && new_order_ok && !new_starved && !use_park;
 
   trv_obreq_idord u_order (
       .clk          (clk),
@@ -163,6 +185,10 @@ module trv_obreq_rdissue #(
       .clk         (clk),
       .rst_n       (rst_n),
       .port_running (port_running),
+      .port_free    (port_free),
+      .port_blocks  (port_blocks),
+      .port_beats   (port_beats),
+      .port_waiting (port_waiting),
       .add_valid    (fire),
       .add_bucket   (id[`TRV_OB_BUCKET_W-1:0]),
       .add_dest     (dest),
@@ -173,6 +199,7 @@ module trv_obreq_rdissue #(
       .push_cmd    (cmd),
       .push_busy   (check_busy),
       .push_dest   (check_dest),
+      .push_starved(new_no_room),
       .check_bucket(new_bucket),
       .check_parked(bucket_parked),
       .keep        (use_park && cfg_valid && !cfg_ready),

@@ -12,6 +12,12 @@ module trv_obreq_rdpark #(
     input wire                 rst_n,
     input wire [NUM_PORTS-1:0] port_running,
 
+    // Room for a read at each port
+    input  wire [  NUM_PORTS-1:0] port_free,
+    input  wire [NUM_PORTS*7-1:0] port_blocks,
+    input  wire [NUM_PORTS*7-1:0] port_beats,
+    output reg  [  NUM_PORTS-1:0] port_waiting,
+
     // Updates of the order table
     input wire                        add_valid,
     input wire [`TRV_OB_BUCKET_W-1:0] add_bucket,
@@ -25,6 +31,7 @@ module trv_obreq_rdpark #(
     input  wire [ `TRV_OB_CMD_W-1:0] push_cmd,
     input  wire                      push_busy,
     input  wire [`TRV_OB_DEST_W-1:0] push_dest,
+    input  wire                      push_starved,
 
     // Parked reads of one bucket
     input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
@@ -54,6 +61,9 @@ module trv_obreq_rdpark #(
   reg     [        DEPTH-1:0] busy_reg;
   reg     [       DEST_W-1:0] bucket_dest_reg [0:DEPTH-1];
 
+  // Entry has found its port without room since it was parked
+  reg     [        DEPTH-1:0] starved_reg;
+
   // ==========================================================================
   // Entries free to go
   // ==========================================================================
@@ -61,6 +71,12 @@ module trv_obreq_rdpark #(
   reg     [       DEST_W-1:0] entry_dest     [0:DEPTH-1];
   reg     [        DEPTH-1:0] entry_free;
   reg     [        DEPTH-1:0] older_same;
+  reg     [        DEPTH-1:0] entry_room;
+  reg     [        DEPTH-1:0] entry_go;
+  reg     [              3:0] need_blocks;
+  reg     [              8:0] need_beats;
+  reg     [              6:0] have_blocks;
+  reg     [              6:0] have_beats;
   reg     [    INDEX_W-1:0] free_pick;
   reg                         pick_found;
   reg     [    INDEX_W-1:0] pick_reg;
@@ -84,6 +100,14 @@ module trv_obreq_rdpark #(
            (kind == `TRV_OB_KIND_CFG1))) begin
         entry_dest[entry] = {1'b0, port};
       end
+
+      need_blocks = (kind == `TRV_OB_KIND_MEM) ? cmd_reg[entry][`TRV_OB_CMD_NBLOCKS] : 4'd1;
+      need_beats  = cmd_reg[entry][`TRV_OB_CMD_NBEATS];
+      have_blocks = port_blocks[port[PORT_W-1:0]*7+:7];
+      have_beats  = port_beats[port[PORT_W-1:0]*7+:7];
+      entry_room[entry] = (entry_dest[entry] == DEST_LOCAL) ||
+          (port_free[port[PORT_W-1:0]] && (have_blocks >= {3'd0, need_blocks}) &&
+           ({2'b00, have_beats} >= need_beats));
     end
 
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
@@ -95,12 +119,25 @@ module trv_obreq_rdpark #(
       end
       entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
           (!busy_reg[entry] || (bucket_dest_reg[entry] == entry_dest[entry]));
+      entry_go[entry] = entry_free[entry] && entry_room[entry];
+    end
+
+    // A read that waits for room at its port and is free to go sends the
+    // decoder's reads to that port into the side queue as well. Otherwise
+    // each freed tag would go to the newest read, because the decoder sees
+    // the room one cycle before the side queue's turn.
+    port_waiting = {NUM_PORTS{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (entry_free[entry] && (entry_dest[entry] != DEST_LOCAL) &&
+          (starved_reg[entry] || !entry_room[entry])) begin
+        port_waiting[entry_dest[entry][PORT_W-1:0]] = 1'b1;
+      end
     end
 
     pick_found = 1'b0;
     free_pick  = {INDEX_W{1'b0}};
     for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
-      if (entry_free[entry]) begin
+      if (entry_go[entry]) begin
         pick_found = 1'b1;
         free_pick  = entry[INDEX_W-1:0];
       end
@@ -140,6 +177,7 @@ module trv_obreq_rdpark #(
   // An entry's bucket takes no new request while the entry waits, except
   // from the side queue itself, so the copies follow the table exactly.
   reg  [   DEPTH-1:0] busy_next;
+  reg  [   DEPTH-1:0] starved_next;
   reg  [  DEST_W-1:0] dest_next      [0:DEPTH-1];
   wire [BUCKET_W-1:0] push_bucket;
   wire                push_added;
@@ -152,6 +190,7 @@ module trv_obreq_rdpark #(
           (busy_reg[entry] && !(remove_last && (remove_bucket == entry_bucket[entry])));
       dest_next[entry] = (add_valid && (add_bucket == entry_bucket[entry])) ?
           add_dest : bucket_dest_reg[entry];
+      starved_next[entry] = starved_reg[entry] || (entry_free[entry] && !entry_room[entry]);
     end
   end
 
@@ -176,6 +215,7 @@ module trv_obreq_rdpark #(
       valid_reg <= {DEPTH{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
       busy_reg  <= {DEPTH{1'b0}};
+      starved_reg <= {DEPTH{1'b0}};
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         bucket_dest_reg[entry] <= {DEST_W{1'b0}};
       end
@@ -183,15 +223,18 @@ module trv_obreq_rdpark #(
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         busy_reg[entry]        <= busy_next[entry];
         bucket_dest_reg[entry] <= dest_next[entry];
+        starved_reg[entry]     <= starved_next[entry];
         if (pop && (entry >= pick)) begin
           valid_reg[entry]       <= (entry + 1 < DEPTH) ? valid_reg[(entry+1)%DEPTH] : 1'b0;
           busy_reg[entry]        <= busy_next[(entry+1)%DEPTH];
           bucket_dest_reg[entry] <= dest_next[(entry+1)%DEPTH];
+          starved_reg[entry]     <= starved_next[(entry+1)%DEPTH];
         end
         if (push && (entry[COUNT_W-1:0] == push_slot)) begin
           valid_reg[entry]       <= 1'b1;
           busy_reg[entry]        <= push_busy_next;
           bucket_dest_reg[entry] <= push_dest_next;
+          starved_reg[entry]     <= push_starved;
         end
       end
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};

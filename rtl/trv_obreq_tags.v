@@ -28,6 +28,11 @@ module trv_obreq_tags (
     input  wire [            6:0] alloc_lowaddr,
     output wire [ `TRV_TAG_W-1:0] alloc_tag,
 
+    // Room for a read, seen by the read side queue
+    output wire       read_free,
+    output wire [6:0] pool_avail,
+    output wire [6:0] beat_budget,
+
     // Completion arrival
     input wire                  cpl_end_valid,
     input wire                  cpl_end_ok,
@@ -165,6 +170,10 @@ module trv_obreq_tags (
       (pool_avail_reg >= {3'd0, alloc_nblocks}) && (budget_reg >= alloc_nbeats);
   assign alloc_fire = alloc_valid && alloc_ready;
   assign alloc_tag = {gen_reg[free_index] + 1'b1, free_index};
+
+  assign read_free   = free_found && rq_in_ready;
+  assign pool_avail  = pool_avail_reg;
+  assign beat_budget = budget_reg;
 
   // ==========================================================================
   // Release

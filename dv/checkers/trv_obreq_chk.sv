@@ -331,6 +331,20 @@ module trv_obreq_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.budget_reg <= `TRV_R_BEAT_BUDGET);
 
+      // A decoded read offered for a tag gets one unless a write claims the
+      // port, so the room seen at admission matches the tag table
+      a_read_room_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_rdissue.new_valid && u_rdissue.to_tag && u_rdissue.hdr_in_ready &&
+                       (u_rdissue.port == port) && !g_port[port].write_selected |->
+                       g_port[port].u_tags.alloc_ready);
+
+      // Parked reads free to go take the port's tags before decoded reads
+      a_read_parked_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_rdissue.new_valid && u_rdissue.to_tag && (u_rdissue.port == port) |->
+                       !u_rdissue.u_park.port_waiting[port]);
+
       // Every tag is answered once: its answer leaves only after it was
       // decided, and only once per allocation
       a_answer_once :
@@ -381,6 +395,20 @@ module trv_obreq_chk #(
   a_read_park_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rdissue.u_park.push |-> u_rdissue.u_park.push_ready);
+
+  // A read that finds no room at its port leaves the decoder while the side
+  // queue has space, so it never holds the read address channel
+  a_read_no_room_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.cmd_valid && u_rdissue.new_starved && u_rdissue.park_ready |->
+                   u_rdissue.cmd_ready);
+
+  // The side queue gives a turn only to a read with room at its port
+  a_read_turn_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !$past(u_rdissue.u_park.keep) && u_rdissue.u_park.turn_reg |->
+                   (($past(u_rdissue.u_park.entry_room) >> u_rdissue.u_park.pick_reg) &
+                    `TRV_OB_PARK_DEPTH'd1) != `TRV_OB_PARK_DEPTH'd0);
 
   a_write_local_push :
   assert property (@(posedge clk) disable iff (!rst_n)

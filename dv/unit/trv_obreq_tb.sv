@@ -1718,6 +1718,51 @@ module trv_obreq_tb;
             "id %0d answered more than once", id));
     end
 
+    // One more read than the hung port has tags, then the same with 512-byte
+    // reads, which run out of pool lines and R beats at the ninth
+    $display("reads beside a port out of tags");
+    for (int shape = 0; shape < 2; shape++) begin
+      int count;
+      int size;
+      int len;
+      longint latency_max;
+      count = (shape == 0) ? 33 : 9;
+      size = (shape == 0) ? 2 : 6;
+      len = (shape == 0) ? 0 : 7;
+      hung_port = 1;
+      cto_cycle[1] = 0;
+      for (int k = 0; k < count; k++)
+      send_ar(8'(8'h40 + k), mem_base(1) + 48'(512 * k), size, len);
+
+      latency_max = 0;
+      for (int k = 0; k < 4; k++) begin
+        read_result_t other;
+        longint ar_at;
+        logic [47:0] addr;
+        addr = mem_base(2 + k % 2) + 48'h800 + 48'(512 * k);
+        send_ar(8'(8'h70 + k), addr, size, len);
+        ar_at = ar_cycle;
+        wait_read(8'(8'h70 + k), other, 200);
+        check_mem_read(other, addr, size, len, "read beside a port out of tags");
+        if (other.last_cycle - ar_at > latency_max) latency_max = other.last_cycle - ar_at;
+      end
+      $display("  %0d reads to the hung port, other ports: AR to R last at most %0d cycles",
+               count, latency_max);
+      check(latency_max <= 60, $sformatf(
+            "read beside a port out of tags took %0d cycles", latency_max));
+      check(cto_cycle[1] == 0, "timeout before the reads of the other ports");
+
+      for (int k = 0; k < count; k++) begin
+        wait_read(8'(8'h40 + k), r, 3000);
+        check_fill(r, len + 1, `TRV_AXI_RESP_SLVERR, 0, "read to the hung port");
+      end
+      hung_port = -1;
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the port out of tags");
+      for (int id = 8'h40; id < 8'h74; id++)
+      check(read_results[id].size() == 0, $sformatf("id %0d answered more than once", id));
+    end
+
     $display("reset under traffic");
     begin
       fork
