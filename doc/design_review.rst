@@ -595,9 +595,15 @@ when a timeout or a B response ends the wait.
        At the reset timeout this holds every MMIO read of the block for
        several milliseconds.
      - high
-     - None in this release. A read that waits for a tag must be parked in
-       the read side queue, as a read that waits for its ID is.
-     - ``probe_multi_contain`` (known failure)
+     - A read to a port with no free tag, pool lines or R beats for it is
+       parked in the read side queue, as a read that waits for its ID is,
+       and issues when the port has room again. Up to 4 such reads wait
+       without holding the read address channel. The probe gives the hung
+       drive 8 reads over its tags, more than the side queue holds, so its
+       fifth waiting read still holds the channel (Interface Specification,
+       section 9.3).
+     - ``trv_obreq_tb`` (36 small and 12 large reads to a hung port),
+       ``probe_multi_contain`` (known failure)
    * - R16
      - 32 reads of 512 bytes are each answered in eight completions of 64
        bytes while a write of the same port waits 500 cycles for its B.

@@ -704,6 +704,23 @@ moves entries, so no turn follows a pop directly. A root port header read
 shown to trv_regs keeps its turn until it is taken, and when it came from
 the side queue, the side queue keeps its pick (``keep``).
 
+A read to a running port is also parked when the port has no room for it,
+that is no free tag, or fewer unreserved pool lines or R beats than the
+read needs. The port's tag table gives ``read_free``, ``pool_avail`` and
+``beat_budget`` from flops, and the decoded read is compared with them as
+the tag table will compare it, so the decoder head moves on to the reads of
+other ports. The side queue picks a read to a port only while the port has
+room for it. The room is not checked again in the turn, so a turn is lost
+when a configuration write takes the last tag in between, and the next pick
+passes the read over. An entry that has found its port without room is
+marked (``starved_reg``) until it leaves. While a marked entry, or one
+without room, is free to leave by its ID, decoded reads to its port are
+parked as well (``port_waiting``). The decoder sees a freed tag one cycle
+before the side queue's turn, and without this rule a stream of new reads
+would take every freed tag while the parked read waits. An entry parked
+only for its ID that finds room holds back no decoded read, so it does not
+draw the reads behind it to its port through the side queue.
+
 The count table of a channel (trv_obreq_idord) is looked up once a cycle,
 for the decoded request. Each side queue entry keeps its own copy of its
 ID's state (owed responses or none, and their destination), taken from that

@@ -1718,15 +1718,16 @@ module trv_obreq_tb;
             "id %0d answered more than once", id));
     end
 
-    // One more read than the hung port has tags, then the same with 512-byte
-    // reads, which run out of pool lines and R beats at the ninth
+    // As many reads as the hung port has tags and the side queue has room
+    // for, then the same with 512-byte reads, which run out of pool lines and
+    // R beats at the ninth
     $display("reads beside a port out of tags");
     for (int shape = 0; shape < 2; shape++) begin
       int count;
       int size;
       int len;
       longint latency_max;
-      count = (shape == 0) ? 33 : 9;
+      count = (shape == 0) ? 32 + `TRV_OB_PARK_DEPTH : 8 + `TRV_OB_PARK_DEPTH;
       size = (shape == 0) ? 2 : 6;
       len = (shape == 0) ? 0 : 7;
       hung_port = 1;
