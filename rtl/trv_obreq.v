@@ -309,6 +309,9 @@ module trv_obreq #(
   wire [           NUM_PORTS-1:0] alloc_ready;
   wire [           NUM_PORTS-1:0] alloc_write;
   wire [NUM_PORTS*`TRV_TAG_W-1:0] alloc_tag;
+  wire [           NUM_PORTS-1:0] read_free;
+  wire [         NUM_PORTS*7-1:0] pool_avail;
+  wire [         NUM_PORTS*7-1:0] beat_budget;
 
   // Configuration writes are rare and go first when both want one port. A
   // write claims its port one cycle before it takes a tag there, so neither
@@ -365,6 +368,9 @@ module trv_obreq #(
       .alloc_nblocks(rd_alloc_nblocks),
       .alloc_nbeats (rd_alloc_nbeats),
       .alloc_tag    (alloc_tag[rd_alloc_port*`TRV_TAG_W+:`TRV_TAG_W]),
+      .port_free    (read_free),
+      .port_blocks  (pool_avail),
+      .port_beats   (beat_budget),
       .hdr_valid    (hdr_valid),
       .hdr_ready    (hdr_ready),
       .hdr_port     (hdr_port),
@@ -602,6 +608,9 @@ module trv_obreq #(
           .alloc_tag       (alloc_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
           .arrive_valid    (cpl_arrive_valid[port]),
           .arrive_desc     (cpl_arrive_desc[port*`TRV_IBD_W+:`TRV_IBD_W]),
+          .read_free       (read_free[port]),
+          .pool_avail      (pool_avail[port*7+:7]),
+          .beat_budget     (beat_budget[port*7+:7]),
           .rel_valid       (rel_valid && (rel_port == port)),
           .rel_ready       (rel_ready_port[port]),
           .rel_desc        (rel_desc),
