@@ -569,11 +569,11 @@ slow write), ``probe_commit_contain`` (commits of running ports during a
 containment, and a port's own commit within 16 cycles of its trigger) and
 ``probe_link_flap`` (six surprise link-downs of one port under random
 traffic). ``probe_commit_contain`` and ``probe_link_flap`` pass on seeds 1,
-2, 3 and 1001. ``probe_multi_contain`` fails on the two cases of the
-following table, on every seed run, and stays in the test list as a known
-failure. In both cases the scoreboard finds every transaction answered
-once with the right data, so neither loses or corrupts data, and each ends
-when a timeout or a B response ends the wait.
+2, 3 and 1001. The two cases that ``probe_multi_contain`` found are given in the
+following table. The test fails on R15 on every seed run and stays in the
+test list as a known failure. In both cases the scoreboard finds every
+transaction answered once with the right data, so neither loses or
+corrupts data, and each ends when a timeout or a B response ends the wait.
 
 .. list-table::
    :header-rows: 1
@@ -602,14 +602,16 @@ when a timeout or a B response ends the wait.
      - 32 reads of 512 bytes are each answered in eight completions of 64
        bytes while a write of the same port waits 500 cycles for its B.
        The completions wait behind the write (Ordering Engine, section
-       2.2), and the completion queue of 32 entries, sized by the tags,
-       fills. The port then holds ``s_rx_ready`` low until the B returns,
+       2.2), and a completion queue of 32 entries, one per tag, fills.
+       The port then holds ``s_rx_ready`` low until the B returns,
        and ``a_no_room_hold`` of the inbound checker fails. Section 2.1 of
        the Ordering Engine document states that no queue holds the
        receive stream, and completion credits are advertised as infinite.
      - medium
-     - None in this release. The completion queue must hold the
-       completions that the outstanding tags can return at the smallest
-       completion boundary, or count them at issue.
-     - ``probe_multi_contain`` (known failure), and ``probe_link_flap``
-       seed 17, which reaches the same assertion under random traffic
+     - The completion queue has 128 entries, above the 96 completions
+       that the 32 tags and the 64 reserved pool lines of a port allow
+       (Ordering Engine, section 2.1). The completion chains of trv_obreq
+       have the same depth.
+     - ``probe_multi_contain`` (its split-read part), ``probe_link_flap``
+       seed 17, which reaches the same assertion under random traffic,
+       and ``trv_ord_tb``, which holds up to 96 completions in one port

@@ -208,12 +208,14 @@ nearest busy epoch of every stream it waits on. Those distances are found
 once per port from ``old`` and the nonzero epoch counts and are shared by
 the six queues.
 
-The completion queue keeps the fields of its entries in a RAM of 64 words,
-twice its depth, so that the RAM wrapper places them in a macro. Only the
-lower 32 words are used. The RAM reads the entry that will be the head in
-the next cycle in every cycle, and an entry written in the cycle in which
-it becomes the head is shown from a copy of the last word written, so a
-completion can still leave in the cycle after its enqueue.
+The completion queue has 128 entries, above the 96 completions that the
+tags and reserved pool lines of a port allow (Torrevieja-RC Ordering
+Engine, section 2.1). It keeps the fields of its entries in a RAM of 128
+words, which the RAM wrapper places in two register file macros, and the
+release metadata in flip-flops. The RAM reads the entry that will be the
+head in the next cycle in every cycle, and an entry written in the cycle in
+which it becomes the head is shown from a copy of the last word written, so
+a completion can still leave in the cycle after its enqueue.
 
 A DROP entry is not a barrier and is never shown on ``np``. It leaves the
 queue by itself once it reaches the output register. Its data credits are
@@ -639,9 +641,9 @@ the ``txr`` stream (one TLP at a time, ``txr_port`` and ``txr_np`` constant over
 the TLP). It owns each port's completion pool (64 lines, linked free list
 like the posted buffer), the tag tables and the timers. Released completions
 arrive on ``rel``. The pool keeps the line chain of each completion whose
-data it holds until the release, at most 32 per port, because trv_ord takes
+data it holds until the release, at most 128 per port, because trv_ord takes
 such a completion (``cpl_end_ok``) only with room in its completion queue of
-32 and releases every one it takes. Configuration accesses to ECAM bus 0 go
+128 and releases every one it takes. Configuration accesses to ECAM bus 0 go
 to trv_regs on ``cfg_req`` (valid and ready), and ``cfg_rsp_data`` is valid, with
 ``cfg_rsp_valid``, exactly one cycle after the request is taken. Outbound
 configuration requests use the 3-DW header, and a non-posted TLP on ``txr`` is

@@ -55,10 +55,38 @@ CPL                 completion descriptors      trv_obreq (answers s_axi)
 INTX                Assert/Deassert_INTx        INTx level of the port
 ==================  ==========================  ====================================
 
-Queue space never holds the enqueue stage: NP and posted descriptors are
-bounded by the credits the port advertises, and CPL entries by the port's
-tags, so every queue has room for every TLP the link can deliver. The only
-hold at enqueue is the full-ring hold of section 3.4.
+Queue space never holds the enqueue stage. Every queue but INTX has room
+for every TLP that the link can deliver to it, so the only hold at enqueue
+is the full-ring hold of section 3.4, apart from a full INTX queue. The
+depths are given in the following table.
+
+==================  =====  ===============================================
+Queue               Depth  Bound
+==================  =====  ===============================================
+P0, P1, PP          32     one shared slot per posted header credit (PH)
+NP                  32     one entry per non-posted header credit (NPH)
+CPL                 128    96 completions, derived below
+INTX                4      none
+==================  =====  ===============================================
+
+Completion credits are infinite, so the CPL bound comes from the requests
+of the port instead. A port has 32 tags. A read of up to 512 bytes
+reserves one line of the port's completion pool for each 64-byte block it
+spans when it is issued (at most nine), and the pool has 64 lines. The
+tag and its lines stay reserved until the last of its completions that
+trv_ord has taken is released. A completer splits a read only at its read
+completion boundary of 64 or 128 bytes (PORT_CTRL.RCB), so every
+completion with data of one read starts in a 64-byte block of its own, and
+a port can have at most 64 completions with data queued. A completion
+without data ends its request (a configuration write, or a status other
+than SC), which allows one more per tag. The queue therefore holds at most
+64 + 32 = 96 completions and is built with 128 entries. The tags alone
+would allow 32 x 9 = 288, nine completions of 64 bytes or less for each
+unaligned 512-byte read.
+
+A completer that splits more finely than its RCB can fill the CPL queue.
+The queue then holds the receive stream until its completions are released,
+and no TLP is lost.
 
 2.2 Barrier table
 -----------------
@@ -542,8 +570,9 @@ No   Decision
 8    No bypass from a decrement into the release, retire or enqueue decisions
      of the same cycle; the only same-cycle combination is the summed counter
      update. The cost is one cycle of release latency after the last B.
-9    Queues never fill at enqueue (credits and tags bound them), so the only
-     enqueue hold is the full ring, and a read never holds a write.
+9    Queues never fill at enqueue (credits, tags and reserved pool lines bound
+     them), so the only enqueue hold is the full ring, and a read never holds
+     a write.
 10   B of one port and master is matched to the head of a 128-entry tag FIFO
      of ``{ep, strm}``; an unexpected B is logged and ignored.
 11   A completion marked dead by a timeout or the flush still passes through

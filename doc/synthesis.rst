@@ -119,7 +119,7 @@ Completion entry ring         trv_dmar   4         64 x 80       2          8
 Transmit ring                 trv_ord    4         128 x 512     8          32
 Inbound descriptor store      trv_ord    4         32 x 192      3          12
 Inbound non-posted queue      trv_ord    4         32 x 192      3          12
-Inbound completion queue      trv_ord    4         64 x 73       2          8
+Inbound completion queue      trv_ord    4         128 x 73      2          8
 Write tracking table          trv_dmaw   2         512 x 7       none       none
 ============================  =========  ========  ============  =========  =============
 
@@ -129,8 +129,7 @@ netlists of section 4. The transmit posted buffer and the transmit completion
 staging of the architecture share one transmit ring per port, which also
 holds the non-posted request beats (Torrevieja-RC Microarchitecture, section
 5.2), with the posted capacity of 64 lines and the completion capacity of 32
-lines kept. The inbound completion queue holds 32 words in a RAM of 64, so
-that the wrapper places it in a macro. The read reorder buffer has two banks
+lines kept. The read reorder buffer has two banks
 per master, each with its own slot table, and the free lines of a bank are
 kept in a flip-flop map with a tree search, not in a RAM. The platform's
 fakeram macros are one-port without a write mask and do not fit a 1R1W

@@ -40,9 +40,9 @@
 `define TRV_OB_MAX_READ_BEATS   64
 
 // Completions of a port whose data is in its pool and whose release is due.
-// Each is also held in the completion queue of trv_ord, which takes 32.
-`define TRV_OB_CHAIN_DEPTH      32
-`define TRV_OB_CHAIN_ADDR_W     5
+// Each is also held in the completion queue of trv_ord, which takes 128.
+`define TRV_OB_CHAIN_DEPTH      128
+`define TRV_OB_CHAIN_ADDR_W     7
 
 // ----------------------------------------------------------------------------
 // Answer state of a tag

@@ -66,7 +66,9 @@ module trv_ord_rx (
   localparam SLOT_W = $clog2(SLOTS);
   localparam NP_DEPTH = 32;
   localparam NP_PTR_W = $clog2(NP_DEPTH);
-  localparam CPL_DEPTH = 32;
+  // The 32 tags and 64 reserved pool lines of a port allow at most 96 queued
+  // completions, rounded up here to a power of two
+  localparam CPL_DEPTH = 128;
   localparam CPL_PTR_W = $clog2(CPL_DEPTH);
 
   // Completion entry fields
@@ -576,19 +578,17 @@ module trv_ord_rx (
   // output yet, so it is shown from a copy of the last word written.
   assign cpl_head_next = cpl_rd_reg[CPL_PTR_W-1:0] + {{(CPL_PTR_W - 1) {1'b0}}, cpl_take};
 
-  // Twice the queue depth, so that the wrapper places the words in a macro
-  // instead of 2,336 flip-flops. The upper half is never addressed.
   trv_ram_1r1w #(
-      .DEPTH (2 * CPL_DEPTH),
+      .DEPTH (CPL_DEPTH),
       .WIDTH (CPL_W),
-      .ADDR_W(CPL_PTR_W + 1)
+      .ADDR_W(CPL_PTR_W)
   ) u_cpl_ram (
       .clk    (clk),
       .wr_en  (cpl_push),
-      .wr_addr({1'b0, cpl_wr_reg[CPL_PTR_W-1:0]}),
+      .wr_addr(cpl_wr_reg[CPL_PTR_W-1:0]),
       .wr_data(cpl_in_word),
       .rd_en  (1'b1),
-      .rd_addr({1'b0, cpl_head_next}),
+      .rd_addr(cpl_head_next),
       .rd_data(cpl_ram_word)
   );
 

@@ -2,6 +2,8 @@
 // trv_ord_rx_chk.sv : bound assertions for the inbound queues
 // ============================================================================
 
+`include "trv_defs.vh"
+
 module trv_ord_rx_chk (
     input wire       clk,
     input wire       rst_n,
@@ -26,15 +28,18 @@ module trv_ord_rx_chk (
     input wire       cpl_push,
     input wire       cpl_room,
     input wire       cpl_take,
-    input wire [5:0] cpl_wr_reg,
-    input wire [5:0] cpl_rel_reg,
-    input wire [5:0] cpl_rd_reg,
+    input wire [7:0] cpl_wr_reg,
+    input wire [7:0] cpl_rel_reg,
+    input wire [7:0] cpl_rd_reg,
     input wire       intx_push,
     input wire       intx_room,
     input wire [2:0] intx_wr_reg,
     input wire [2:0] intx_rel_reg,
     input wire [2:0] intx_rd_reg
 );
+
+  localparam [7:0] CPL_DEPTH = 8'd128;
+  localparam integer TAGS = 1 << `TRV_TAG_IDX_W;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -59,7 +64,7 @@ module trv_ord_rx_chk (
     ((np_rel_reg - np_rd_reg) <= (np_wr_reg - np_rd_reg)) && ((np_wr_reg - np_rd_reg) <= 6'd32));
   a_cpl_order :
   assert property (disable iff (!rst_n)
-    ((cpl_rel_reg - cpl_rd_reg) <= (cpl_wr_reg - cpl_rd_reg)) && ((cpl_wr_reg - cpl_rd_reg) <= 6'd32));
+    ((cpl_rel_reg - cpl_rd_reg) <= (cpl_wr_reg - cpl_rd_reg)) && ((cpl_wr_reg - cpl_rd_reg) <= CPL_DEPTH));
   a_intx_order :
   assert property (disable iff (!rst_n)
     ((intx_rel_reg - intx_rd_reg) <= (intx_wr_reg - intx_rd_reg)) && ((intx_wr_reg - intx_rd_reg) <= 3'd4));
@@ -79,5 +84,14 @@ module trv_ord_rx_chk (
   assert property (disable iff (!rst_n) ibd_valid && !ibd_ready |-> enq_hold || !class_room);
   a_no_room_hold :
   assert property (disable iff (!rst_n) ibd_valid && !in_intx |-> class_room);
+
+  // Queued completions with data are bounded by the reserved pool lines and
+  // the rest by the tags. The release pointer can trail old by the queue
+  // depth, and the 8-bit sequence numbers must still tell such a boundary
+  // from one ahead within the ring.
+  a_cpl_depth_bound :
+  assert property (32'(CPL_DEPTH) >= `TRV_CP_LINES + TAGS);
+  a_cpl_depth_ring :
+  assert property (32'(CPL_DEPTH) + `TRV_EPOCHS <= 256);
 
 endmodule

@@ -19,7 +19,7 @@ module trv_obreq_tb;
   localparam logic [19:0] ECAM_BASE = 20'h00e00;
   localparam int TIMEOUT = 400;
   localparam int RANDOM_OPS = 300;
-  localparam int CPL_QUEUE = 32;
+  localparam int CPL_QUEUE = 128;
 
   // ==========================================================================
   // Clock, reset and DUT signals

@@ -548,6 +548,7 @@ module trv_ord_tb;
   localparam int K_RD = 4;
   localparam int K_CPL = 5;
   localparam logic [2:0] NK_DROP = 3'd2;
+  localparam int CPL_BOUND = 96;
 
   // A build with a smaller epoch ring reports under its own name
   localparam string BENCH = (`TRV_EPOCHS == 32) ? "trv_ord_tb" : $sformatf("trv_ord_tb_e%0d", `TRV_EPOCHS);
@@ -568,6 +569,7 @@ module trv_ord_tb;
   int                b_due               [2] [  P] [$];
   int                rx_made             [P];
   int                ibd_held            [P];
+  int                cpl_held_max = 0;
   bit                rx_traffic_on = 0;
   int                rx_mix = 0;
   bit                relaxed_mode = 0;
@@ -587,8 +589,9 @@ module trv_ord_tb;
   int                probe_take = -1;
   int                probe_show = -1;
 
-  // Credits bound posted and non-posted TLPs, tags bound completions, and
-  // the INTx queue holds four; a kind without room is not offered
+  // Credits bound posted and non-posted TLPs, and the tags and reserved pool
+  // lines bound completions at 96. The INTx queue holds four. A kind without
+  // room is not offered.
   function automatic bit has_room(int port, int kind);
     case (kind)
       K_WR, K_MSI, K_PEER:
@@ -596,7 +599,7 @@ module trv_ord_tb;
                                   && (kind != K_PEER || peer_open[port] < 4);
       K_INTX: return exp_intx_q[port].size() < 4;
       K_RD: return exp_np_q[port].size() < 32;
-      default: return exp_cpl_q[port].size() < 32;
+      default: return exp_cpl_q[port].size() < CPL_BOUND;
     endcase
   endfunction
 
@@ -792,6 +795,7 @@ module trv_ord_tb;
           default: begin
             exp_cpl_q[gp].push_back(d);
             exp_cpl_id[gp].push_back(id);
+            if (exp_cpl_q[gp].size() > cpl_held_max) cpl_held_max = exp_cpl_q[gp].size();
           end
         endcase
         if (probe_req[gp]) begin
@@ -1189,6 +1193,9 @@ module trv_ord_tb;
         rx_checked, tx_checked, ibd_held[0], ibd_held[1], ibd_held[2], ibd_held[3]);
     if (ibd_held[0] + ibd_held[1] + ibd_held[2] + ibd_held[3] == 0)
       fail("the epoch ring never filled");
+    $display("inbound: at most %0d completions held by one port", cpl_held_max);
+    // A ring of four epochs holds the link long before completions pile up
+    if (`TRV_EPOCHS == 32 && cpl_held_max <= 32) fail("no port held more completions than it has tags");
     $display("inbound: %0d dropped non-posted TLPs returned their credits", np_drops_seen);
     if (np_drops_seen == 0) fail("no dropped non-posted TLP was offered");
     $display("inbound: %0d peer writes to the pulled port taken and dropped", pulled_peer_drops);

@@ -170,7 +170,6 @@ also listed in `dv/tests/known_failures.txt`.
 | `r6_unaligned_mps512` at 86.3 to 86.7 % | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4). |
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
 | `probe_multi_contain`: reads of healthy ports wait up to 7,839 cycles beside a hung drive | A read to a hung port that waits for a tag holds the read address channel, so reads of the other ports wait for one completion timeout and one reuse hold, several milliseconds at the reset timeout. No data is lost (Torrevieja-RC Design Review Record, section 7, R15). |
-| `probe_multi_contain`: inbound completion queue full | The completion queue of a port has 32 entries, one per tag, but split completions of 32 reads behind a slow write fill it, and the port holds its receive stream until the write's B returns, against the inbound assertion `a_no_room_hold`. No data is lost (Torrevieja-RC Design Review Record, section 7, R16). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | `make gls-reset` fails on `s_axi_wready` in the first reset cycle | Synthesis re-encoded the write state of trv_obreq and folded the reset into its next-state logic, and `port_running`, X before the first edge, keeps one state bit X through it. A SAT proof on the trv_obreq netlist finds `s_axi_wready` low after one edge in reset from every start state, so the X is four-state pessimism, and the check is kept. The whole netlist has not been compiled in Icarus within 8 GiB (Torrevieja-RC Synthesis, section 8.4). |
 | Hold at BC before layout, -50.0 ps | A port or register wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
