@@ -837,28 +837,28 @@ datapath of the transmit side. The cells of trv_ord are given in the
 following table, summed over the four copies of each submodule, for the RTL
 of main commit dfb7d62, after the completion words and the non-posted
 request beats moved into RAMs (commit 86c7a77), and for this RTL, in which
-the transmit rings also share one RAM. They were counted by ``make area``,
-which runs the Yosys generic synthesis with the hierarchy kept and no
-technology mapping, so a cell is a generic gate or flip-flop and each
-register file macro counts as one cell. The counts rank the submodules but
-are not ASAP7 cells, which ``make synth`` reports (Torrevieja-RC Synthesis,
-section 4).
+the transmit rings also share one RAM and the completion queue has 128
+entries. They were counted by ``make area``, which runs the Yosys generic
+synthesis with the hierarchy kept and no technology mapping, so a cell is a
+generic gate or flip-flop and each register file macro counts as one cell.
+The counts rank the submodules but are not ASAP7 cells, which ``make synth``
+reports (Torrevieja-RC Synthesis, section 4).
 
 ================================  ======  =======  =======  =======  ==========  ==========  ==========
 Submodule                         Copies  Cells    Cells    Cells    Flip-flops  Flip-flops  Flip-flops
                                           dfb7d62  86c7a77  now      dfb7d62     86c7a77     now
 ================================  ======  =======  =======  =======  ==========  ==========  ==========
-trv_ord_rx, own logic             4       75994    48186    48186    19484       10416       10416
+trv_ord_rx, own logic             4       75994    48186    64467    19484       10416       15440
 trv_ord_epoch                     4       42644    42592    42592    4792        4792        4792
 trv_ord_peer with its FIFO        4       25799    25799    25799    6940        6940        6940
 trv_ord_tx, own logic             4       12792    10236    6650     2716        2204        2204
 Transmit output FIFO              4       10472    10472    10472    6248        6248        6248
 trv_ord_tx_queue, own logic       4       10964    11112    13308    324         348         352
 Non-posted FIFO                   4       9016     1336     1336     4724        628         628
-Posted descriptor FIFO            4       11322    11344    11344    3684        3684        3684
+Posted descriptor FIFO            4       11322    11344    11170    3684        3684        3684
 Completion descriptor FIFO        4       9480     9480     9480     3028        3028        3028
 Arbiters, RAM wrappers, top       1 to 4  1967     1975     1943     53          53          53
-Total                                     210450   172532   171110   51993       38341       38345
+Total                                     210450   172532   187217   51993       38341       43369
 ================================  ======  =======  =======  =======  ==========  ==========  ==========
 
 Moving the completion words into a RAM (section 4.3) removes 9,068
@@ -869,9 +869,11 @@ The shared transmit RAM replaces the multiplexer between the two rings in
 trv_ord_tx with one on the write data in trv_ord_tx_queue. The register
 file macros of trv_ord go from 88 to 96 with the completion words (two per
 port) and then to 64 with the shared transmit RAM (eight per port instead
-of sixteen). The small changes in the epoch counters and the posted
-descriptor FIFO come from the mapping alone, because their RTL did not
-change.
+of sixteen). The completion queue of 128 entries adds 5,024 flip-flops to
+trv_ord_rx, nearly all of them the release metadata of its further 96
+entries, and keeps two macros per port. The small changes in the epoch
+counters and the posted descriptor FIFO come from the mapping alone,
+because their RTL did not change.
 
 6 Containment
 =============

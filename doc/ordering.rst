@@ -55,10 +55,10 @@ CPL                 completion descriptors      trv_obreq (answers s_axi)
 INTX                Assert/Deassert_INTx        INTx level of the port
 ==================  ==========================  ====================================
 
-Queue space never holds the enqueue stage. Every queue but INTX has room
-for every TLP that the link can deliver to it, so the only hold at enqueue
-is the full-ring hold of section 3.4, apart from a full INTX queue. The
-depths are given in the following table.
+Every queue but INTX has room for every TLP that the link can deliver to it,
+so queue space holds the enqueue stage only when the INTX queue is full, and
+the only other hold is the full-ring hold of section 3.4. The depths are
+given in the following table.
 
 ==================  =====  ===============================================
 Queue               Depth  Bound
@@ -69,20 +69,19 @@ CPL                 128    96 completions, derived below
 INTX                4      none
 ==================  =====  ===============================================
 
-Completion credits are infinite, so the CPL bound comes from the requests
-of the port instead. A port has 32 tags. A read of up to 512 bytes
-reserves one line of the port's completion pool for each 64-byte block it
-spans when it is issued (at most nine), and the pool has 64 lines. The
-tag and its lines stay reserved until the last of its completions that
-trv_ord has taken is released. A completer splits a read only at its read
-completion boundary of 64 or 128 bytes (PORT_CTRL.RCB), so every
-completion with data of one read starts in a 64-byte block of its own, and
-a port can have at most 64 completions with data queued. A completion
-without data ends its request (a configuration write, or a status other
-than SC), which allows one more per tag. The queue therefore holds at most
-64 + 32 = 96 completions and is built with 128 entries. The tags alone
-would allow 32 x 9 = 288, nine completions of 64 bytes or less for each
-unaligned 512-byte read.
+Completion credits are infinite, so the CPL bound comes from the requests of
+the port instead. A port has 32 tags. A read of up to 512 bytes reserves one
+line of the port's completion pool for each 64-byte block it spans when it
+is issued (at most nine), and the pool has 64 lines. The tag and its lines
+stay reserved until the last of its completions that trv_ord has taken is
+released. A completer splits a read only at a read completion boundary, a
+multiple of 64 bytes at either RCB (PORT_CTRL.RCB), so every completion with
+data of one read starts in a 64-byte block of its own, and a port can have
+at most 64 completions with data queued. A completion without data ends its
+request (a configuration write, or a status other than SC), which allows one
+more per tag. The queue therefore holds at most 64 + 32 = 96 completions and
+is built with 128 entries. The tags alone would allow 32 x 9 = 288, nine
+completions of 64 bytes or less for each unaligned 512-byte read.
 
 A completer that splits more finely than its RCB can fill the CPL queue.
 The queue then holds the receive stream until its completions are released,
