@@ -229,12 +229,14 @@ nearest busy epoch of every stream it waits on. Those distances are found
 once per port from ``old`` and the nonzero epoch counts and are shared by
 the six queues.
 
-The completion queue keeps the fields of its entries in a RAM of 64 words,
-twice its depth, so that the RAM wrapper places them in a macro. Only the
-lower 32 words are used. The RAM reads the entry that will be the head in
-the next cycle in every cycle, and an entry written in the cycle in which
-it becomes the head is shown from a copy of the last word written, so a
-completion can still leave in the cycle after its enqueue.
+The completion queue has 128 entries, above the 96 completions that the
+tags and reserved pool lines of a port allow (Torrevieja-RC Ordering
+Engine, section 2.1). It keeps the fields of its entries in a RAM of 128
+words, which the RAM wrapper places in two register file macros, and the
+release metadata in flip-flops. The RAM reads the entry that will be the
+head in the next cycle in every cycle, and an entry written in the cycle in
+which it becomes the head is shown from a copy of the last word written, so
+a completion can still leave in the cycle after its enqueue.
 
 A DROP entry is not a barrier and is never shown on ``np``. It leaves the
 queue by itself once it reaches the output register. Its data credits are
@@ -660,9 +662,9 @@ the ``txr`` stream (one TLP at a time, ``txr_port`` and ``txr_np`` constant over
 the TLP). It owns each port's completion pool (64 lines, linked free list
 like the posted buffer), the tag tables and the timers. Released completions
 arrive on ``rel``. The pool keeps the line chain of each completion whose
-data it holds until the release, at most 32 per port, because trv_ord takes
+data it holds until the release, at most 128 per port, because trv_ord takes
 such a completion (``cpl_end_ok``) only with room in its completion queue of
-32 and releases every one it takes. Configuration accesses to ECAM bus 0 go
+128 and releases every one it takes. Configuration accesses to ECAM bus 0 go
 to trv_regs on ``cfg_req`` (valid and ready), and ``cfg_rsp_data`` is valid, with
 ``cfg_rsp_valid``, exactly one cycle after the request is taken. Outbound
 configuration requests use the 3-DW header, and a non-posted TLP on ``txr`` is
@@ -904,28 +906,28 @@ datapath of the transmit side. The cells of trv_ord are given in the
 following table, summed over the four copies of each submodule, for the RTL
 of main commit dfb7d62, after the completion words and the non-posted
 request beats moved into RAMs (commit 86c7a77), and for this RTL, in which
-the transmit rings also share one RAM. They were counted by ``make area``,
-which runs the Yosys generic synthesis with the hierarchy kept and no
-technology mapping, so a cell is a generic gate or flip-flop and each
-register file macro counts as one cell. The counts rank the submodules but
-are not ASAP7 cells, which ``make synth`` reports (Torrevieja-RC Synthesis,
-section 4).
+the transmit rings also share one RAM and the completion queue has 128
+entries. They were counted by ``make area``, which runs the Yosys generic
+synthesis with the hierarchy kept and no technology mapping, so a cell is a
+generic gate or flip-flop and each register file macro counts as one cell.
+The counts rank the submodules but are not ASAP7 cells, which ``make synth``
+reports (Torrevieja-RC Synthesis, section 4).
 
 ================================  ======  =======  =======  =======  ==========  ==========  ==========
 Submodule                         Copies  Cells    Cells    Cells    Flip-flops  Flip-flops  Flip-flops
                                           dfb7d62  86c7a77  now      dfb7d62     86c7a77     now
 ================================  ======  =======  =======  =======  ==========  ==========  ==========
-trv_ord_rx, own logic             4       75994    48186    48186    19484       10416       10416
+trv_ord_rx, own logic             4       75994    48186    64467    19484       10416       15440
 trv_ord_epoch                     4       42644    42592    42592    4792        4792        4792
 trv_ord_peer with its FIFO        4       25799    25799    25799    6940        6940        6940
 trv_ord_tx, own logic             4       12792    10236    6650     2716        2204        2204
 Transmit output FIFO              4       10472    10472    10472    6248        6248        6248
 trv_ord_tx_queue, own logic       4       10964    11112    13308    324         348         352
 Non-posted FIFO                   4       9016     1336     1336     4724        628         628
-Posted descriptor FIFO            4       11322    11344    11344    3684        3684        3684
+Posted descriptor FIFO            4       11322    11344    11170    3684        3684        3684
 Completion descriptor FIFO        4       9480     9480     9480     3028        3028        3028
 Arbiters, RAM wrappers, top       1 to 4  1967     1975     1943     53          53          53
-Total                                     210450   172532   171110   51993       38341       38345
+Total                                     210450   172532   187217   51993       38341       43369
 ================================  ======  =======  =======  =======  ==========  ==========  ==========
 
 Moving the completion words into a RAM (section 4.3) removes 9,068
@@ -936,9 +938,11 @@ The shared transmit RAM replaces the multiplexer between the two rings in
 trv_ord_tx with one on the write data in trv_ord_tx_queue. The register
 file macros of trv_ord go from 88 to 96 with the completion words (two per
 port) and then to 64 with the shared transmit RAM (eight per port instead
-of sixteen). The small changes in the epoch counters and the posted
-descriptor FIFO come from the mapping alone, because their RTL did not
-change.
+of sixteen). The completion queue of 128 entries adds 5,024 flip-flops to
+trv_ord_rx, nearly all of them the release metadata of its further 96
+entries, and keeps two macros per port. The small changes in the epoch
+counters and the posted descriptor FIFO come from the mapping alone,
+because their RTL did not change.
 
 6 Containment
 =============
