@@ -157,9 +157,6 @@ module trv_ctn (
   assign trig_seen     = trig_seen_reg;
   assign cause         = cause_reg;
   assign contain_event = contain_event_reg;
-
-  // Gated with rst_n so that the link is held down from the first cycle of
-  // reset, before the flops have been reset
-  assign link_disable  = link_disable_reg || !rst_n;
+  assign link_disable  = link_disable_reg;
 
 endmodule

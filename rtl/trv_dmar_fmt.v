@@ -154,7 +154,7 @@ module trv_dmar_fmt #(
     end
   end
 
-  assign txc_valid = rst_n && out_valid_reg;
+  assign txc_valid = out_valid_reg;
   assign txc_sop = out_sop_reg;
   assign txc_eop = out_eop_reg;
   assign txc_data = out_data_reg;

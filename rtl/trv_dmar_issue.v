@@ -254,7 +254,7 @@ module trv_dmar_issue #(
   // Acceptance
   // ==========================================================================
   // A port that is not running takes and drops its reads, which owe nothing
-  assign np_ready = (rst_n && run_reg) ? (~hold_valid_reg | ~port_running) : {NUM_PORTS{1'b0}};
+  assign np_ready = run_reg ? (~hold_valid_reg | ~port_running) : {NUM_PORTS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -775,7 +775,7 @@ module trv_dmar_issue #(
       .count    (ar_count_unused[3:2])
   );
 
-  assign ar_valid = rst_n ? ar_out_valid : 2'b00;
+  assign ar_valid = ar_out_valid;
 
   assign {ar_id[0+:SLOT_W], ar_addr[0+:`TRV_M_ADDR_W], ar_len[0+:8], ar_user[0+:16]} = ar_out0;
   assign {ar_id[SLOT_W+:SLOT_W], ar_addr[`TRV_M_ADDR_W+:`TRV_M_ADDR_W], ar_len[8+:8],

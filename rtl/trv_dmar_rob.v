@@ -132,7 +132,7 @@ module trv_dmar_rob #(
   // ==========================================================================
   // The beat stage holds when neither free list has a line ready. Lines are
   // reserved at issue, so this only covers the free list prefetch refill.
-  assign rready = rst_n && run_reg && (!beat_valid_reg || (line_avail != 2'b00));
+  assign rready = run_reg && (!beat_valid_reg || (line_avail != 2'b00));
   assign beat_store = beat_valid_reg && (line_avail != 2'b00);
   assign beat_index = rcv_reg[beat_slot_reg];
   assign beat_banks = bank_reg[beat_slot_reg];

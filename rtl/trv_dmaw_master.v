@@ -116,7 +116,7 @@ module trv_dmaw_master #(
   // A slot refills one cycle after it is taken, which keeps wr_ready a
   // register and still covers one descriptor every two cycles per port.
   assign slot_load = wr_valid & wr_ready;
-  assign wr_ready  = {NUM_PORTS{rst_n}} & ~slot_full_reg;
+  assign wr_ready  = ~slot_full_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -296,7 +296,7 @@ module trv_dmaw_master #(
 
   // A raised AWVALID stays up because the count only rises on an AW handshake
   assign aw_allowed    = (outstanding_reg != OUTSTANDING[TRACK_CNT_W-1:0]);
-  assign m_axi_awvalid = rst_n && awq_out_valid && aw_allowed;
+  assign m_axi_awvalid = awq_out_valid && aw_allowed;
   assign aw_fire       = m_axi_awvalid && m_axi_awready;
   assign awq_pop       = aw_fire;
 
@@ -453,11 +453,11 @@ module trv_dmaw_master #(
     end
   end
 
-  assign read_en   = rst_n && read_go;
+  assign read_en   = read_go;
   assign read_port = port_reg;
   assign read_line = line_reg;
 
-  assign free_valid  = rst_n && burst_end;
+  assign free_valid  = burst_end;
   assign free_head   = head_reg;
   assign free_tail   = tail_reg;
   assign free_nlines = nlines_reg;
@@ -524,7 +524,7 @@ module trv_dmaw_master #(
       .count    (beat_count)
   );
 
-  assign m_axi_wvalid = rst_n && beat_valid;
+  assign m_axi_wvalid = beat_valid;
 
   assign {m_axi_wlast, m_axi_wstrb, m_axi_wdata} = beat_out;
 
@@ -535,8 +535,8 @@ module trv_dmaw_master #(
   wire b_match;
   wire b_port_known;
 
-  assign m_axi_bready = rst_n;
-  assign b_fire       = m_axi_bvalid && rst_n;
+  assign m_axi_bready = 1'b1;
+  assign b_fire       = m_axi_bvalid;
   assign b_port_known = (m_axi_bid < ID_COUNT);
 
   always @(posedge clk) begin
@@ -589,9 +589,9 @@ module trv_dmaw_master #(
     end
   end
 
-  assign wc_valid   = rst_n && wc_valid_reg;
+  assign wc_valid   = wc_valid_reg;
   assign wc_port    = wc_port_reg;
-  assign berr_valid = rst_n && berr_valid_reg;
+  assign berr_valid = berr_valid_reg;
   assign berr_port  = wc_port_reg;
 
 endmodule

@@ -32,7 +32,7 @@ module trv_fifo #(
   localparam [ADDR_W-1:0] LAST = LAST_INDEX[ADDR_W-1:0];
   localparam [COUNT_W-1:0] FULL = DEPTH_COUNT[COUNT_W-1:0];
 
-  assign in_ready  = rst_n && (count_reg != FULL);
+  assign in_ready  = (count_reg != FULL);
   assign out_valid = (count_reg != {COUNT_W{1'b0}});
   assign out_data  = mem[rd_ptr_reg];
   assign count     = count_reg;

@@ -197,7 +197,7 @@ module trv_obreq #(
   assign ar_offset = rd_sel_cmd[`TRV_OB_CMD_OFFSET];
 
   // Routing decisions are made in the decoders only
-  assign quiesce   = rst_n && !ar_busy && !aw_busy;
+  assign quiesce   = !ar_busy && !aw_busy;
 
   // ==========================================================================
   // Decoded request queues
@@ -482,7 +482,7 @@ module trv_obreq #(
 
   // A request shown to trv_regs stays until it is taken
   assign cfg_pick_write = cfg_locked_reg ? cfg_owner_write_reg : wr_cfg_valid;
-  assign cfg_req_valid  = rst_n && (cfg_pick_write ? wr_cfg_valid : rd_cfg_valid);
+  assign cfg_req_valid  = cfg_pick_write ? wr_cfg_valid : rd_cfg_valid;
   assign cfg_req_write  = cfg_pick_write;
   assign cfg_req_dev    = cfg_pick_write ? wr_cfg_dev : rd_cfg_dev;
   assign cfg_req_reg    = cfg_pick_write ? wr_cfg_reg : rd_cfg_reg;
@@ -512,7 +512,7 @@ module trv_obreq #(
 
   assign wr_out_ready = txr_ready;
   assign txr_done     = txr_valid && txr_ready;
-  assign txr_valid    = rst_n && wr_out_valid;
+  assign txr_valid    = wr_out_valid;
   assign txr_port     = wr_out_port;
   assign txr_np       = wr_out_np;
   assign txr_sop      = wr_out_sop;
@@ -673,7 +673,7 @@ module trv_obreq #(
           .idle            (pool_idle[port])
       );
 
-      assign idle[port] = rst_n && !owes[port] && pool_idle[port];
+      assign idle[port] = !owes[port] && pool_idle[port];
     end
   endgenerate
 

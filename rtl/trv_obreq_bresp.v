@@ -140,6 +140,6 @@ module trv_obreq_bresp #(
   assign b_counted    = out_counted_reg;
   assign s_axi_bid    = out_id_reg;
   assign s_axi_bresp  = out_resp_reg;
-  assign s_axi_bvalid = rst_n && out_valid_reg;
+  assign s_axi_bvalid = out_valid_reg;
 
 endmodule

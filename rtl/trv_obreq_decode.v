@@ -62,7 +62,7 @@ module trv_obreq_decode #(
 
   assign s2_advance = !s2_valid_reg || out_ready;
   assign s1_advance = s1_valid_reg && s2_advance;
-  assign in_ready   = rst_n && !hold && (!s1_valid_reg || s2_advance);
+  assign in_ready   = !hold && (!s1_valid_reg || s2_advance);
   assign s1_load    = in_valid && in_ready;
 
   always @(posedge clk) begin

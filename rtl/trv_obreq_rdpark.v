@@ -132,7 +132,7 @@ module trv_obreq_rdpark #(
     end
   end
 
-  assign push_ready = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
+  assign push_ready = (count_reg != DEPTH[COUNT_W-1:0]);
 
   // ==========================================================================
   // Bucket state updates

@@ -254,6 +254,6 @@ module trv_obreq_rresp #(
   assign s_axi_rid = out_id_reg;
   assign s_axi_rresp = out_resp_reg;
   assign s_axi_rlast = out_last_reg;
-  assign s_axi_rvalid = rst_n && out_valid_reg;
+  assign s_axi_rvalid = out_valid_reg;
 
 endmodule

@@ -161,7 +161,7 @@ module trv_obreq_tags (
   end
 
   assign queue_ready = alloc_write ? bq_in_ready : rq_in_ready;
-  assign alloc_ready = rst_n && free_found && queue_ready &&
+  assign alloc_ready = free_found && queue_ready &&
       (pool_avail_reg >= {3'd0, alloc_nblocks}) && (budget_reg >= alloc_nbeats);
   assign alloc_fire = alloc_valid && alloc_ready;
   assign alloc_tag = {gen_reg[free_index] + 1'b1, free_index};
@@ -188,7 +188,7 @@ module trv_obreq_tags (
   assign rel_index = rel_tag[IDX_W-1:0];
   assign rel_gen = rel_tag[`TRV_TAG_W-1:IDX_W];
   assign rel_data = rel_desc[`TRV_IBD_DATA];
-  assign rel_ready = rst_n && (!rel_data || chain_valid);
+  assign rel_ready = !rel_data || chain_valid;
   assign rel_fire = rel_valid && rel_ready;
   assign rel_known = alloc_reg[rel_index] && (gen_reg[rel_index] == rel_gen);
   assign rel_live = rel_known && !answered_reg[rel_index];
@@ -218,7 +218,7 @@ module trv_obreq_tags (
   assign dead_free_head = chain_head;
   assign dead_free_tail = chain_tail;
   assign dead_free_nlines = chain_nlines;
-  assign ev_cpl_err = rst_n && rel_fire && rel_live && (rel_status_error || rel_mismatch);
+  assign ev_cpl_err = rel_fire && rel_live && (rel_status_error || rel_mismatch);
 
   // ==========================================================================
   // Completion timer
@@ -285,7 +285,7 @@ module trv_obreq_tags (
   assign timeout_fire = expired_found_reg && expired_still && !flush &&
       !(arrival && (arrival_index == expired_index)) &&
       !(rel_fire && (rel_index == expired_index));
-  assign trig_cto = rst_n && timeout_fire;
+  assign trig_cto = timeout_fire;
 
   // ==========================================================================
   // Answer queues

@@ -186,7 +186,7 @@ module trv_obreq_wemit (
   assign shifted   = window[32*shift_reg+:`TRV_DATA_W];
   // Read headers go first between TLPs for MMIO latency
   assign streaming = active_reg && (phase_reg == PHASE_STREAM);
-  assign hdr_take  = rst_n && hdr_valid && out_free && !(active_reg && (beat_reg != 4'd0));
+  assign hdr_take  = hdr_valid && out_free && !(active_reg && (beat_reg != 4'd0));
   assign send      = streaming && out_free && !hdr_take;
   assign last_send = send && (beat_reg == last_beat_reg);
 
@@ -262,7 +262,7 @@ module trv_obreq_wemit (
   // ==========================================================================
   // Output register
   // ==========================================================================
-  assign inject_ready = rst_n && !active_reg && !seg_valid && out_free && !hdr_valid;
+  assign inject_ready = !active_reg && !seg_valid && out_free && !hdr_valid;
   assign hdr_ready    = hdr_take;
 
   always @(posedge clk) begin

@@ -435,8 +435,8 @@ module trv_obreq_wr #(
   assign s_axi_wready = (state_reg == STATE_SCAN) ? scan_w_ready :
       (state_reg == STATE_CONFIG) ? (inject_ready && !scan_active) :
       (state_reg == STATE_REGS) ? (cfg_ready && local_in_ready) :
-      (state_reg == STATE_DRAIN) ? (rst_n && (!last_beat || parked_reg || local_in_ready)) :
-      (state_reg == STATE_PARK) ? rst_n : 1'b0;
+      (state_reg == STATE_DRAIN) ? (!last_beat || parked_reg || local_in_ready) :
+      (state_reg == STATE_PARK) ? 1'b1 : 1'b0;
   assign w_take = s_axi_wvalid && s_axi_wready;
   assign local_push   = side_local || (w_take && (((state_reg == STATE_DRAIN) && last_beat &&
       !parked_reg) || (state_reg == STATE_REGS))) ||

@@ -191,7 +191,7 @@ module trv_obreq_wrpark #(
     end
   end
 
-  assign space     = rst_n && (count_reg != DEPTH[COUNT_W-1:0]);
+  assign space     = (count_reg != DEPTH[COUNT_W-1:0]);
   // The pick is registered, so the admission and the address ready see the
   // side queue's turn from flops, and it is checked again when it is used. A
   // removal moves entries, so no turn follows it directly.

@@ -71,7 +71,7 @@ module trv_obreq_wscan (
   assign space    = ((wr_ptr_reg - free_ptr) != SLOTS);
   assign taking   = (beats_left_reg != 9'd0);
   assign active   = taking || beat_valid_reg;
-  assign w_ready  = rst_n && taking && space && (!beat_valid_reg || (beat_done && !stall));
+  assign w_ready  = taking && space && (!beat_valid_reg || (beat_done && !stall));
   assign w_take   = w_valid && w_ready;
   assign slot_ptr = wr_ptr_reg[3:0];
 

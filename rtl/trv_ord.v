@@ -304,7 +304,7 @@ module trv_ord #(
     end
   end
 
-  assign txr_ready = rst_n && txr_ready_sel;
+  assign txr_ready = txr_ready_sel;
 
   // ==========================================================================
   // Completion release
@@ -352,7 +352,7 @@ module trv_ord #(
     end
   end
 
-  assign rel_valid = rst_n && (cpl_valid != {NUM_PORTS{1'b0}});
+  assign rel_valid = (cpl_valid != {NUM_PORTS{1'b0}});
   assign rel_port  = rel_port_sel;
   assign rel_desc  = rel_desc_sel;
   assign cpl_ready = rel_ready ? rel_grant : {NUM_PORTS{1'b0}};

@@ -162,11 +162,11 @@ module trv_ord_peer #(
   reg  [          SLOT_W-1:0] pend_slot_reg;
   reg  [     `TRV_DATA_W-1:0] prev_reg;
 
-  assign load = rst_n && desc_valid && !active_reg && d_target_running;
-  assign skip = rst_n && desc_valid && !active_reg && !d_target_running;
+  assign load = desc_valid && !active_reg && d_target_running;
+  assign skip = desc_valid && !active_reg && !d_target_running;
   assign desc_ready = load || skip;
 
-  assign slot_open = rst_n && active_reg && (slot_reg != slots_reg)
+  assign slot_open = active_reg && (slot_reg != slots_reg)
                      && ({1'b0, fifo_count} + {2'd0, pend_reg} < OUT_DEPTH);
   assign pb_peer_rd_en = slot_open && (lines_read_reg != nlines_reg);
   assign pb_peer_rd_line = line_reg;
@@ -276,7 +276,7 @@ module trv_ord_peer #(
       .count    (fifo_count)
   );
 
-  assign out_valid   = rst_n && fifo_out_valid;
+  assign out_valid   = fifo_out_valid;
   assign out_port    = port_reg;
   assign out_sop     = fifo_out[OUT_W-1];
   assign out_eop     = fifo_out[OUT_W-2];

@@ -167,7 +167,7 @@ module trv_ord_rx (
   assign in_dest_index   = in_dest[`TRV_DEST_PEER_BIT] ? DEST_PEER[1:0] : {1'b0, in_dest[0]};
   assign in_barrier_kind = (in_np && !in_drop) || in_intx || ((in_cpl || in_msi) && !in_ro);
 
-  assign ibd_ready       = rst_n && class_room && !enq_hold;
+  assign ibd_ready       = class_room && !enq_hold;
   assign enq             = ibd_valid && ibd_ready;
 
   always @(*) begin
@@ -384,15 +384,15 @@ module trv_ord_rx (
       .grant  (read_grant)
   );
 
-  assign store_read = rst_n && (read_request != {DESTS{1'b0}});
+  assign store_read = (read_request != {DESTS{1'b0}});
   assign store_read_slot = read_grant[2] ? read_slot[2*SLOT_W+:SLOT_W] :
                            read_grant[1] ? read_slot[SLOT_W+:SLOT_W] : read_slot[SLOT_W-1:0];
 
-  assign wr0_valid = rst_n && out_valid_reg[0];
+  assign wr0_valid = out_valid_reg[0];
   assign wr0_desc = out_word_reg[0];
-  assign wr1_valid = rst_n && out_valid_reg[1];
+  assign wr1_valid = out_valid_reg[1];
   assign wr1_desc = out_word_reg[1];
-  assign peer_valid = rst_n && out_valid_reg[DEST_PEER];
+  assign peer_valid = out_valid_reg[DEST_PEER];
   assign peer_desc = out_word_reg[DEST_PEER];
   assign out_take[0] = wr0_valid && wr0_ready;
   assign out_take[1] = wr1_valid && wr1_ready;
@@ -439,7 +439,7 @@ module trv_ord_rx (
   assign np_advance = (np_check_valid && release_ok(
       np_meta_reg[np_rel_reg[NP_PTR_W-1:0]], old_seq, gaps
   )) || (np_push && !np_check_valid && enq_release_now);
-  assign np_read = rst_n && (np_rd_reg != np_rel_reg) && (!np_out_valid_reg || np_leave);
+  assign np_read = (np_rd_reg != np_rel_reg) && (!np_out_valid_reg || np_leave);
 
   trv_ram_1r1w #(
       .DEPTH (NP_DEPTH),
@@ -493,13 +493,11 @@ module trv_ord_rx (
   assign drop_left = drop_credits - drop_sent_reg;
   assign drop_last = (drop_left <= {3'd0, PD_STEP});
 
-  assign np_valid = rst_n && np_out_valid_reg && !np_out_drop;
+  assign np_valid = np_out_valid_reg && !np_out_drop;
   assign np_desc = np_word;
-  // Credit returns are gated with the reset, because np_out_valid_reg holds
-  // a random value until the first clock edge of the reset
-  assign ret_nph = rst_n && np_leave;
+  assign ret_nph = np_leave;
   assign ret_npd      = np_take ? np_word[`TRV_IBD_PD] :
-                        (rst_n && np_out_valid_reg && np_out_drop) ? (drop_last ? drop_left[5:0] : PD_STEP) : 6'd0;
+                        (np_out_valid_reg && np_out_drop) ? (drop_last ? drop_left[5:0] : PD_STEP) : 6'd0;
 
   // ==========================================================================
   // Completion queue
@@ -617,7 +615,7 @@ module trv_ord_rx (
      cpl_out_desc[`TRV_IBD_PD], cpl_out_desc[`TRV_IBD_DATA]} = cpl_out_word;
   end
 
-  assign cpl_valid = rst_n && (cpl_rd_reg != cpl_rel_reg);
+  assign cpl_valid = (cpl_rd_reg != cpl_rel_reg);
   assign cpl_desc  = cpl_out_desc;
 
   // ==========================================================================
@@ -640,7 +638,7 @@ module trv_ord_rx (
   assign intx_advance = (intx_check_valid && release_ok(
       intx_meta_reg[intx_rel_reg[INTX_PTR_W-1:0]], old_seq, gaps
   )) || (intx_push && !intx_check_valid && enq_release_now);
-  assign intx_out = rst_n && (intx_rd_reg != intx_rel_reg);
+  assign intx_out = (intx_rd_reg != intx_rel_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -107,7 +107,7 @@ module trv_ord_tx #(
   wire [   `TRV_DATA_W-1:0] req_data;
   wire [`TRV_LAST_DW_W-1:0] req_last_dw;
 
-  assign txr_ready   = rst_n && !skid_valid_reg;
+  assign txr_ready   = !skid_valid_reg;
   assign req_valid   = skid_valid_reg || txr_valid;
   assign req_np      = skid_valid_reg ? skid_np_reg : txr_np;
   assign req_sop     = skid_valid_reg ? skid_sop_reg : txr_sop;
@@ -257,7 +257,7 @@ module trv_ord_tx #(
   // The room check leaves out the beat that m_tx takes in this cycle, to keep
   // m_tx_ready off the read path. Three entries still stream a beat per cycle.
   assign out_room = ({1'b0, out_count} + {2'd0, stage_valid_reg} < OUT_DEPTH);
-  assign start = rst_n && !eng_active_reg && !halt && out_room && (eligible != 3'b000);
+  assign start = !eng_active_reg && !halt && out_room && (eligible != 3'b000);
 
   assign tx_consume_valid = start;
   assign tx_consume_class = class_grant[2] ? `TRV_CLASS_CPL :
@@ -417,7 +417,7 @@ module trv_ord_tx #(
   // A TLP already started when the port stops is cut with one final beat
   // marked nullify, which may be a filler beat if the next one is not read.
   assign stop_nullify = halt && in_tlp_reg;
-  assign m_tx_valid = rst_n && (stop_nullify || (out_valid && !halt));
+  assign m_tx_valid = stop_nullify || (out_valid && !halt);
   assign m_tx_sop = out_head[OUT_W-1] && !stop_nullify;
   assign m_tx_eop = out_head[OUT_W-2] || stop_nullify;
   assign m_tx_last_dw  = stop_nullify ? {`TRV_LAST_DW_W{1'b1}} : out_head[`TRV_DATA_W+:`TRV_LAST_DW_W];

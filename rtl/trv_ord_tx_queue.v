@@ -178,11 +178,11 @@ module trv_ord_tx_queue #(
 
   assign p_drop_now = pw_sop ? drop_queued : p_drop_reg;
   assign p_discard = p_drop_now || (pw_eop && drop_queued);
-  assign pw_accept = rst_n && pw_valid && (p_discard || (p_space && !p_side_blocked)) && !np_write;
+  assign pw_accept = pw_valid && (p_discard || (p_space && !p_side_blocked)) && !np_write;
   assign p_store = pw_accept && !p_discard;
   assign p_rewind = pw_accept && pw_eop && !p_drop_now && drop_queued;
 
-  assign peer_ready = (rst_n && (p_discard || (p_space && !p_side_blocked)) && !np_write) ?
+  assign peer_ready = (p_discard || (p_space && !p_side_blocked)) && !np_write ?
       writer_select[NUM_PORTS-1:0] : {NUM_PORTS{1'b0}};
 
   always @(posedge clk) begin
@@ -281,7 +281,7 @@ module trv_ord_tx_queue #(
 
   assign c_drop_now  = txc_sop ? drop_queued : c_drop_reg;
   assign c_discard   = c_drop_now || (txc_eop && drop_queued);
-  assign txc_ready   = rst_n && (c_discard || ((c_used_reg != C_LINES) && !c_blocked));
+  assign txc_ready   = c_discard || ((c_used_reg != C_LINES) && !c_blocked);
   assign c_accept    = txc_valid && txc_ready;
   assign c_store     = c_accept && !c_discard;
   assign c_rewind    = c_accept && txc_eop && !c_drop_now && drop_queued;
@@ -342,9 +342,9 @@ module trv_ord_tx_queue #(
   reg  [NP_SLOT_W-1:0] np_slot_wr_reg;
   reg  [NP_SLOT_W-1:0] np_slot_rd_reg;
 
-  assign np_accept = rst_n && txr_valid && txr_np && (drop_queued || (np_in_ready && !p_side_blocked));
-  assign np_push = np_accept && txr_sop && !drop_queued;
-  assign np_write = np_push;
+  assign np_accept = txr_valid && txr_np && (drop_queued || (np_in_ready && !p_side_blocked));
+  assign np_push   = np_accept && txr_sop && !drop_queued;
+  assign np_write  = np_push;
 
   trv_fifo #(
       .WIDTH  (NP_DESC_W),
@@ -379,8 +379,8 @@ module trv_ord_tx_queue #(
     end
   end
 
-  assign txr_ready = rst_n && (txr_np ? (drop_queued || (np_in_ready && !p_side_blocked))
-                                     : (writer_select[WRITER_TXR] && (p_discard || (p_space && !p_side_blocked))));
+  assign txr_ready = txr_np ? (drop_queued || (np_in_ready && !p_side_blocked))
+                            : (writer_select[WRITER_TXR] && (p_discard || (p_space && !p_side_blocked)));
 
   // ==========================================================================
   // Shared ring
@@ -400,9 +400,9 @@ module trv_ord_tx_queue #(
   wire                   ring_rd_en;
   wire [     RING_W-1:0] ring_rd_addr;
 
-  assign p_side_request = rst_n && ((txr_valid && txr_np && txr_sop && np_in_ready && !drop_queued)
-                                    || (pw_valid && p_space && !p_discard));
-  assign c_request = rst_n && txc_valid && (c_used_reg != C_LINES) && !c_discard;
+  assign p_side_request = (txr_valid && txr_np && txr_sop && np_in_ready && !drop_queued)
+                          || (pw_valid && p_space && !p_discard);
+  assign c_request = txc_valid && (c_used_reg != C_LINES) && !c_discard;
   assign p_side_blocked = c_request && !p_side_turn_reg;
   assign c_blocked = p_side_turn_reg;
 

@@ -274,7 +274,7 @@ module trv_regs #(
   wire                    cfg_dev_valid;
   wire [NUM_PORTS*32-1:0] port_ecam_rdata;
 
-  assign cfg_req_ready = rst_n && !apb_access;
+  assign cfg_req_ready = !apb_access;
   assign cfg_accept = cfg_req_valid && cfg_req_ready;
   assign cfg_dev_valid = ({1'b0, cfg_req_dev} < PORT_COUNT);
 

@@ -310,8 +310,7 @@ module trv_tlrx #(
   // with the commit edge.
   assign sop_blocked = commit_pending && !in_tlp_reg;
   assign lines_ok = (free_count >= LINE_RESERVE);
-  assign s_rx_ready  = rst_n && (drain || (s1_can_take && lines_ok && !abort_pending_reg &&
-                                           !sop_blocked));
+  assign s_rx_ready = drain || (s1_can_take && lines_ok && !abort_pending_reg && !sop_blocked);
   assign accept = s_rx_valid && s_rx_ready;
 
   // A sop inside a TLP is taken as an ordinary beat, so the TLP fails its

@@ -315,6 +315,30 @@ module trv_top #(
   wire [               NUM_PORTS-1:0] trig_txstall;
   wire [               NUM_PORTS-1:0] rx_idle;
 
+  // Block outputs ahead of their reset gate
+  wire [               NUM_PORTS-1:0] s_rx_ready_core;
+  wire [               NUM_PORTS-1:0] m_tx_valid_core;
+  wire [ NUM_PORTS*`TRV_FC_HDR_W-1:0] rxfc_ph_inc_core;
+  wire [NUM_PORTS*`TRV_FC_DATA_W-1:0] rxfc_pd_inc_core;
+  wire [ NUM_PORTS*`TRV_FC_HDR_W-1:0] rxfc_nph_inc_core;
+  wire [NUM_PORTS*`TRV_FC_DATA_W-1:0] rxfc_npd_inc_core;
+  wire [               NUM_PORTS-1:0] link_disable_core;
+  wire                                s_axi_awready_core;
+  wire                                s_axi_wready_core;
+  wire                                s_axi_bvalid_core;
+  wire                                s_axi_arready_core;
+  wire                                s_axi_rvalid_core;
+  wire                                m_axi0_awvalid_core;
+  wire                                m_axi0_wvalid_core;
+  wire                                m_axi0_bready_core;
+  wire                                m_axi0_arvalid_core;
+  wire                                m_axi0_rready_core;
+  wire                                m_axi1_awvalid_core;
+  wire                                m_axi1_wvalid_core;
+  wire                                m_axi1_bready_core;
+  wire                                m_axi1_arvalid_core;
+  wire                                m_axi1_rready_core;
+
   assign owed_idle = rx_idle & ord_idle & dmar_idle & ob_idle;
 
   // ==========================================================================
@@ -334,7 +358,7 @@ module trv_top #(
           .clk             (clk),
           .rst_n           (rst_n),
           .s_rx_valid      (s_rx_valid[port]),
-          .s_rx_ready      (s_rx_ready[port]),
+          .s_rx_ready      (s_rx_ready_core[port]),
           .s_rx_sop        (s_rx_sop[port]),
           .s_rx_eop        (s_rx_eop[port]),
           .s_rx_data       (s_rx_data[port*`TRV_DATA_W+:`TRV_DATA_W]),
@@ -342,7 +366,7 @@ module trv_top #(
           .cfg_all         (cfg_all),
           .port_running    (port_running),
           .discard         (rx_discard[port]),
-          .link_disable    (link_disable[port]),
+          .link_disable    (link_disable_core[port]),
           .commit_pending  (commit_pending),
           .quiesce         (quiesce_rx[port]),
           .ibd_valid       (ibd_valid[port]),
@@ -388,10 +412,10 @@ module trv_top #(
           .clk             (clk),
           .rst_n           (rst_n),
           .link_up         (link_up[port]),
-          .rxfc_ph_inc     (rxfc_ph_inc[port*`TRV_FC_HDR_W+:`TRV_FC_HDR_W]),
-          .rxfc_pd_inc     (rxfc_pd_inc[port*`TRV_FC_DATA_W+:`TRV_FC_DATA_W]),
-          .rxfc_nph_inc    (rxfc_nph_inc[port*`TRV_FC_HDR_W+:`TRV_FC_HDR_W]),
-          .rxfc_npd_inc    (rxfc_npd_inc[port*`TRV_FC_DATA_W+:`TRV_FC_DATA_W]),
+          .rxfc_ph_inc     (rxfc_ph_inc_core[port*`TRV_FC_HDR_W+:`TRV_FC_HDR_W]),
+          .rxfc_pd_inc     (rxfc_pd_inc_core[port*`TRV_FC_DATA_W+:`TRV_FC_DATA_W]),
+          .rxfc_nph_inc    (rxfc_nph_inc_core[port*`TRV_FC_HDR_W+:`TRV_FC_HDR_W]),
+          .rxfc_npd_inc    (rxfc_npd_inc_core[port*`TRV_FC_DATA_W+:`TRV_FC_DATA_W]),
           .ret_ph          (ret_ph[port*2+:2]),
           .ret_pd          (ret_pd[port*8+:8]),
           .ret_nph         (ret_nph[port]),
@@ -413,7 +437,7 @@ module trv_top #(
           .tx_consume_valid(tx_consume_valid[port]),
           .tx_consume_class(tx_consume_class[port*2+:2]),
           .tx_consume_data (tx_consume_data[port*6+:6]),
-          .m_tx_valid      (m_tx_valid[port]),
+          .m_tx_valid      (m_tx_valid_core[port]),
           .m_tx_ready      (m_tx_ready[port]),
           .stall_timeout   (port_cfg[`TRV_CFG_STALL_TIMEOUT]),
           .trig_txstall    (trig_txstall[port])
@@ -437,7 +461,7 @@ module trv_top #(
           .tx_stop       (tx_stop[port]),
           .rx_discard    (rx_discard[port]),
           .flush         (flush[port]),
-          .link_disable  (link_disable[port]),
+          .link_disable  (link_disable_core[port]),
           .trig_seen     (ctn_trig_seen[port*`TRV_TRIG_W+:`TRV_TRIG_W]),
           .cause         (ctn_cause[port*`TRV_TRIG_W+:`TRV_TRIG_W]),
           .contain_event (ctn_contain_event[port])
@@ -518,7 +542,7 @@ module trv_top #(
       .tx_consume_valid(tx_consume_valid),
       .tx_consume_class(tx_consume_class),
       .tx_consume_data (tx_consume_data),
-      .m_tx_valid      (m_tx_valid),
+      .m_tx_valid      (m_tx_valid_core),
       .m_tx_ready      (m_tx_ready),
       .m_tx_sop        (m_tx_sop),
       .m_tx_eop        (m_tx_eop),
@@ -568,17 +592,17 @@ module trv_top #(
       .m_axi0_awcache(m_axi0_awcache),
       .m_axi0_awprot (m_axi0_awprot),
       .m_axi0_awuser (m_axi0_awuser),
-      .m_axi0_awvalid(m_axi0_awvalid),
+      .m_axi0_awvalid(m_axi0_awvalid_core),
       .m_axi0_awready(m_axi0_awready),
       .m_axi0_wdata  (m_axi0_wdata),
       .m_axi0_wstrb  (m_axi0_wstrb),
       .m_axi0_wlast  (m_axi0_wlast),
-      .m_axi0_wvalid (m_axi0_wvalid),
+      .m_axi0_wvalid (m_axi0_wvalid_core),
       .m_axi0_wready (m_axi0_wready),
       .m_axi0_bid    (m_axi0_bid),
       .m_axi0_bresp  (m_axi0_bresp),
       .m_axi0_bvalid (m_axi0_bvalid),
-      .m_axi0_bready (m_axi0_bready),
+      .m_axi0_bready (m_axi0_bready_core),
       .m_axi1_awid   (m_axi1_awid),
       .m_axi1_awaddr (m_axi1_awaddr),
       .m_axi1_awlen  (m_axi1_awlen),
@@ -587,17 +611,17 @@ module trv_top #(
       .m_axi1_awcache(m_axi1_awcache),
       .m_axi1_awprot (m_axi1_awprot),
       .m_axi1_awuser (m_axi1_awuser),
-      .m_axi1_awvalid(m_axi1_awvalid),
+      .m_axi1_awvalid(m_axi1_awvalid_core),
       .m_axi1_awready(m_axi1_awready),
       .m_axi1_wdata  (m_axi1_wdata),
       .m_axi1_wstrb  (m_axi1_wstrb),
       .m_axi1_wlast  (m_axi1_wlast),
-      .m_axi1_wvalid (m_axi1_wvalid),
+      .m_axi1_wvalid (m_axi1_wvalid_core),
       .m_axi1_wready (m_axi1_wready),
       .m_axi1_bid    (m_axi1_bid),
       .m_axi1_bresp  (m_axi1_bresp),
       .m_axi1_bvalid (m_axi1_bvalid),
-      .m_axi1_bready (m_axi1_bready)
+      .m_axi1_bready (m_axi1_bready_core)
   );
 
   trv_dmar #(
@@ -628,14 +652,14 @@ module trv_top #(
       .m_axi0_arcache(m_axi0_arcache),
       .m_axi0_arprot (m_axi0_arprot),
       .m_axi0_aruser (m_axi0_aruser),
-      .m_axi0_arvalid(m_axi0_arvalid),
+      .m_axi0_arvalid(m_axi0_arvalid_core),
       .m_axi0_arready(m_axi0_arready),
       .m_axi0_rid    (m_axi0_rid),
       .m_axi0_rdata  (m_axi0_rdata),
       .m_axi0_rresp  (m_axi0_rresp),
       .m_axi0_rlast  (m_axi0_rlast),
       .m_axi0_rvalid (m_axi0_rvalid),
-      .m_axi0_rready (m_axi0_rready),
+      .m_axi0_rready (m_axi0_rready_core),
       .m_axi1_arid   (m_axi1_arid),
       .m_axi1_araddr (m_axi1_araddr),
       .m_axi1_arlen  (m_axi1_arlen),
@@ -644,14 +668,14 @@ module trv_top #(
       .m_axi1_arcache(m_axi1_arcache),
       .m_axi1_arprot (m_axi1_arprot),
       .m_axi1_aruser (m_axi1_aruser),
-      .m_axi1_arvalid(m_axi1_arvalid),
+      .m_axi1_arvalid(m_axi1_arvalid_core),
       .m_axi1_arready(m_axi1_arready),
       .m_axi1_rid    (m_axi1_rid),
       .m_axi1_rdata  (m_axi1_rdata),
       .m_axi1_rresp  (m_axi1_rresp),
       .m_axi1_rlast  (m_axi1_rlast),
       .m_axi1_rvalid (m_axi1_rvalid),
-      .m_axi1_rready (m_axi1_rready)
+      .m_axi1_rready (m_axi1_rready_core)
   );
 
   trv_obreq #(
@@ -673,15 +697,15 @@ module trv_top #(
       .s_axi_awcache (s_axi_awcache),
       .s_axi_awprot  (s_axi_awprot),
       .s_axi_awvalid (s_axi_awvalid),
-      .s_axi_awready (s_axi_awready),
+      .s_axi_awready (s_axi_awready_core),
       .s_axi_wdata   (s_axi_wdata),
       .s_axi_wstrb   (s_axi_wstrb),
       .s_axi_wlast   (s_axi_wlast),
       .s_axi_wvalid  (s_axi_wvalid),
-      .s_axi_wready  (s_axi_wready),
+      .s_axi_wready  (s_axi_wready_core),
       .s_axi_bid     (s_axi_bid),
       .s_axi_bresp   (s_axi_bresp),
-      .s_axi_bvalid  (s_axi_bvalid),
+      .s_axi_bvalid  (s_axi_bvalid_core),
       .s_axi_bready  (s_axi_bready),
       .s_axi_arid    (s_axi_arid),
       .s_axi_araddr  (s_axi_araddr),
@@ -692,12 +716,12 @@ module trv_top #(
       .s_axi_arcache (s_axi_arcache),
       .s_axi_arprot  (s_axi_arprot),
       .s_axi_arvalid (s_axi_arvalid),
-      .s_axi_arready (s_axi_arready),
+      .s_axi_arready (s_axi_arready_core),
       .s_axi_rid     (s_axi_rid),
       .s_axi_rdata   (s_axi_rdata),
       .s_axi_rresp   (s_axi_rresp),
       .s_axi_rlast   (s_axi_rlast),
-      .s_axi_rvalid  (s_axi_rvalid),
+      .s_axi_rvalid  (s_axi_rvalid_core),
       .s_axi_rready  (s_axi_rready),
       .txr_valid     (txr_valid),
       .txr_ready     (txr_ready),
@@ -781,5 +805,36 @@ module trv_top #(
       .irq_err          (irq_err),
       .irq_intx         (irq_intx)
   );
+
+  // ==========================================================================
+  // Output reset gate
+  // ==========================================================================
+  // Handshake and credit outputs are held off while rst_n is low, from the
+  // first cycle of reset on, before the flops behind them are reset. Units
+  // read the ungated signals, to keep rst_n out of every path between units.
+  assign s_rx_ready     = s_rx_ready_core & {NUM_PORTS{rst_n}};
+  assign m_tx_valid     = m_tx_valid_core & {NUM_PORTS{rst_n}};
+  assign rxfc_ph_inc    = rxfc_ph_inc_core & {(NUM_PORTS * `TRV_FC_HDR_W) {rst_n}};
+  assign rxfc_pd_inc    = rxfc_pd_inc_core & {(NUM_PORTS * `TRV_FC_DATA_W) {rst_n}};
+  assign rxfc_nph_inc   = rxfc_nph_inc_core & {(NUM_PORTS * `TRV_FC_HDR_W) {rst_n}};
+  assign rxfc_npd_inc   = rxfc_npd_inc_core & {(NUM_PORTS * `TRV_FC_DATA_W) {rst_n}};
+  assign link_disable   = link_disable_core | {NUM_PORTS{!rst_n}};
+
+  assign s_axi_awready  = s_axi_awready_core && rst_n;
+  assign s_axi_wready   = s_axi_wready_core && rst_n;
+  assign s_axi_bvalid   = s_axi_bvalid_core && rst_n;
+  assign s_axi_arready  = s_axi_arready_core && rst_n;
+  assign s_axi_rvalid   = s_axi_rvalid_core && rst_n;
+
+  assign m_axi0_awvalid = m_axi0_awvalid_core && rst_n;
+  assign m_axi0_wvalid  = m_axi0_wvalid_core && rst_n;
+  assign m_axi0_bready  = m_axi0_bready_core && rst_n;
+  assign m_axi0_arvalid = m_axi0_arvalid_core && rst_n;
+  assign m_axi0_rready  = m_axi0_rready_core && rst_n;
+  assign m_axi1_awvalid = m_axi1_awvalid_core && rst_n;
+  assign m_axi1_wvalid  = m_axi1_wvalid_core && rst_n;
+  assign m_axi1_bready  = m_axi1_bready_core && rst_n;
+  assign m_axi1_arvalid = m_axi1_arvalid_core && rst_n;
+  assign m_axi1_rready  = m_axi1_rready_core && rst_n;
 
 endmodule

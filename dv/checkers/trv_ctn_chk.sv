@@ -51,9 +51,6 @@ module trv_ctn_chk (
   // ==========================================================================
   // Reset
   // ==========================================================================
-  a_reset_link_disable :
-  assert property (@(posedge clk) !rst_n |-> link_disable);
-
   a_reset_outputs :
   assert property (@(posedge clk) !rst_n |=> is_contained && link_disable && tx_stop && !running
                    && !flush && !contain_event && cause == 0);

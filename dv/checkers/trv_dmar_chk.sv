@@ -121,7 +121,7 @@ module trv_dmar_chk #(
 
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> (txc_valid == '0) && (np_ready == '0) && (ar_valid == 2'b00) &&
+      !rst_n |=> (txc_valid == '0) && (np_ready == '0) && (ar_valid == 2'b00) &&
                  (m_axi0_rready == 1'b0) && (m_axi1_rready == 1'b0));
 
   // ==========================================================================

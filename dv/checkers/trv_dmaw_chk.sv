@@ -99,11 +99,9 @@ module trv_dmaw_chk #(
   // Reset
   // --------------------------------------------------------------------------
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
-      (wr0_ready == '0) && (wr1_ready == '0) && (pb_rd_en == '0) && (dw_free_valid == '0) &&
-      !wc0_valid && !wc1_valid && (bresp_err == '0) &&
-      !m_axi0_awvalid && !m_axi0_wvalid && !m_axi0_bready &&
-      !m_axi1_awvalid && !m_axi1_wvalid && !m_axi1_bready);
+  assert property (@(posedge clk) !rst_n |=>
+      (pb_rd_en == '0) && (dw_free_valid == '0) && !wc0_valid && !wc1_valid &&
+      (bresp_err == '0) && !m_axi0_awvalid && !m_axi0_wvalid && !m_axi1_awvalid && !m_axi1_wvalid);
 
   genvar m;
   genvar p;
@@ -227,7 +225,7 @@ module trv_dmaw_chk #(
           b_stall_reg |-> b_valid && (b_payload == b_payload_reg));
 
       a_b_ready :
-      assert property (@(posedge clk) b_ready == rst_n);
+      assert property (@(posedge clk) b_ready);
 
       // ----------------------------------------------------------------------
       // AW attributes

@@ -50,7 +50,8 @@ module trv_fifo_chk #(
   a_no_pop_empty : assert property (@(posedge clk) disable iff (!rst_n)
     (expected_count_reg == 0) |-> !out_valid);
 
-  a_ready_in_reset : assert property (@(posedge clk)
-    !rst_n |-> !in_ready);
+  // A push taken in a reset cycle must not survive the reset
+  a_empty_after_reset : assert property (@(posedge clk)
+    !rst_n |=> (count == 0) && !out_valid);
 
 endmodule

@@ -106,16 +106,9 @@ module trv_obreq_chk #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
-                   && !rel_ready);
-
-  // Checked from the first reset edge, while registers still hold their
-  // random initial values
   a_reset_valid :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_bvalid && !s_axi_rvalid && !txr_valid &&
-                   !cfg_req_valid && (trig_cto == 0) && (ev_cpl_err == 0) && (idle == 0) &&
-                   !quiesce);
+  assert property (@(posedge clk) !rst_n |=> !s_axi_bvalid && !s_axi_rvalid && !txr_valid &&
+                   !cfg_req_valid && (trig_cto == 0) && (ev_cpl_err == 0));
 
   // ==========================================================================
   // Output handshakes hold until taken

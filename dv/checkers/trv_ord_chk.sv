@@ -122,14 +122,13 @@ module trv_ord_chk #(
   endclocking
 
   // ==========================================================================
-  // Reset: nothing offered or accepted
+  // Reset: nothing offered after it
   // ==========================================================================
   a_reset_quiet :
   assert property (
-    !rst_n |-> (ibd_ready == '0) && (wr0_valid == '0) && (wr1_valid == '0) && (np_valid == '0)
-               && !rel_valid && (intx_valid == '0) && !txr_ready && (txc_ready == '0)
-               && (m_tx_valid == '0) && (tx_consume_valid == '0) && (pc_free_valid == '0)
-               && (pb_peer_rd_en == '0) && (ret_nph == '0));
+    !rst_n |=> (wr0_valid == '0) && (wr1_valid == '0) && (np_valid == '0) && !rel_valid
+               && (intx_valid == '0) && (m_tx_valid == '0) && (tx_consume_valid == '0)
+               && (pc_free_valid == '0) && (pb_peer_rd_en == '0) && (ret_nph == '0));
 
   // ==========================================================================
   // Shared streams

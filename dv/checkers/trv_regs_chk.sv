@@ -61,9 +61,6 @@ module trv_regs_chk #(
   a_reset_pready :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready && irq_err == 0 && irq_intx == 0);
 
-  a_reset_cfg_ready :
-  assert property (@(posedge clk) !rst_n |-> !cfg_req_ready);
-
   a_reset_cfg_rsp :
   assert property (@(posedge clk) !rst_n |=> !cfg_rsp_valid && commit == 0 && link_enable == 0);
 

@@ -148,7 +148,7 @@ module trv_obreq_fv #(
   wire               alloc_fire = alloc_valid && alloc_ready;
   wire [  IDX_W-1:0] arrival_index = cpl_end_tag[IDX_W-1:0];
   wire [UPPER_W-1:0] arrival_upper = cpl_end_tag[`TRV_TAG_W-1:IDX_W];
-  wire               arrival = rst_n && cpl_end_valid && cpl_end_ok;
+  wire               arrival = cpl_end_valid && cpl_end_ok;
 
   // The parser passes only completions for a pending tag of the right
   // generation, and the ordering engine has room for every one of them
@@ -167,7 +167,7 @@ module trv_obreq_fv #(
   wire                  rel_fire = rel_valid && rel_ready;
   wire [           2:0] cpl_slot = cpl_count_reg - rel_fire;
 
-  assign rel_valid = rst_n && rel_offer && (cpl_count_reg != 3'd0);
+  assign rel_valid = rel_offer && (cpl_count_reg != 3'd0);
 
   always @(*) begin
     rel_desc = rel_fields;

@@ -239,10 +239,10 @@ module trv_ord_fv #(
   // ==========================================================================
   assign wc0_port = {1'b0, wc0_port_pick};
   assign wc1_port = {1'b0, wc1_port_pick};
-  assign wc0_valid  = wc0_offer && rst_n && (wc0_port_pick ? (g_port[1].g_master[0].count_reg != 0)
-                                                           : (g_port[0].g_master[0].count_reg != 0));
-  assign wc1_valid  = wc1_offer && rst_n && (wc1_port_pick ? (g_port[1].g_master[1].count_reg != 0)
-                                                           : (g_port[0].g_master[1].count_reg != 0));
+  assign wc0_valid  = wc0_offer && (wc0_port_pick ? (g_port[1].g_master[0].count_reg != 0)
+                                                  : (g_port[0].g_master[0].count_reg != 0));
+  assign wc1_valid  = wc1_offer && (wc1_port_pick ? (g_port[1].g_master[1].count_reg != 0)
+                                                  : (g_port[0].g_master[1].count_reg != 0));
   assign wc0_epoch = wc0_port_pick ? g_port[1].g_master[0].head_epoch : g_port[0].g_master[0].head_epoch;
   assign wc0_stream = wc0_port_pick ? g_port[1].g_master[0].head_stream : g_port[0].g_master[0].head_stream;
   assign wc1_epoch = wc1_port_pick ? g_port[1].g_master[1].head_epoch : g_port[0].g_master[1].head_epoch;

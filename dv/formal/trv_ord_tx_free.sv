@@ -63,7 +63,7 @@ module trv_ord_tx #(
 
   (* anyseq *) reg [NUM_PORTS-1:0] accept;
 
-  assign peer_ready       = rst_n ? (accept & peer_valid) : {NUM_PORTS{1'b0}};
+  assign peer_ready       = accept & peer_valid;
   assign txr_ready        = 1'b0;
   assign txc_ready        = 1'b0;
   assign tx_head_valid    = 3'd0;

@@ -141,7 +141,7 @@ module trv_regs_fv (
   wire ar_busy;
   wire aw_busy;
 
-  assign quiesce_ob = rst_n && !ar_busy && !aw_busy;
+  assign quiesce_ob = !ar_busy && !aw_busy;
 
   trv_obreq_decode #(
       .NUM_PORTS(2),

@@ -1757,10 +1757,7 @@ module trv_obreq_tb;
       s_axi_awvalid = 1'b0;
       s_axi_wvalid = 1'b0;
       rel_valid = 1'b0;
-      check(
-          !s_axi_arready && !s_axi_awready && !s_axi_wready && !s_axi_rvalid && !s_axi_bvalid
-            && !txr_valid && !rel_ready && !cfg_req_valid,
-          "quiet in reset");
+      check(!s_axi_rvalid && !s_axi_bvalid && !txr_valid && !cfg_req_valid, "quiet in reset");
       rst_n = 1'b1;
       fork
         read_case("read right after reset", 2, mem_base(2) + 48'h600, 6, 1);
