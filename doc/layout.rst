@@ -58,9 +58,8 @@ section 2. A run puts the same maximum and minimum delays on the ports of
 its own module. Paths that cross a run's ports are timed in the block by
 ``make synth``, not by the layout runs. In a parent run, the paths between
 its own logic or ports and its macros are timed against the macros' timing
-models. The exception of the constraint file
-for paths from ``rst_n`` to registers applies to the timing of synthesis
-only, so a layout run times every path from ``rst_n``.
+models. The constraint file holds no timing exception, so a layout run
+times every path from ``rst_n``.
 
 2 Port timing
 =============

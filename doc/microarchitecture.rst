@@ -81,6 +81,38 @@ of 64-byte blocks that the payload touches (at most 9 at 512 bytes).
 
 The Requester ID stream of a TLP is ``RID[1:0]``.
 
+2.3 Reset
+---------
+
+Every control register takes its reset value at each clock edge with
+``rst_n`` low. No handshake or enable inside a unit is gated with ``rst_n``.
+A transfer between two units in a reset cycle changes no state that
+survives the reset, because every register it updates is reset at the same
+edge, and the RAMs and data registers it writes are read only under a valid
+flag, count or pointer that is reset.
+
+The block outputs that Interface Specification, section 13 holds in reset
+are gated once, where they leave the block, as given in the following table.
+The only combinational paths from ``rst_n`` therefore end at a synchronous
+reset or at a block output. In the first cycle after ``rst_n`` rises a unit
+and the port see the same signal.
+
+=============================================== =========== =================
+Outputs                                         In reset    Gate in
+=============================================== =========== =================
+``s_rx_ready``, ``m_tx_valid``, ``rxfc_*_inc``  low         trv_top
+``link_disable``                                high        trv_top
+s_axi ``awready``, ``wready``, ``arready``,     low         trv_top
+``bvalid``, ``rvalid``
+m_axi0 and m_axi1 ``awvalid``, ``wvalid``,      low         trv_top
+``bready``, ``arvalid``, ``rready``
+``s_apb_pready``, ``s_apb_pslverr``,            low         trv_regs
+``irq_err``, ``irq_intx``
+=============================================== =========== =================
+
+The outputs of trv_regs keep their gate in the unit, because no unit reads
+them.
+
 3 Configuration and commit
 ==========================
 
@@ -875,8 +907,9 @@ change.
 =============
 
 Each trv_ctn drives the control outputs given in the following table. Every
-output except ``tx_stop`` comes from a flop, and ``link_disable`` is also
-forced high while ``rst_n`` is low.
+output except ``tx_stop`` comes from a flop. The port ``link_disable`` of the
+block is also forced high while ``rst_n`` is low (section 2.3), and
+trv_tlrx reads the flop.
 
 ============= ==============================================================
 Output        Meaning

@@ -80,14 +80,16 @@ delay that clock tree synthesis gave at each corner in the layout runs
 (Torrevieja-RC Layout, section 2). The timing of synthesis sees an ideal
 clock at every register, and there the port clock has no latency either.
 
-The constraint file holds one timing exception, which applies to the
-timing of synthesis only (the block timing of ``make synth`` and
-``make unit-sta``, which set ``TRV_PRELAYOUT``). Paths from ``rst_n`` to
-registers are not timed there, because before placement the reset is one
-unbuffered net to every register and its delay would hide the data paths.
-Paths from ``rst_n`` to outputs, such as ``link_disable``, stay timed. The
-layout runs of ``make pnr`` time every path from ``rst_n``, because the
-flow buffers the reset net.
+The constraint file holds no timing exception. ``rst_n`` has the port
+delays of the data inputs, and synthesis and layout time every path from it
+alike. Inside the block it reaches only the synchronous resets of the
+registers and the output gates of trv_top (Torrevieja-RC Microarchitecture,
+section 2.3), so no path runs from ``rst_n`` through one unit into another.
+Before placement the reset is one unbuffered net to every register, so the
+timing of synthesis (the block timing of ``make synth`` and
+``make unit-sta``, which set ``TRV_PRELAYOUT``) gives ``rst_n`` an ideal
+drive. The layout runs of ``make pnr`` time the reset net as the flow
+buffers it.
 
 The netlist is timed as it leaves synthesis, before floorplan. The clock is
 ideal, no wire parasitics exist because nothing is placed, and no buffer is

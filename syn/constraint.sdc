@@ -57,12 +57,15 @@ set_input_delay  -min $input_min  -clock clk_port $data_inputs
 set_output_delay -max $output_max -clock clk_port [all_outputs]
 set_output_delay -min $output_min -clock clk_port [all_outputs]
 
-# Reset to register paths are timed in layout, where the reset is buffered.
-# Before placement the reset is one unbuffered net to every register, and its
-# delay would hide the data paths that the timing of synthesis is run to
-# find, so the block and unit timing of synthesis leave them out.
+# Reset
+# rst_n takes the port delays of the data inputs and no exception, so the
+# timing of synthesis and layout covers every path from it, into the
+# synchronous resets and through the output gates of trv_top.
 set_input_delay  -max $input_max  -clock clk_port [get_ports rst_n]
 set_input_delay  -min $input_min  -clock clk_port [get_ports rst_n]
+
+# Before placement the reset is one unbuffered net to every register. It is
+# given an ideal drive there, because layout buffers the net.
 if { [info exists ::env(TRV_PRELAYOUT)] } {
-  set_false_path -from [get_ports rst_n] -to [all_registers]
+  set_drive 0 [get_ports rst_n]
 }
