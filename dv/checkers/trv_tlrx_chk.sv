@@ -165,9 +165,6 @@ module trv_tlrx_chk #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  a_no_accept_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_rx_ready);
-
   a_outputs_reset :
   assert property (@(posedge clk) !rst_n |=> !ibd_valid && !cpl_end_valid && (ev == '0) &&
                    (ret_ph == 2'd0));

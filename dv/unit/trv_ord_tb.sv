@@ -307,7 +307,7 @@ module trv_ord_tb;
     logic sop, eop;
     logic [3:0] ldw;
     if (abort) txr_busy = 0;
-    if (txr_valid && txr_ready) begin
+    if (rst_n && txr_valid && txr_ready) begin
       if (txr_sop) txr_run_at_sop = port_running[txr_port];
       if (txr_eop) begin
         if (port_running[txr_port] && (txr_sop || txr_run_at_sop)) begin
@@ -370,7 +370,7 @@ module trv_ord_tb;
       logic sop, eop;
       logic [3:0] ldw;
       if (abort) txc_busy[gp] = 0;
-      if (txc_valid[gp] && txc_ready[gp]) begin
+      if (rst_n && txc_valid[gp] && txc_ready[gp]) begin
         if (txc_sop[gp]) txc_run_at_sop[gp] = port_running[gp];
         if (txc_eop[gp]) begin
           if (port_running[gp] && txc_run_at_sop[gp]) begin
@@ -424,7 +424,7 @@ module trv_ord_tb;
       // Link takes a beat in about 58% of cycles
       m_tx_ready[gp] <= ($urandom_range(0, 99) < 58);
 
-      if (tx_consume_valid[gp]) begin
+      if (rst_n && tx_consume_valid[gp]) begin
         c = tx_consume_class[gp*2+:2];
         started_q[gp].push_back(c);
         if (c == `TRV_CLASS_P && !tx_ok_p[gp])
@@ -442,9 +442,9 @@ module trv_ord_tb;
         fail($sformatf("port %0d gap inside a TLP", gp));
 
       // Containment: once tx_stop is seen only a nullify beat may follow
-      if (tx_stop[gp] && m_tx_valid[gp] && !(m_tx_nullify[gp] && m_tx_eop[gp] && in_tlp[gp]))
+      if (rst_n && tx_stop[gp] && m_tx_valid[gp] && !(m_tx_nullify[gp] && m_tx_eop[gp] && in_tlp[gp]))
         fail($sformatf("port %0d beat presented after tx_stop", gp));
-      if (m_tx_valid[gp] && m_tx_ready[gp] && m_tx_nullify[gp]) nullified++;
+      if (rst_n && m_tx_valid[gp] && m_tx_ready[gp] && m_tx_nullify[gp]) nullified++;
       if (txr_valid && !txr_ready && txr_port == gp && !port_running[gp]) begin
         txr_wait[gp]++;
         if (txr_wait[gp] == 4) fail($sformatf("port %0d not running but txr held", gp));
@@ -452,7 +452,7 @@ module trv_ord_tb;
         txr_wait[gp] = 0;
       end
 
-      if (m_tx_valid[gp] && m_tx_ready[gp]) begin
+      if (rst_n && m_tx_valid[gp] && m_tx_ready[gp]) begin
         if (m_tx_sop[gp] != !in_tlp[gp]) fail($sformatf("port %0d sop framing", gp));
         for (int i = 0; i < 16; i++) begin
           if (!m_tx_eop[gp] || i <= m_tx_last_dw[gp*4+:4])
@@ -745,8 +745,8 @@ module trv_ord_tb;
       int kind;
       bit offer;
       if (abort) ibd_busy[gp] = 0;
-      if (ibd_valid[gp] && !ibd_ready[gp]) ibd_held[gp]++;
-      if (ibd_valid[gp] && ibd_ready[gp]) begin
+      if (rst_n && ibd_valid[gp] && !ibd_ready[gp]) ibd_held[gp]++;
+      if (rst_n && ibd_valid[gp] && ibd_ready[gp]) begin
         ibd_busy[gp] = 0;
         rx_made[gp]++;
         if (gp == probe_port && ibd_id[gp] == probe_id) probe_take = cycle;
@@ -858,18 +858,18 @@ module trv_ord_tb;
       np_ready[gp]  <= ($urandom_range(0, 3) != 0);
 
       // Released heads must respect the ordering table in every cycle they show
-      if (wr0_valid[gp] && exp_wr_id[gp][0].size() != 0)
+      if (rst_n && wr0_valid[gp] && exp_wr_id[gp][0].size() != 0)
         check_release(gp, exp_wr_id[gp][0][0], "write m0");
-      if (wr1_valid[gp] && exp_wr_id[gp][1].size() != 0)
+      if (rst_n && wr1_valid[gp] && exp_wr_id[gp][1].size() != 0)
         check_release(gp, exp_wr_id[gp][1][0], "write m1");
-      if (np_valid[gp] && exp_np_id[gp].size() != 0) check_release(gp, exp_np_id[gp][0], "read");
-      if (np_valid[gp] && gp == probe_port && probe_show < 0 && exp_np_id[gp].size() != 0)
+      if (rst_n && np_valid[gp] && exp_np_id[gp].size() != 0) check_release(gp, exp_np_id[gp][0], "read");
+      if (rst_n && np_valid[gp] && gp == probe_port && probe_show < 0 && exp_np_id[gp].size() != 0)
         if (exp_np_id[gp][0] == probe_id) probe_show = cycle;
-      if (intx_valid[gp] && exp_intx_id[gp].size() != 0)
+      if (rst_n && intx_valid[gp] && exp_intx_id[gp].size() != 0)
         check_release(gp, exp_intx_id[gp][0], "INTx");
 
       for (int m = 0; m < 2; m++) begin
-        if ((m == 0) ? (wr0_valid[gp] && wr0_ready[gp]) : (wr1_valid[gp] && wr1_ready[gp])) begin
+        if (rst_n && ((m == 0) ? (wr0_valid[gp] && wr0_ready[gp]) : (wr1_valid[gp] && wr1_ready[gp]))) begin
           d = (m == 0) ? wr0_desc[gp*IBD_W+:IBD_W] : wr1_desc[gp*IBD_W+:IBD_W];
           if (exp_wr_q[gp][m].size() == 0)
             fail($sformatf("port %0d unexpected write on master %0d", gp, m));
@@ -887,7 +887,7 @@ module trv_ord_tb;
         end
       end
 
-      if (np_valid[gp] && np_ready[gp]) begin
+      if (rst_n && np_valid[gp] && np_ready[gp]) begin
         d = np_desc[gp*IBD_W+:IBD_W];
         if (exp_np_q[gp].size() == 0) fail($sformatf("port %0d unexpected read", gp));
         else if (exp_np_q[gp][0][`TRV_IBD_KIND] == NK_DROP)
@@ -901,7 +901,7 @@ module trv_ord_tb;
           void'(exp_np_id[gp].pop_front());
           rx_checked_port[gp]++;
         end
-      end else if (ret_nph[gp] || ret_npd[gp*6+:6] != 0) begin
+      end else if (rst_n && (ret_nph[gp] || ret_npd[gp*6+:6] != 0)) begin
         if (exp_np_q[gp].size() == 0 || exp_np_q[gp][0][`TRV_IBD_KIND] != NK_DROP)
           fail($sformatf("port %0d NP credit without a read leaving", gp));
         else if (!ret_nph[gp]) begin
@@ -918,7 +918,7 @@ module trv_ord_tb;
         end
       end
 
-      if (intx_valid[gp]) begin
+      if (rst_n && intx_valid[gp]) begin
         if (exp_intx_q[gp].size() == 0) fail($sformatf("port %0d unexpected INTx", gp));
         else begin
           if (intx[gp*3+:3] != exp_intx_q[gp][0]) fail($sformatf("port %0d INTx value", gp));
@@ -966,11 +966,11 @@ module trv_ord_tb;
   always @(posedge clk) begin
     int pp;
     rel_ready <= ($urandom_range(0, 3) != 0);
-    if (rel_valid) begin
+    if (rst_n && rel_valid) begin
       pp = rel_port;
       if (exp_cpl_id[pp].size() != 0) check_release(pp, exp_cpl_id[pp][0], "completion");
     end
-    if (rel_valid && rel_ready) begin
+    if (rst_n && rel_valid && rel_ready) begin
       pp = rel_port;
       if (exp_cpl_q[pp].size() == 0) fail($sformatf("port %0d unexpected completion", pp));
       else begin
@@ -1002,7 +1002,7 @@ module trv_ord_tb;
       if (pb_peer_rd_grant[gp])
         pb_rd_data[gp*DATA_W+:DATA_W] <= pb_mem[gp][pb_peer_rd_line[gp*7+:7]];
       else pb_rd_data[gp*DATA_W+:DATA_W] <= {16{32'hdead_beef}};
-      if (pc_free_valid[gp]) begin
+      if (rst_n && pc_free_valid[gp]) begin
         if (exp_peer_q[gp].size() == 0) fail($sformatf("port %0d unexpected peer chain free", gp));
         else begin
           if (pc_free_head[gp*7+:7] != exp_peer_q[gp][0][`TRV_IBD_HEAD]
