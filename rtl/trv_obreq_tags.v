@@ -169,7 +169,7 @@ module trv_obreq_tags (
   end
 
   assign queue_ready = alloc_write ? bq_in_ready : rq_in_ready;
-  assign alloc_ready = rst_n && free_found && queue_ready &&
+  assign alloc_ready = free_found && queue_ready &&
       (pool_avail_reg >= {3'd0, alloc_nblocks}) && (budget_reg >= alloc_nbeats);
   assign alloc_fire = alloc_valid && alloc_ready;
   assign alloc_tag = {gen_reg[free_index] + 1'b1, free_index};
@@ -197,7 +197,7 @@ module trv_obreq_tags (
   assign rel_index = rel_tag[IDX_W-1:0];
   assign rel_gen = rel_tag[`TRV_TAG_W-1:IDX_W];
   assign rel_data = rel_desc[`TRV_IBD_DATA];
-  assign rel_ready = rst_n && (!rel_data || chain_valid);
+  assign rel_ready = !rel_data || chain_valid;
   assign rel_fire = rel_valid && rel_ready;
   assign rel_known = alloc_reg[rel_index] && (gen_reg[rel_index] == rel_gen);
   assign rel_live = rel_known && !answered_reg[rel_index];
@@ -219,36 +219,9 @@ module trv_obreq_tags (
   assign dead_free_head = chain_head;
   assign dead_free_tail = chain_tail;
   assign dead_free_nlines = chain_nlines;
-  assign ev_cpl_err = rst_n && rel_fire && rel_live && rel_last && ended_error_reg[rel_index];
+  assign ev_cpl_err = rel_fire && rel_live && rel_last && ended_error_reg[rel_index];
 
-  // ==========================================================================
-  // Arrival
-  // ==========================================================================
-  // A completion arrives in the cycle after its eop beat is accepted, and only
-  // for a tag that is still expected. A status other than SC, a byte count or
-  // lower address that does not continue the read, or the last bytes end the
-  // read there.
-  // verilator lint_off UNUSEDSIGNAL
-  // The receive unit has matched the generation
-  wire [`TRV_TAG_W-1:0] arrive_tag;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [     IDX_W-1:0] arrive_index;
-  wire                  arrive_status_error;
-  wire                  arrive_mismatch;
-  wire [          12:0] arrive_carried;
-  wire                  arrive_last;
-
-  assign arrive_tag = arrive_desc[`TRV_IBD_TAG];
-  assign arrive_index = arrive_tag[IDX_W-1:0];
-  assign arrive_status_error = (arrive_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC);
-  assign arrive_carried = {(arrive_desc[`TRV_IBD_LEN] == 10'd0), arrive_desc[`TRV_IBD_LEN], 2'b00} -
-      {6'd0, arrive_desc[`TRV_IBD_LOWADDR] & 7'h03};
-  assign arrive_mismatch = !arrive_status_error &&
-      ((arrive_desc[`TRV_IBD_BYTECNT] != {3'd0, remain_reg[arrive_index]}) ||
-       (arrive_desc[`TRV_IBD_LOWADDR] != next_addr_reg[arrive_index]));
-  assign arrive_last = arrive_status_error || arrive_mismatch ||
-      (arrive_desc[`TRV_IBD_BYTECNT] <= arrive_carried);
-
+  // ===================================================================
   // ==========================================================================
   // Completion timer
   // ==========================================================================
@@ -305,7 +278,7 @@ module trv_obreq_tags (
   // The last completion arriving for the tag in this cycle wins
   assign timeout_fire = expired_found_reg && expired_still && !flush &&
       !(arrive_valid && arrive_last && (arrive_index == expired_index));
-  assign trig_cto = rst_n && timeout_fire;
+  assign trig_cto = timeout_fire;
 
   // ==========================================================================
   // Answer queues

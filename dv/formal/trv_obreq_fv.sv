@@ -150,7 +150,7 @@ module trv_obreq_fv #(
   wire [`TRV_TAG_W-1:0] arrival_tag = arrive_fields[`TRV_IBD_TAG];
   wire [     IDX_W-1:0] arrival_index = arrival_tag[IDX_W-1:0];
   wire [   UPPER_W-1:0] arrival_upper = arrival_tag[`TRV_TAG_W-1:IDX_W];
-  wire                  arrival = rst_n && arrive_valid;
+  wire                  arrival = arrive_valid;
   wire                  arrival_last = u_dut.arrive_last;
   wire [      TAGS-1:0] arrived_state = u_dut.arrived_reg;
 
@@ -171,7 +171,7 @@ module trv_obreq_fv #(
   wire                  rel_fire = rel_valid && rel_ready;
   wire [           2:0] cpl_slot = cpl_count_reg - rel_fire;
 
-  assign rel_valid = rst_n && rel_offer && (cpl_count_reg != 3'd0);
+  assign rel_valid = rel_offer && (cpl_count_reg != 3'd0);
 
   always @(*) begin
     rel_desc = rel_fields;
