@@ -221,7 +221,34 @@ module trv_obreq_tags (
   assign dead_free_nlines = chain_nlines;
   assign ev_cpl_err = rel_fire && rel_live && rel_last && ended_error_reg[rel_index];
 
-  // ===================================================================
+  // ==========================================================================
+  // Arrival
+  // ==========================================================================
+  // A completion arrives in the cycle after its eop beat is accepted, and only
+  // for a tag that is still expected. A status other than SC, a byte count or
+  // lower address that does not continue the read, or the last bytes end the
+  // read there.
+  // verilator lint_off UNUSEDSIGNAL
+  // The receive unit has matched the generation
+  wire [`TRV_TAG_W-1:0] arrive_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [     IDX_W-1:0] arrive_index;
+  wire                  arrive_status_error;
+  wire                  arrive_mismatch;
+  wire [          12:0] arrive_carried;
+  wire                  arrive_last;
+
+  assign arrive_tag = arrive_desc[`TRV_IBD_TAG];
+  assign arrive_index = arrive_tag[IDX_W-1:0];
+  assign arrive_status_error = (arrive_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC);
+  assign arrive_carried = {(arrive_desc[`TRV_IBD_LEN] == 10'd0), arrive_desc[`TRV_IBD_LEN], 2'b00} -
+      {6'd0, arrive_desc[`TRV_IBD_LOWADDR] & 7'h03};
+  assign arrive_mismatch = !arrive_status_error &&
+      ((arrive_desc[`TRV_IBD_BYTECNT] != {3'd0, remain_reg[arrive_index]}) ||
+       (arrive_desc[`TRV_IBD_LOWADDR] != next_addr_reg[arrive_index]));
+  assign arrive_last = arrive_status_error || arrive_mismatch ||
+      (arrive_desc[`TRV_IBD_BYTECNT] <= arrive_carried);
+
   // ==========================================================================
   // Completion timer
   // ==========================================================================
