@@ -323,6 +323,7 @@ class trv_tests_rx;
       int sent;
       clear_logs(p);
       env.reg_write(port_reg(p, REG_CNT_MALFORMED), 32'd0);
+      first = null;
       sent = 0;
       foreach (types[t]) begin
         foreach (formats[f]) begin
