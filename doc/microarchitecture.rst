@@ -720,6 +720,16 @@ write claims its port one cycle before it takes a tag there (``wr_claim_reg``),
 and reads to that port wait while the claim stands, so neither channel's
 admission depends on the other's request in the same cycle.
 
+A configuration write admitted from the decoder takes its tag before its W
+beat, which goes straight into the CfgWr. Until trv_obreq_wr takes that beat
+(``tag_w_valid``), the tag table holds the write's answer at the head of the
+B order (``w_due_reg``, ``w_due_index_reg``), whether a completion, the
+timer or the flush decided it. B therefore never precedes the last W
+handshake, which the bound assertion ``a_b_after_w_last`` checks for every
+write of s_axi. Only one write at a time can wait, because trv_obreq_wr
+admits nothing while it is in STATE_CONFIG. A write leaving the side queue
+already holds its data and takes its tag without the hold.
+
 A write that is not posted takes its W beats when it is parked, so the W
 channel, which carries no ID, keeps moving for the writes behind it. A
 configuration or root port header write keeps its data DW and strobes in

@@ -300,6 +300,9 @@ module trv_obreq #(
   wire [                     1:0] wr_alloc_port;
   wire [           `TRV_S_ID_W-1:0] wr_alloc_id;
   wire                            wr_alloc_ready;
+  wire                            wr_alloc_w_due;
+  wire                            wr_tag_w_valid;
+  wire [                     1:0] wr_tag_w_port;
   reg                             wr_claim_reg;
   reg  [                     1:0] wr_claim_port_reg;
   wire [           NUM_PORTS-1:0] wr_owns;
@@ -437,6 +440,9 @@ module trv_obreq #(
       .alloc_id     (wr_alloc_id),
       .alloc_ready  (wr_alloc_ready),
       .alloc_tag    (alloc_tag[wr_alloc_port*`TRV_TAG_W+:`TRV_TAG_W]),
+      .alloc_w_due  (wr_alloc_w_due),
+      .tag_w_valid  (wr_tag_w_valid),
+      .tag_w_port   (wr_tag_w_port),
       .direct_done  (direct_done),
       .posted_done  (posted_done),
       .posted_b_valid(posted_b_valid),
@@ -598,7 +604,9 @@ module trv_obreq #(
           .alloc_offset    (ar_offset),
           .alloc_bytes     (alloc_config_any ? 10'd4 : rd_sel_cmd[`TRV_OB_CMD_BYTES]),
           .alloc_lowaddr   (alloc_config_any ? 7'd0 : rd_sel_cmd[`TRV_OB_CMD_LOWADDR]),
+          .alloc_w_due     (wr_alloc_w_due),
           .alloc_tag       (alloc_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
+          .w_taken         (wr_tag_w_valid && (wr_tag_w_port == port)),
           .cpl_end_valid   (cpl_end_valid[port]),
           .cpl_end_ok      (cpl_end_ok[port]),
           .cpl_end_tag     (cpl_end_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),

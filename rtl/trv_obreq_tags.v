@@ -26,7 +26,11 @@ module trv_obreq_tags (
     input  wire [            5:0] alloc_offset,
     input  wire [            9:0] alloc_bytes,
     input  wire [            6:0] alloc_lowaddr,
+    input  wire                   alloc_w_due,
     output wire [ `TRV_TAG_W-1:0] alloc_tag,
+
+    // W beat of the waiting configuration write
+    input wire w_taken,
 
     // Completion arrival
     input wire                  cpl_end_valid,
@@ -350,7 +354,27 @@ module trv_obreq_tags (
   assign rq_size      = size_reg[rq_index];
   assign rq_offset    = offset_reg[rq_index];
 
-  assign bq_valid     = bq_has && answered_reg[bq_index];
+  // A configuration write takes its tag before its W beat. Its answer, from
+  // a completion, the timer or the flush, is held until the beat is taken,
+  // because AXI allows no B before the last W handshake. Only one write of
+  // the port can be waiting at a time.
+  reg             w_due_reg;
+  reg [IDX_W-1:0] w_due_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_due_reg       <= 1'b0;
+      w_due_index_reg <= {IDX_W{1'b0}};
+    end else if (alloc_fire && alloc_write && alloc_w_due) begin
+      w_due_reg       <= 1'b1;
+      w_due_index_reg <= free_index;
+    end else if (w_taken) begin
+      w_due_reg <= 1'b0;
+    end
+  end
+
+  assign bq_valid     = bq_has && answered_reg[bq_index] &&
+      !(w_due_reg && (w_due_index_reg == bq_index));
   assign bq_id        = id_reg[bq_index];
   assign bq_resp      = resp_reg[bq_index];
 

@@ -33,6 +33,9 @@ module trv_obreq_wr #(
     output wire [`TRV_S_ID_W-1:0] alloc_id,
     input  wire                  alloc_ready,
     input  wire [`TRV_TAG_W-1:0] alloc_tag,
+    output wire                  alloc_w_due,
+    output wire                  tag_w_valid,
+    output wire [           1:0] tag_w_port,
 
     // Posted bursts whose TLPs are all queued, in write order
     output wire [NUM_PORTS-1:0] direct_done,
@@ -258,6 +261,7 @@ module trv_obreq_wr #(
   assign alloc_port = side_claim ? side_port : port;
   assign alloc_id = side_claim ? side_id : id;
   assign side_fire = side_turn && side_running && alloc_ready;
+  assign alloc_w_due = !side_claim;
   assign side_regs = side_turn && (side_kind == `TRV_OB_PARK_KIND_REGS);
   assign side_local = side_turn && !side_running && !side_regs && local_in_ready;
 
@@ -443,6 +447,10 @@ module trv_obreq_wr #(
       ((state_reg == STATE_STORED_REGS) && cfg_valid && cfg_ready);
   assign cfg_push = w_take && ((state_reg == STATE_PARK) ||
       ((state_reg == STATE_DRAIN) && last_beat && parked_reg));
+
+  // Configuration write beat taken
+  assign tag_w_valid = w_take && (state_reg == STATE_CONFIG);
+  assign tag_w_port = port_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

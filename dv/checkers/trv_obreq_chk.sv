@@ -282,6 +282,67 @@ module trv_obreq_chk #(
                    s_axi_bvalid |-> s_axi_bresp != `TRV_AXI_RESP_EXOKAY);
 
   // ==========================================================================
+  // B after the last W beat
+  // ==========================================================================
+  // W bursts follow AW order, so each WLAST handshake ends the oldest
+  // accepted write that has not had one. B of one ID comes in AW order, so
+  // a B is legal only while its ID has more ended bursts than answers.
+  localparam AW_QUEUE = 16;
+  localparam AW_QUEUE_W = 4;
+  localparam IDS = 1 << `TRV_S_ID_W;
+
+  reg     [`TRV_S_ID_W-1:0] aw_id_reg        [0:AW_QUEUE-1];
+  reg     [   AW_QUEUE_W:0] aw_head_reg;
+  reg     [   AW_QUEUE_W:0] aw_tail_reg;
+  reg     [           31:0] w_last_count_reg [0:IDS-1];
+  reg     [           31:0] b_count_reg      [0:IDS-1];
+  wire                      aw_take;
+  wire                      w_last_take;
+  wire                      b_take;
+  wire    [`TRV_S_ID_W-1:0] w_last_id;
+  integer                   id_index;
+
+  assign aw_take     = s_axi_awvalid && s_axi_awready;
+  assign w_last_take = s_axi_wvalid && s_axi_wready && s_axi_wlast;
+  assign b_take      = s_axi_bvalid && s_axi_bready;
+  assign w_last_id   = aw_id_reg[aw_head_reg[AW_QUEUE_W-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_head_reg <= {(AW_QUEUE_W + 1) {1'b0}};
+      aw_tail_reg <= {(AW_QUEUE_W + 1) {1'b0}};
+      for (id_index = 0; id_index < IDS; id_index = id_index + 1) begin
+        w_last_count_reg[id_index] <= 32'd0;
+        b_count_reg[id_index]      <= 32'd0;
+      end
+    end else begin
+      if (aw_take) begin
+        aw_id_reg[aw_tail_reg[AW_QUEUE_W-1:0]] <= s_axi_awid;
+        aw_tail_reg <= aw_tail_reg + 1'b1;
+      end
+      if (w_last_take) begin
+        aw_head_reg <= aw_head_reg + 1'b1;
+        w_last_count_reg[w_last_id] <= w_last_count_reg[w_last_id] + 32'd1;
+      end
+      if (b_take) begin
+        b_count_reg[s_axi_bid] <= b_count_reg[s_axi_bid] + 32'd1;
+      end
+    end
+  end
+
+  a_aw_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_take |-> (aw_tail_reg - aw_head_reg) < AW_QUEUE);
+
+  a_w_last_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   w_last_take |-> aw_tail_reg != aw_head_reg);
+
+  a_b_after_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_bvalid |-> b_count_reg[s_axi_bid] < w_last_count_reg[s_axi_bid]);
+
+  // ==========================================================================
   // Per-port invariants
   // ==========================================================================
   genvar port;
