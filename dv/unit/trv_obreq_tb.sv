@@ -1624,6 +1624,31 @@ module trv_obreq_tb;
       check(idle == '1, "idle after the parked flush case");
     end
 
+    $display("flush before the W beat of a configuration write");
+    begin
+      logic [511:0] data[$];
+      logic [ 63:0] strb[$];
+      int           b_before;
+      data = {random_line()};
+      strb = {64'hf << 24};
+      b_before = b_count(8'h06);
+      hung_port = 2;
+      send_aw(8'h06, ecam_addr(sec_bus(2), 5'd0, 3'd0, 10'h16), 2, 0);
+      repeat (10) @(posedge clk);
+      flush[2] = 1'b1;
+      port_running[2] = 1'b0;
+      repeat (100) @(posedge clk);
+      check(b_count(8'h06) == b_before, "flushed configuration write answered before its W beat");
+      send_w(data, strb);
+      wait_write(8'h06, resp, 500);
+      check(resp == `TRV_AXI_RESP_OKAY, "flushed configuration write BRESP");
+      repeat (20) @(posedge clk);
+      check(idle[2] == 1'b1, "idle after the flushed configuration write");
+      flush[2] = 1'b0;
+      port_running[2] = 1'b1;
+      hung_port = -1;
+    end
+
     $display("header and local accesses parked behind a hung port");
     begin
       read_result_t held[4];
