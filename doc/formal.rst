@@ -60,7 +60,7 @@ Proof              Property  Engine          Depth        Run time  CPU     Resu
 ``order_late``     O1-O3     abc bmc3 -c     12           488 s     100 s   pass
 ``counts``         C1        abc bmc3 -c     7            346 s     61 s    pass
 ``progress``       P1        abc bmc3 -c     12           359 s     61 s    pass
-``tags``           T1-T4     smtbmc yices    induction 8  33 s      8 s     pass
+``tags``           T1-T5     smtbmc yices    induction 8  33 s      8 s     pass
 ``commit``         R1-R5     smtbmc yices    induction 4  33 s      4 s     pass
 =================  ========  ==============  ===========  ========  ======  ======
 
@@ -156,6 +156,9 @@ T3    A tag becomes answered only in the cycle    ``g_tag[*].a_answer_cause``
       a timeout for it or the flush.
 T4    The flush answers every open tag in the     ``a_flush_answers``
       next cycle.
+T5    A configuration write B that was allocated  ``a_config_answer_after_w``
+      before its W beat is not popped until the
+      beat is taken.
 ====  ==========================================  ============================
 
 Together, T1 and T2 make every retired tag answered exactly once, and T3
@@ -165,7 +168,7 @@ freed once per allocation.
 3.3 Induction
 -------------
 
-T1 to T4 alone are not inductive, because an unreachable state can hold a
+T1 to T5 alone are not inductive, because an unreachable state can hold a
 tag twice in an answer order queue or a completion of a retired generation.
 The harness therefore also asserts the lemmas in the following table, which
 tie the tag table to its two order queues (trv_fifo) and to the completions
@@ -188,6 +191,8 @@ L4    Every completion held by the ordering engine is for an allocated tag
 L5    For the watched allocation, the answers delivered equal
       ``issued_reg``, the completions counted by the harness equal
       ``queued_reg``, and its kind is the one recorded at allocation.
+L6    The harness copy of the write waiting for its W beat equals
+      ``w_due_reg``, and a watched allocation that waits is that write.
 ====  ========================================================================
 
 The cover run of the tag harness goes to depth 18, so that it also reaches

@@ -26,6 +26,10 @@ module trv_obreq_fv_chk (
 
     input wire                      rq_pop,
     input wire [`TRV_TAG_IDX_W-1:0] rq_index,
+    input wire                      alloc_write,
+    input wire                      alloc_w_due,
+    input wire                      w_taken,
+
     input wire                      bq_pop,
     input wire                      bq_config,
     input wire [`TRV_TAG_IDX_W-1:0] bq_index,
@@ -85,6 +89,21 @@ module trv_obreq_fv_chk (
   assert property (disable iff (!rst_n) (bq_pop && bq_config) |-> bq_first);
   a_retire_clean :
   assert property (disable iff (!rst_n) retire_found |-> retire_clean);
+
+  // A configuration write answer waits for its W beat
+  logic [TAGS-1:0] w_due;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_due <= '0;
+    end else begin
+      if (w_taken) w_due <= '0;
+      if (alloc_fire && alloc_write && alloc_w_due) w_due[free_index] <= 1'b1;
+    end
+  end
+
+  a_config_answer_after_w :
+  assert property (disable iff (!rst_n) bq_pop |-> !w_due[bq_index]);
 
   // State and causes one cycle back
   logic [TAGS-1:0] open_prev;

@@ -24,6 +24,8 @@ module trv_obreq_fv #(
     input wire [            5:0] alloc_offset,
     input wire [            9:0] alloc_bytes,
     input wire [            6:0] alloc_lowaddr,
+    input wire                   alloc_w_due,
+    input wire                   w_taken,
 
     // Completions from the link and their release by the ordering engine
     input wire                  cpl_end_valid,
@@ -88,7 +90,9 @@ module trv_obreq_fv #(
       .alloc_offset    (alloc_offset),
       .alloc_bytes     (alloc_bytes),
       .alloc_lowaddr   (alloc_lowaddr),
+      .alloc_w_due     (alloc_w_due),
       .alloc_tag       (alloc_tag),
+      .w_taken         (w_taken),
       .cpl_end_valid   (cpl_end_valid),
       .cpl_end_ok      (cpl_end_ok),
       .cpl_end_tag     (cpl_end_tag),
@@ -191,6 +195,25 @@ module trv_obreq_fv #(
     end
   end
 
+  // One configuration write at a time waits for its W beat
+  reg w_due_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_due_reg <= 1'b0;
+    end else if (alloc_fire && alloc_write && alloc_w_due) begin
+      w_due_reg <= 1'b1;
+    end else if (w_taken) begin
+      w_due_reg <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && w_due_reg) begin
+      assume (!(alloc_valid && alloc_write && alloc_w_due));
+    end
+  end
+
   // Answers are taken only when offered
   assign rq_pop = rq_take && rq_valid;
   assign bq_pop = bq_take && bq_valid;
@@ -207,6 +230,7 @@ module trv_obreq_fv #(
   reg answered_prev_reg;
   reg cause_prev_reg;
   reg dead_reg;
+  reg watch_w_due_reg;
 
   wire watch_start = watch_pick && !watch_reg && alloc_fire;
   wire [IDX_W-1:0] alloc_index = alloc_tag[IDX_W-1:0];
@@ -230,7 +254,11 @@ module trv_obreq_fv #(
       answered_prev_reg <= 1'b0;
       cause_prev_reg    <= 1'b0;
       dead_reg          <= 1'b0;
+      watch_w_due_reg   <= alloc_write && alloc_w_due;
     end else if (watch_reg) begin
+      if (w_taken) begin
+        watch_w_due_reg <= 1'b0;
+      end
       dead_reg <= dead_reg || (flush && (pending_reg != 3'd0));
       if (retired) begin
         watch_reg <= 1'b0;
@@ -267,6 +295,11 @@ module trv_obreq_fv #(
         assert (answered_state[watch_index_reg]);
       end
 
+      // No write answer before its W beat
+      if (delivered) begin
+        assert (!watch_w_due_reg);
+      end
+
       // The tag stays allocated while it is watched
       assert (alloc_state[watch_index_reg]);
     end
@@ -293,6 +326,10 @@ module trv_obreq_fv #(
       assert (read_wr == read_rd + read_count[IDX_W-1:0]);
       assert (write_wr == write_rd + write_count[IDX_W-1:0]);
       assert (cpl_count_reg <= CPL_DEPTH);
+      assert (w_due_reg == u_dut.w_due_reg);
+      if (watch_reg && watch_w_due_reg) begin
+        assert (w_due_reg && (u_dut.w_due_index_reg == watch_index_reg) && !watch_read_reg);
+      end
     end
   end
 
