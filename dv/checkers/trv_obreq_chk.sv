@@ -294,6 +294,7 @@ module trv_obreq_chk #(
   reg     [`TRV_S_ID_W-1:0] aw_id_reg        [0:AW_QUEUE-1];
   reg     [   AW_QUEUE_W:0] aw_head_reg;
   reg     [   AW_QUEUE_W:0] aw_tail_reg;
+  wire    [   AW_QUEUE_W:0] aw_count;
   reg     [           31:0] w_last_count_reg [0:IDS-1];
   reg     [           31:0] b_count_reg      [0:IDS-1];
   wire                      aw_take;
@@ -306,6 +307,7 @@ module trv_obreq_chk #(
   assign w_last_take = s_axi_wvalid && s_axi_wready && s_axi_wlast;
   assign b_take      = s_axi_bvalid && s_axi_bready;
   assign w_last_id   = aw_id_reg[aw_head_reg[AW_QUEUE_W-1:0]];
+  assign aw_count    = aw_tail_reg - aw_head_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -332,11 +334,11 @@ module trv_obreq_chk #(
 
   a_aw_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   aw_take |-> (aw_tail_reg - aw_head_reg) < AW_QUEUE);
+                   aw_take |-> aw_count < AW_QUEUE);
 
   a_w_last_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   w_last_take |-> aw_tail_reg != aw_head_reg);
+                   w_last_take |-> aw_count != 0);
 
   a_b_after_w_last :
   assert property (@(posedge clk) disable iff (!rst_n)
