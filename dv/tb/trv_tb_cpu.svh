@@ -18,6 +18,7 @@ class trv_cpu_req;
   bit [1:0]             rresp[$];
   longint               issue_cycle;
   longint               addr_cycle;
+  longint               w_last_cycle;
   longint               first_resp_cycle;
   longint               resp_cycle;
   bit                   done;
@@ -119,6 +120,11 @@ class trv_axi_cpu;
   int         w_beat;
   int         outstanding;
 
+  // With w_lag set, each W beat waits that many cycles after the AW
+  // handshake of its write and after the W handshake before it
+  int         w_lag;
+  longint     w_taken_cycle;
+
   function new(virtual trv_cpu_if vif_handle);
     vif = vif_handle;
   endfunction
@@ -178,7 +184,9 @@ class trv_axi_cpu;
     if (w_on && vif.wready) begin
       w_beat++;
       w_on = 0;
+      w_taken_cycle = cycle;
       if (w_beat == w_queue[0].beats()) begin
+        w_queue[0].w_last_cycle = cycle;
         void'(w_queue.pop_front());
         w_beat = 0;
       end
@@ -190,7 +198,10 @@ class trv_axi_cpu;
     end
 
     // Responses
-    if (vif.bvalid) response_seen(b_wait, vif.bid, "B");
+    if (vif.bvalid) begin
+      check_b_after_w(vif.bid);
+      response_seen(b_wait, vif.bid, "B");
+    end
     if (vif.rvalid) response_seen(r_wait, vif.rid, "R");
     if (vif.bvalid && vif.bready) begin
       trv_cpu_req req;
@@ -227,6 +238,28 @@ class trv_axi_cpu;
       waiting[id][0].first_resp_cycle = cycle;
   endfunction
 
+  // AXI4 lets BVALID rise only after the last W handshake of its write
+  function void check_b_after_w(bit [7:0] id);
+    trv_cpu_req req;
+    int taken;
+    if (!b_wait.exists(id) || b_wait[id].size() == 0 || b_wait[id][0].first_resp_cycle != 0) return;
+    req = b_wait[id][0];
+    check_count++;
+    if (req.w_last_cycle == cycle)
+      tb_error($sformatf("s_axi BVALID for write id %02x at %h in the cycle of its last W handshake", id,
+                         req.addr));
+    if (req.w_last_cycle != 0) return;
+    taken = (w_queue.size() > 0 && w_queue[0] == req) ? w_beat : 0;
+    tb_error($sformatf("s_axi BVALID for write id %02x at %h with %0d of its %0d W beats taken", id, req.addr,
+                       taken, req.beats()));
+  endfunction
+
+  function bit w_due();
+    if (w_lag == 0) return 1;
+    if (w_queue[0].addr_cycle == 0) return 0;
+    return cycle >= w_queue[0].addr_cycle + longint'(w_lag) && cycle >= w_taken_cycle + longint'(w_lag);
+  endfunction
+
   function void finish(trv_cpu_req req);
     req.resp_cycle = cycle;
     req.done = 1;
@@ -248,7 +281,7 @@ class trv_axi_cpu;
     end
     vif.awvalid <= aw_on;
 
-    if (!w_on && w_queue.size() > 0 && chance(valid_pct)) begin
+    if (!w_on && w_queue.size() > 0 && chance(valid_pct) && w_due()) begin
       w_on = 1;
       vif.wdata <= w_queue[0].wdata[w_beat];
       vif.wstrb <= w_queue[0].wstrb[w_beat];

@@ -335,13 +335,14 @@ class trv_ref_model;
         end
         return DEC_LOCAL;
       end
+
+      // Where bus ranges overlap the lowest port claims the bus, as its
+      // secondary bus or as one above it up to its subordinate bus
       for (int p = 0; p < PORTS; p++) begin
         if (active[p].sec == bus) begin
           port = p;
           return (dev == 0) ? DEC_CFG0 : DEC_LOCAL;
         end
-      end
-      for (int p = 0; p < PORTS; p++) begin
         if (bus > active[p].sec && bus <= active[p].sub) begin
           port = p;
           return DEC_CFG1;

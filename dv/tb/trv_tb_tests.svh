@@ -46,6 +46,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_ctn3::budget_of(name);
     if (cycles == 0) cycles = trv_tests_share::budget_of(name);
     if (cycles == 0) cycles = trv_tests_probe::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_tx::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -81,6 +82,7 @@ class trv_tests;
     if (!handled) trv_tests_ctn3::dispatch(env, name, handled);
     if (!handled) trv_tests_share::dispatch(env, name, handled);
     if (!handled) trv_tests_probe::dispatch(env, name, handled);
+    if (!handled) trv_tests_tx::dispatch(env, name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
