@@ -11,8 +11,8 @@ class trv_tests_tx;
   localparam int STALL_MAX       = 400;
   localparam int CFG_WRITE_ID    = 6;
   localparam int CFG_REGISTER    = 'h58;
-  localparam int STALL_WRITES    = 400;
-  localparam int STUCK_CYCLES    = 40;
+  localparam int STALL_WRITES    = 300;
+  localparam int STUCK_CYCLES    = 16;
   localparam int W_LAG           = 24;
 
   // Hung drive holding every tag of its port
@@ -100,8 +100,8 @@ class trv_tests_tx;
     int target;
     int stall;
     int issued;
-    int stuck;
     longint took;
+    longint start_cycle;
     trv_cpu_req writes[$];
     trv_cpu_req req;
     byte_queue_t line;
@@ -133,38 +133,46 @@ class trv_tests_tx;
     env.reg_write(port_reg(port, REG_ERR_STATUS), 32'h1_FFFF);
     env.dll[port].tx_hold = 1;
 
-    // Memory and configuration writes a few cycles apart until the block
-    // stops taking them or the trigger fires
+    // Memory and configuration writes a few cycles apart until the W
+    // channel stalls. Two in three are configuration writes, so the eight
+    // non-posted slots of the transmit queue fill well inside the shortest
+    // stall timeout. Each configuration write has its own ID, so that its
+    // flush answer is not ordered behind those of the writes before it.
     issued = 0;
-    stuck = 0;
-    while (issued < STALL_WRITES && stuck < 4 * STALL_MAX && env.dll[port].vif.link_disable !== 1'b1) begin
-      if (env.cpu.aw_queue.size() == 0 && env.cpu.w_queue.size() == 0) begin
-        env.cycles(rand_range(2, 5));
-        if (issued % 2 == 0)
-          req = trv_cpu_req::make_write(8'(1 + issued % 3), 48'(mem_window(port)) + 48'h2_0000 +
-                                        48'(issued) * 48'h100, pattern(issued, 64));
-        else
-          req = trv_cpu_req::make_write(8'(CFG_WRITE_ID), ECAM_ADDR + (48'(sec_bus(port)) << 20) +
-                                        48'(CFG_REGISTER), pattern(issued, 4));
-        env.cpu_issue(req);
-        writes.push_back(req);
-        issued++;
-        stuck = 0;
-      end else begin
+    start_cycle = cycle;
+    while (issued < STALL_WRITES && cycle - start_cycle < longint'(8 * STALL_MAX) &&
+           env.dll[port].vif.link_disable !== 1'b1) begin
+      bit w_stalled;
+      w_stalled = env.cpu.w_queue.size() > 0 && cycle - env.cpu.w_taken_cycle >= longint'(STUCK_CYCLES);
+      if (w_stalled || env.cpu.aw_queue.size() > 0) begin
         env.cycles(1);
-        stuck++;
-        if (stuck == STUCK_CYCLES)
-          $display("ob_cfgwr_b_after_w: W of %s id %02x waits after %0d writes", env.cpu.w_queue.size() > 0 ?
-                   env.cpu.w_queue[0].note : "none", env.cpu.w_queue.size() > 0 ? env.cpu.w_queue[0].id : 0,
-                   issued);
+        continue;
+      end
+      env.cycles(rand_range(1, 3));
+      if (issued % 3 == 0)
+        req = trv_cpu_req::make_write(8'(1 + issued % 2), 48'(mem_window(port)) + 48'h2_0000 +
+                                      48'(issued) * 48'h100, pattern(issued, 64));
+      else
+        req = trv_cpu_req::make_write(8'(CFG_WRITE_ID + issued - issued / 3 - 1), ECAM_ADDR +
+                                      (48'(sec_bus(port)) << 20) + 48'(CFG_REGISTER), pattern(issued, 4));
+      env.cpu_issue(req);
+      writes.push_back(req);
+      issued++;
+    end
+
+    // The case needs a write whose AW is in and whose W waits at the trigger
+    caught = 0;
+    foreach (env.cpu.w_queue[i]) begin
+      if (env.cpu.w_queue[i].addr_cycle != 0 && !caught) begin
+        caught = 1;
+        $display("ob_cfgwr_b_after_w: %s id %02x at %h waits for its W beat at the trigger, %0d writes issued",
+                 env.cpu.w_queue[i].note, env.cpu.w_queue[i].id, env.cpu.w_queue[i].addr, issued);
       end
     end
-    caught = env.cpu.aw_queue.size() > 0 || env.cpu.w_queue.size() > 0;
     tb_check(env.dll[port].vif.link_disable === 1'b1,
              $sformatf("port %0d took %0d writes with its transmit stream stalled and never tripped its stall trigger",
                        port, issued));
-    tb_check(caught, $sformatf("port %0d took every write before its stall trigger, none waited for its W beat",
-                               port));
+    tb_check(caught, $sformatf("port %0d held no accepted write waiting for its W beat at the stall trigger", port));
 
     // Configuration writes are answered OKAY, a memory write not yet
     // answered may take the error response
@@ -329,14 +337,28 @@ class trv_tests_tx;
       timed_out.push_back(read);
     end
 
-    // Healthy reads at their normal latency
+    // Each timed-out read leaves the expectations when it is answered, so
+    // its tag may serve the read that waited for it
     waited = 0;
     do begin
-      done = 0;
-      foreach (healthy[j]) done += healthy[j].done;
       env.cycles(8);
       waited += 8;
-    end while (done < healthy.size() && waited < 4 * HUNG_TIMEOUT);
+      done = 0;
+      foreach (healthy[j]) done += healthy[j].done;
+      for (int i = timed_out.size() - 1; i >= 0; i--) begin
+        if (!timed_out[i].req.done) continue;
+        check_timeout(port, timed_out[i].req);
+        ctn.drop_read(port, timed_out[i]);
+        timed_out.delete(i);
+      end
+      if (timed_out.size() == 0 && !env.sb.auto_respond[port]) begin
+        env.sb.auto_respond[port] = 1;
+        while (env.sb.np_seen[port].size() > 0) env.sb.respond(port, env.sb.np_seen[port].pop_front());
+      end
+    end while ((done < healthy.size() || timed_out.size() > 0) && waited < 4 * HUNG_TIMEOUT);
+    tb_check(timed_out.size() == 0, $sformatf("%0d reads of the hung port never timed out", timed_out.size()));
+
+    // Healthy reads at their normal latency
     slowest = 0;
     foreach (healthy[j]) begin
       latency = healthy[j].resp_cycle - healthy[j].issue_cycle;
@@ -349,26 +371,7 @@ class trv_tests_tx;
     figure("ob_read_tag_wait_hung_port.healthy", real'(slowest), "cycles",
            $sformatf("(slowest read owing nothing to the hung port, at most %0d)", NORMAL_LATENCY));
 
-    // Timeouts between one and one and a quarter periods after the address
-    waited = 0;
-    do begin
-      done = 0;
-      foreach (timed_out[i]) done += timed_out[i].req.done;
-      env.cycles(8);
-      waited += 8;
-    end while (done < 32 && waited < 3 * HUNG_TIMEOUT);
-    foreach (timed_out[i]) begin
-      trv_cpu_req req;
-      req = timed_out[i].req;
-      latency = req.resp_cycle - req.addr_cycle;
-      tb_check(req.done && latency >= longint'(HUNG_TIMEOUT) && latency <= longint'(HUNG_TIMEOUT * 5 / 4 + 200),
-               $sformatf("read id %02x of the hung port answered %0d cycles after its address, timeout %0d",
-                         req.id, req.done ? latency : -1, HUNG_TIMEOUT));
-      ctn.drop_read(port, timed_out[i]);
-    end
-
     // The read that waited for a tag is sent once a tag is free again
-    env.sb.auto_respond[port] = 1;
     waited = 0;
     while (!waiting.done && waited < 4 * HUNG_TIMEOUT) begin
       env.cycles(8);
@@ -382,6 +385,16 @@ class trv_tests_tx;
     env.drain(20000);
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
+
+  // A timeout falls between one and one and a quarter periods after the
+  // read is queued, and the answer follows within a few cycles
+  function void check_timeout(int port, trv_cpu_req req);
+    longint latency;
+    latency = req.resp_cycle - req.addr_cycle;
+    tb_check(latency >= longint'(HUNG_TIMEOUT) && latency <= longint'(HUNG_TIMEOUT * 5 / 4 + 200),
+             $sformatf("read id %02x of hung port %0d answered %0d cycles after its address, timeout %0d", req.id,
+                       port, latency, HUNG_TIMEOUT));
+  endfunction
 
   // ==========================================================================
   // ib_split_cpl_queue
