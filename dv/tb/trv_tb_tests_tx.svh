@@ -97,16 +97,9 @@ class trv_tests_tx;
   task cfgwr_b_after_w();
     int port;
     int other;
-    int target;
     int stall;
-    int issued;
-    longint took;
-    longint start_cycle;
-    trv_cpu_req writes[$];
     trv_cpu_req req;
     byte_queue_t line;
-    bit caught;
-    bit saw_containing;
 
     port = rand_range(0, PORTS - 1);
     other = (port + 1) % PORTS;
@@ -126,6 +119,54 @@ class trv_tests_tx;
     env.drain(20000);
     env.cpu.w_lag = 0;
 
+    // Posted ring full first, then the non-posted slots
+    stall_and_contain(port, stall, 1);
+    env.dll[port].tx_hold = 0;
+    ctn.release_port(port);
+    stall_and_contain(port, stall, 0);
+
+    // Local answers, each W beat late after its AW
+    env.cpu.w_lag = W_LAG;
+    env.cpu_issue(trv_cpu_req::make_write(8'h20, 48'(mem_window(port)) + 48'h4_0000, pattern(20, 128)));
+    env.cpu_issue(trv_cpu_req::make_write(8'h21, ECAM_ADDR + (48'(sec_bus(port)) << 20) + 48'(CFG_REGISTER),
+                                          pattern(21, 4)));
+    env.cpu_issue(trv_cpu_req::make_write(8'h22, 48'h7000_0000, pattern(22, 192)));
+    env.cpu_issue(trv_cpu_req::make_write(8'h23, ECAM_ADDR + (48'd5 << 15) + 48'h10, pattern(23, 4)));
+    line = '{8'h5A, 8'h00, 8'h00, 8'h00};
+    env.cpu_issue(trv_cpu_req::make_write(8'h24, ECAM_ADDR + (48'(other) << 15) + 48'h3C, line));
+    env.model.shadow[other].int_line = 8'h5A;
+    req = trv_cpu_req::make_write(8'h25, 48'(mem_window(other)) + 48'h4_0000, pattern(25, 128));
+    req.burst = `TRV_AXI_BURST_FIXED;
+    env.cpu_issue(req);
+    env.cpu_issue(trv_cpu_req::make_write(8'h26, ECAM_ADDR + (48'hC0 << 20) + 48'h10, pattern(26, 4)));
+    env.cpu_issue(trv_cpu_req::make_write(8'h27, ECAM_ADDR + (48'(sec_bus(other)) << 20) + (48'd2 << 15),
+                                          pattern(27, 4)));
+
+    // Decode miss parked behind a posted write of its ID
+    env.cpu_issue(trv_cpu_req::make_write(8'h28, 48'(mem_window(other)) + 48'h5_0000, pattern(28, 256)));
+    env.cpu_issue(trv_cpu_req::make_write(8'h28, 48'h7000_1000, pattern(29, 128)));
+    env.drain(20000);
+    env.cpu.w_lag = 0;
+
+    // Port back in service
+    env.dll[port].tx_hold = 0;
+    ctn.release_port(port);
+    ctn.port_traffic(port, 4, 7);
+    for (int p = 0; p < PORTS; p++) env.check_credits(p);
+  endtask
+
+  // One transmit stall of the port with writes in flight, up to CONTAINED
+  task stall_and_contain(int port, int stall, bit long_writes);
+    int target;
+    int issued;
+    int waited;
+    longint took;
+    longint start_cycle;
+    trv_cpu_req writes[$];
+    trv_cpu_req req;
+    bit caught;
+    bit saw_containing;
+
     // Transmit stall armed, the DLL stops taking beats
     env.reg_write(port_reg(port, REG_STALL_TIMEOUT), 32'(stall));
     env.reg_write(port_reg(port, REG_TRIG_EN), 32'(1 << trv_tests_ctn::TRIG_TXSTALL));
@@ -134,10 +175,12 @@ class trv_tests_tx;
     env.dll[port].tx_hold = 1;
 
     // Memory and configuration writes a few cycles apart until the W
-    // channel stalls. Two in three are configuration writes, so the eight
-    // non-posted slots of the transmit queue fill well inside the shortest
-    // stall timeout. Each configuration write has its own ID, so that its
-    // flush answer is not ordered behind those of the writes before it.
+    // channel stalls. With small memory writes two in three are
+    // configuration writes, so the eight non-posted slots of the transmit
+    // queue fill well inside the shortest stall timeout. With writes of 512
+    // bytes the posted ring fills first. Each configuration write has its
+    // own ID, so that its flush answer is not ordered behind those of the
+    // writes before it.
     issued = 0;
     start_cycle = cycle;
     while (issued < STALL_WRITES && cycle - start_cycle < longint'(8 * STALL_MAX) &&
@@ -149,9 +192,9 @@ class trv_tests_tx;
         continue;
       end
       env.cycles(rand_range(1, 3));
-      if (issued % 3 == 0)
+      if (issued % 3 == 0 || (long_writes && issued % 3 == 1))
         req = trv_cpu_req::make_write(8'(1 + issued % 2), 48'(mem_window(port)) + 48'h2_0000 +
-                                      48'(issued) * 48'h100, pattern(issued, 64));
+                                      48'(issued) * 48'h400, pattern(issued, long_writes ? 512 : 64));
       else
         req = trv_cpu_req::make_write(8'(CFG_WRITE_ID + issued - issued / 3 - 1), ECAM_ADDR +
                                       (48'(sec_bus(port)) << 20) + 48'(CFG_REGISTER), pattern(issued, 4));
@@ -186,41 +229,25 @@ class trv_tests_tx;
     ctn.wait_contained(port, 4000, saw_containing);
     ctn.check_contained_regs(port, 6'(1 << trv_tests_ctn::TRIG_TXSTALL),
                              32'(1 << trv_tests_ctn::EV_TX_STALL));
+
+    // Writes behind the one that waited reach the block after the trigger
+    // and are answered as it takes them
+    waited = 0;
+    while (waited < 2000) begin
+      int open_writes;
+      open_writes = 0;
+      foreach (writes[i]) open_writes += !writes[i].done;
+      if (open_writes == 0) break;
+      env.cycles(8);
+      waited += 8;
+    end
     foreach (writes[i])
       tb_check(writes[i].done, $sformatf("write %0d (%s) toward port %0d never answered after the trigger", i,
                                          writes[i].note, port));
-    figure("ob_cfgwr_b_after_w.writes_taken", real'(issued), "writes", "(before the stall trigger)");
+    figure($sformatf("ob_cfgwr_b_after_w.writes_taken_%0d", long_writes ? 512 : 64), real'(issued), "writes",
+           "(before the stall trigger)");
     ctn.forget_port(port);
     env.drain(20000);
-
-    // Local answers, each W beat late after its AW
-    env.cpu.w_lag = W_LAG;
-    env.cpu_issue(trv_cpu_req::make_write(8'h20, 48'(mem_window(port)) + 48'h4_0000, pattern(20, 128)));
-    env.cpu_issue(trv_cpu_req::make_write(8'h21, ECAM_ADDR + (48'(sec_bus(port)) << 20) + 48'(CFG_REGISTER),
-                                          pattern(21, 4)));
-    env.cpu_issue(trv_cpu_req::make_write(8'h22, 48'h7000_0000, pattern(22, 192)));
-    env.cpu_issue(trv_cpu_req::make_write(8'h23, ECAM_ADDR + (48'd5 << 15) + 48'h10, pattern(23, 4)));
-    line = '{8'h5A, 8'h00, 8'h00, 8'h00};
-    env.cpu_issue(trv_cpu_req::make_write(8'h24, ECAM_ADDR + (48'(other) << 15) + 48'h3C, line));
-    env.model.shadow[other].int_line = 8'h5A;
-    req = trv_cpu_req::make_write(8'h25, 48'(mem_window(other)) + 48'h4_0000, pattern(25, 128));
-    req.burst = `TRV_AXI_BURST_FIXED;
-    env.cpu_issue(req);
-    env.cpu_issue(trv_cpu_req::make_write(8'h26, ECAM_ADDR + (48'hC0 << 20) + 48'h10, pattern(26, 4)));
-    env.cpu_issue(trv_cpu_req::make_write(8'h27, ECAM_ADDR + (48'(sec_bus(other)) << 20) + (48'd2 << 15),
-                                          pattern(27, 4)));
-
-    // Decode miss parked behind a posted write of its ID
-    env.cpu_issue(trv_cpu_req::make_write(8'h28, 48'(mem_window(other)) + 48'h5_0000, pattern(28, 256)));
-    env.cpu_issue(trv_cpu_req::make_write(8'h28, 48'h7000_1000, pattern(29, 128)));
-    env.drain(20000);
-    env.cpu.w_lag = 0;
-
-    // Port back in service
-    env.dll[port].tx_hold = 0;
-    ctn.release_port(port);
-    ctn.port_traffic(port, 4, 7);
-    for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
 
   // ==========================================================================
