@@ -28,5 +28,6 @@ package trv_tb_pkg;
   `include "trv_tb_tests_ctn3.svh"
   `include "trv_tb_tests_share.svh"
   `include "trv_tb_tests_probe.svh"
+  `include "trv_tb_tests_rate.svh"
   `include "trv_tb_tests.svh"
 endpackage

@@ -46,6 +46,7 @@ class trv_tests;
     if (cycles == 0) cycles = trv_tests_ctn3::budget_of(name);
     if (cycles == 0) cycles = trv_tests_share::budget_of(name);
     if (cycles == 0) cycles = trv_tests_probe::budget_of(name);
+    if (cycles == 0) cycles = trv_tests_rate::budget_of(name);
     return (cycles == 0) ? 1000 : cycles;
   endfunction
 
@@ -81,6 +82,7 @@ class trv_tests;
     if (!handled) trv_tests_ctn3::dispatch(env, name, handled);
     if (!handled) trv_tests_share::dispatch(env, name, handled);
     if (!handled) trv_tests_probe::dispatch(env, name, handled);
+    if (!handled) trv_tests_rate::dispatch(env, name, handled);
     if (!handled) tb_error($sformatf("no test named %s", name));
   endtask
 
@@ -498,13 +500,13 @@ class trv_tests;
 
   // Unaligned reads at MPS 512, 512, 512 and 256, above what the two R
   // channels carry, measured against the read target all the same
-  task r13_unaligned_mix();
+  task r13_unaligned_mix(string name = "r13_unaligned_mix", bit alternate_pages = 0);
     int mps[PORTS];
     bit rcb[PORTS];
     mps = '{2, 2, 2, 1};
     rcb = '{0, 1, 0, 1};
     env.bring_up(4'b1111, mps, rcb);
-    measure_read_rate("r13_unaligned_mix", mps, rcb, 1);
+    measure_read_rate(name, mps, rcb, 1, alternate_pages);
   endtask
 
   // The slow port test is kept with the design review tests, and its mix
@@ -521,7 +523,8 @@ class trv_tests;
   // them, with a fixed 400-cycle read latency on both masters. Each port's
   // completion beats are counted between its 60th and 240th read answered,
   // so ramp-up and tail are left out, and compared with its link beat slots.
-  task measure_read_rate(string name, int mps[PORTS], bit rcb[PORTS], bit unaligned);
+  task measure_read_rate(string name, int mps[PORTS], bit rcb[PORTS], bit unaligned,
+                         bit alternate_pages = 0);
     localparam int READS = 300;
     localparam int FIRST = 60;
     localparam int LAST  = 240;
@@ -546,14 +549,17 @@ class trv_tests;
       env.mem[m].max_reads_out = 0;
     end
 
-    // Sequential 512-byte reads, ports 0 and 2 starting on master 0, 1 and 3 on master 1
+    // Sequential 512-byte reads, or reads alternating pages at random
+    // offsets, ports 0 and 2 starting on master 0, 1 and 3 on master 1
     for (int p = 0; p < PORTS; p++) reads_base[p] = env.sb.reads_done[p];
     for (int n = 0; n < READS; n++) begin
       for (int p = 0; p < PORTS; p++) begin
         bit [63:0] addr;
         trv_tlp tlp;
         addr = DMA_BASE + (64'(p) << 24) + 64'h50_0000 + 64'(n) * 64'h200 + (64'(p % 2) << 12);
-        if (unaligned) begin
+        if (alternate_pages) begin
+          addr = DMA_BASE + (64'(p) << 24) + 64'h50_0000 + trv_tests_rd::page_read(p, n);
+        end else if (unaligned) begin
           addr += 64'(4 * rand_range(1, 15));
           if (addr[11:0] > 12'hE00) addr = {addr[63:12], 12'hE00} - 64'(4 * rand_range(1, 15));
         end

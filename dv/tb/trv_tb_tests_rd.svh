@@ -128,6 +128,10 @@ class trv_tests_rd;
   localparam int  SPLIT           = 1;
   localparam int  ALTERNATE       = 2;
   localparam int  ONE_MASTER      = 3;
+  localparam int  PAGE_ALTERNATE  = 4;
+
+  // Last DW offset a 512-byte read can start at inside its 4 KB page
+  localparam int  PAGE_LAST_DW    = 896;
 
   // Reads of each port outstanding at the memory models, by ARID in issue order
   int     ar_port[MASTERS][64][$];
@@ -427,7 +431,7 @@ class trv_tests_rd;
   // share there, then holds m_tx_ready low. Ports 1 to 3 read in phase on
   // both masters from then on. The other ports are measured between the
   // stop and the containment, and again after it.
-  task r5_stuck_after_fast();
+  task r5_stuck_after_fast(string name = "r5_stuck_after_fast", int kind = IN_PHASE);
     localparam int STALL  = 6000;
     localparam int SETTLE = 1000;
     int mps[PORTS];
@@ -467,7 +471,7 @@ class trv_tests_rd;
     peak_at_stop = reads_out[0][0];
     tb_check(peak_at_stop > PORT_READS, $sformatf("port 0 reached only %0d reads of m_axi0", peak_at_stop));
     tb_check(ar_total[1][0] == 0, "port 0 read from m_axi1");
-    figure("r5_stuck_after_fast.p0_reads_at_stop", real'(peak_at_stop), "reads",
+    figure({name, ".p0_reads_at_stop"}, real'(peak_at_stop), "reads",
            $sformatf("(on m_axi0 after %0d cycles of reads, share %0d)", waited, PORT_READS));
 
     // Link stops, the other ports start
@@ -475,7 +479,7 @@ class trv_tests_rd;
     stop_at = cycle;
     mix = new(env);
     foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
-    for (int p = 1; p < PORTS; p++) queue_reads(p, 750, 64'h50_0000, 0, IN_PHASE);
+    for (int p = 1; p < PORTS; p++) queue_reads(p, 750, 64'h50_0000, 0, kind);
 
     // Rate window from the ramp of the other ports to the containment, and
     // the first cycle of the head that the link no longer takes
@@ -503,21 +507,21 @@ class trv_tests_rd;
     for (int p = 1; p < PORTS; p++) begin
       real held_rate;
       held_rate = 100.0 * BEAT_CYCLES * real'(env.dll[p].tx_beats_total - beats_from[p]) / real'(cycle - settled_at);
-      if (p == 1) mix.report("r5_stuck_after_fast.before");
-      figure($sformatf("r5_stuck_after_fast.p%0d_before", p), held_rate, "percent",
+      if (p == 1) mix.report({name, ".before"});
+      figure($sformatf("%s.p%0d_before", name, p), held_rate, "percent",
              "(stop to containment, target at least 90)");
       tb_check(held_rate >= TARGET, $sformatf("port %0d completions at %0.1f %% of its link beat slots while port 0 is stuck",
                                            p, held_rate));
     end
-    check_stuck_share("r5_stuck_after_fast", 0);
+    check_stuck_share(name, 0);
 
     // Cycle 0 comes once the head has waited longer than the stall timeout,
     // and link_disable rises by cycle 3, when the transmit has stopped. One
     // cycle more is allowed for the sampling of the pins.
     held_for = contained_at - held_from;
-    figure("r5_stuck_after_fast.stall_cycles", real'(held_for), "cycles",
+    figure({name, ".stall_cycles"}, real'(held_for), "cycles",
            $sformatf("(head held to link_disable, timeout %0d, at most %0d)", STALL, STALL + 5));
-    figure("r5_stuck_after_fast.stop_to_containment", real'(contained_at - stop_at), "cycles", "(no target)");
+    figure({name, ".stop_to_containment"}, real'(contained_at - stop_at), "cycles", "(no target)");
     tb_check(held_for >= longint'(STALL) && held_for <= longint'(STALL + 5),
              $sformatf("port 0 contained %0d cycles after its head was first held, stall timeout %0d",
                        held_for, STALL));
@@ -534,10 +538,10 @@ class trv_tests_rd;
 
     // Other ports after the containment, measured as the rate tests do
     foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
-    measure("r5_stuck_after_fast", 4'b1110, reads_base, 60000, rate, window_end);
-    report_rates("r5_stuck_after_fast", 4'b1110, mps, 0, rate, "(after the containment, target at least 90)");
+    measure(name, 4'b1110, reads_base, 60000, rate, window_end);
+    report_rates(name, 4'b1110, mps, kind == PAGE_ALTERNATE, rate, "(after the containment, target at least 90)");
     env.drain(60000);
-    report_shares("r5_stuck_after_fast", 0);
+    report_shares(name, 0);
     for (int p = 1; p < PORTS; p++) env.check_credits(p);
   endtask
 
@@ -546,7 +550,7 @@ class trv_tests_rd;
   // ==========================================================================
   // Each read is 9 R beats and 9 link beats, so the R channels cap this case
   // below the target. The test measures against the target all the same.
-  task r6_unaligned_mps512();
+  task r6_unaligned_mps512(string name = "r6_unaligned_mps512", int kind = SPLIT);
     int mps[PORTS];
     int reads_base[PORTS];
     real rate[PORTS];
@@ -557,15 +561,15 @@ class trv_tests_rd;
     start_monitor();
     memory_timing(400, 0);
     foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
-    for (int p = 0; p < PORTS; p++) queue_reads(p, 300, 64'h50_0000, 1, SPLIT);
-    measure("r6_unaligned_mps512", 4'b1111, reads_base, 80000, rate, window_end);
-    report_rates("r6_unaligned_mps512", 4'b1111, mps, 1, rate,
+    for (int p = 0; p < PORTS; p++) queue_reads(p, 300, 64'h50_0000, 1, kind);
+    measure(name, 4'b1111, reads_base, 80000, rate, window_end);
+    report_rates(name, 4'b1111, mps, 1, rate,
                  $sformatf("(ceiling %0.1f, target at least 90)", R_CEILING));
     foreach (r_busy[m])
-      figure($sformatf("r6_unaligned_mps512.r_busy_m%0d", m), r_busy[m], "percent",
+      figure($sformatf("%s.r_busy_m%0d", name, m), r_busy[m], "percent",
              "(no target, R beats a cycle while every port is measured)");
     env.drain(60000);
-    report_shares("r6_unaligned_mps512", -1);
+    report_shares(name, -1);
     for (int p = 0; p < PORTS; p++) env.check_credits(p);
   endtask
 
@@ -878,17 +882,19 @@ class trv_tests_rd;
   // 512-byte reads of one port in a region of its own. In phase, every port
   // changes master after eight reads at the same read number. Split, ports 1
   // and 3 start on the other master. Alternating, each read changes master.
-  // One master keeps every read on m_axi0.
+  // One master keeps every read on m_axi0. Page alternating changes master
+  // every read, each at a random DW offset in its page.
   function void queue_reads(int port, int count, bit [63:0] region, bit unaligned, int kind);
     for (int n = 0; n < count; n++) begin
       bit [63:0] addr;
       trv_tlp tlp;
       addr = DMA_BASE + (64'(port) << 24) + region;
-      if (kind == ALTERNATE) addr += 64'(n) * 64'h1000 + 64'(n / 2 % 8) * 64'h200;
+      if (kind == PAGE_ALTERNATE) addr += page_read(port, n);
+      else if (kind == ALTERNATE) addr += 64'(n) * 64'h1000 + 64'(n / 2 % 8) * 64'h200;
       else if (kind == ONE_MASTER) addr += 64'(n / 8) * 64'h2000 + 64'(n % 8) * 64'h200;
       else addr += 64'(n) * 64'h200;
       if (kind == SPLIT) addr += 64'(port % 2) << 12;
-      if (unaligned) begin
+      if (unaligned && kind != PAGE_ALTERNATE) begin
         addr += 64'(4 * rand_range(1, 15));
         if (addr[11:0] > 12'hE00) addr = {addr[63:12], 12'hE00} - 64'(4 * rand_range(1, 15));
       end
@@ -898,6 +904,12 @@ class trv_tests_rd;
       mix.add(port, tlp);
       env.ib_send(port, tlp);
     end
+  endfunction
+
+  // Offset of read n of a page alternating stream, ports 1 and 3 starting
+  // on m_axi1
+  static function bit [63:0] page_read(int port, int n);
+    return 64'(n) * 64'h1000 + (64'(port % 2) << 12) + 64'(4 * rand_range(0, PAGE_LAST_DW));
   endfunction
 
   // Completion beats of each port between its FIRST and LAST read answered,
