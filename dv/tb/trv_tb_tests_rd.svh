@@ -428,9 +428,10 @@ class trv_tests_rd;
   // r5_stuck_after_fast
   // ==========================================================================
   // Port 0 reads from m_axi0 only at link rate until it holds more than its
-  // share there, then holds m_tx_ready low. Ports 1 to 3 read in phase on
-  // both masters from then on. The other ports are measured between the
-  // stop and the containment, and again after it.
+  // share there, then holds m_tx_ready low. Ports 1 to 3 read on both
+  // masters from then on, in phase unless another stream kind is given. The
+  // other ports are measured between the stop and the containment, and
+  // again after it.
   task r5_stuck_after_fast(string name = "r5_stuck_after_fast", int kind = IN_PHASE);
     localparam int STALL  = 6000;
     localparam int SETTLE = 1000;
@@ -555,6 +556,7 @@ class trv_tests_rd;
     int reads_base[PORTS];
     real rate[PORTS];
     longint window_end;
+    string target;
 
     mps = '{2, 2, 2, 2};
     env.bring_up(4'b1111, mps);
@@ -563,8 +565,9 @@ class trv_tests_rd;
     foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
     for (int p = 0; p < PORTS; p++) queue_reads(p, 300, 64'h50_0000, 1, kind);
     measure(name, 4'b1111, reads_base, 80000, rate, window_end);
-    report_rates(name, 4'b1111, mps, 1, rate,
-                 $sformatf("(ceiling %0.1f, target at least 90)", R_CEILING));
+    if (kind == SPLIT) target = $sformatf("(ceiling %0.1f, target at least 90)", R_CEILING);
+    else target = "(target at least 90)";
+    report_rates(name, 4'b1111, mps, 1, rate, target);
     foreach (r_busy[m])
       figure($sformatf("%s.r_busy_m%0d", name, m), r_busy[m], "percent",
              "(no target, R beats a cycle while every port is measured)");
