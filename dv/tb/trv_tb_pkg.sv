@@ -30,5 +30,6 @@ package trv_tb_pkg;
   `include "trv_tb_tests_probe.svh"
   `include "trv_tb_tests_rx.svh"
   `include "trv_tb_tests_tx.svh"
+  `include "trv_tb_tests_rate.svh"
   `include "trv_tb_tests.svh"
 endpackage
