@@ -177,7 +177,8 @@ of the header that follows its prefix.
 
 The two exceptions are the following.
 
-* A TLP whose Fmt and Type name no class returns no credits.
+* A TLP whose Fmt and Type name no class, such as one with Fmt 101, 110 or
+  111, returns no credits.
 * A TLP that a port receives or discards while its ``link_disable`` is
   high, from a trigger until its link is down, need not return its
   credits, because the advertisement starts again at the next link-up.
@@ -295,11 +296,19 @@ Byte enables invalid (LBE zero with length above 1,    MALFORMED            malf
 LBE non-zero with length 1, non-contiguous FBE or LBE
 with length 2 and above when contiguous is required)
 Requester ID bus outside secondary to subordinate      BUS_RANGE            none
-Poisoned (EP set) request with data                    POISONED             none
+Poisoned (EP set) memory write or message with data    POISONED             none
 ====================================================== ==================== ==============
 
-A non-posted request that fails the bus-range check is answered with a UR
-completion. A poisoned CplD is not dropped here. It ends its request with
+A TLP logs the event of the first check it fails and no other event. The
+bus range check applies to requests and messages alike, so a poisoned MWr or
+MsgD from outside the range logs BUS_RANGE alone, and an unsupported request
+from outside the range logs BUS_RANGE, not UNSUP_REQ. A non-posted request
+that fails the bus range check is answered with a UR completion.
+
+Every non-posted request with data (IOWr, CfgWr and the atomics) is
+unsupported. Inside the bus range such a request is logged as UNSUP_REQ and
+answered with a UR completion whether or not EP is set, and POISONED is not
+logged for it. A poisoned CplD is not dropped here. It ends its request with
 the error response (section 10).
 
 6.3 Posted writes to memory
@@ -376,7 +385,7 @@ MPS     Link beats a read      R beats a read   R demand at 90 %
 128     12.27 (12 or 13)       9                0.382 beats a cycle
 ======= ====================== ================ ========================
 
-The read target holds for every mix whose demand is at most 2.0 beats a
+The read target applies to every mix whose demand is at most 2.0 beats a
 cycle. A mix above it cannot reach the target on every port. Shared in
 proportion to link need, every port would reach 90 % times 2.0 divided by
 the demand, the ceiling of the mix. Once the channels are full, the block
@@ -391,6 +400,25 @@ MPS of the four ports       R demand       Ceiling
 512, 512, 512, 512          2.081          86.5 %
 512, 512, 512, 256          2.017          89.3 %
 =========================== ============== ==================
+
+Unaligned 512-byte reads in which every read of a port goes to the other
+master than the read before it, each at a random DW offset in its 4 KB page,
+were measured over 12 seeds. About one read in 16 of this traffic starts on
+a 64-byte block and needs only 8 R beats, so its demand and ceiling differ
+from those of the evenly spread offsets above. The rates, in link beat
+slots, are given in the following table.
+
+=========================== ============== ============== ==============
+MPS of the four ports       R demand       Ceiling        Measured
+=========================== ============== ============== ==============
+512, 512, 512, 512          about 2.07     87.1 to 87.3 % 86.5 to 87.7 %
+512, 512, 512, 256          1.997 to 2.004 89.8 to 90.0 % 88.9 to 91.6 %
+=========================== ============== ============== ==============
+
+In the second mix the MPS 256 port runs at 90.7 to 91.6 % and the MPS 512
+ports at 88.9 to 90.1 %. On two seeds this mix asks no more than the two
+channels carry (2.000 and 1.997 beats a cycle), and ports still miss the
+target, at 89.1 to 89.7 % and at 89.7 and 89.9 %.
 
 An RRESP of SLVERR ends the request with a completion with status CA for the
 remaining bytes, and DECERR with status UR. Data already sent stays valid.
@@ -440,10 +468,24 @@ The other three ports then have 32 reads of that master. A 512-byte read
 holds its slot for about 430 cycles at a 400-cycle memory latency, and a
 port at 90 % of its link completes one aligned read every 9 x 1.73 / 0.9 =
 17.3 cycles. Three such ports keep about 3 x 430 / 17.3 = 75 reads in
-flight, 37 on each master when their reads are spread evenly. With 32 reads
-of one master they run at about 90 % x 32 / 37 = 77 % of their link beat
-slots. This lasts until the transmit stall trigger contains the stopped
-port, after the stall timeout that software sets (STALL_TIMEOUT).
+flight, 37 on each master when their reads are spread evenly, more than the
+32 left to them. Their rate then depends on how their reads use the two
+masters. The rates measured at a 400-cycle memory latency, in link beat
+slots, are given in the following table.
+
+=================================================== ======= ================
+512-byte reads of the three ports                   Seeds   Rate
+=================================================== ======= ================
+Aligned, each port changes master every eight       2       75.5 to 76.8 %
+reads, in phase with the others
+Every read to the other master than the read        12      66.9 to 69.5 %
+before it, at a random DW offset in its 4 KB page
+=================================================== ======= ================
+
+In the second case every second read of a port needs one of the 32 reads
+of the held master, so the other master carries no more of their reads than
+the held one. The loss lasts until the transmit stall trigger contains the
+stopped port, after the stall timeout that software sets (STALL_TIMEOUT).
 
 The block relies on one property of the SoC interconnect: writes with the
 same AWID on one master are observed in memory in the order they were
@@ -571,7 +613,14 @@ each is answered from the completion of its own TLP. The order is free.
 For each ID and channel the block knows where the responses still owed will
 come from: a port, the local answers, or on the write channel the posted
 write answers. A request from another source than its ID's owed responses,
-or whose ID already has a parked request, must wait. Its outcome is given in the
+or whose ID already has a parked request, must wait. So must a read to a
+running port that has no room for it, and a read to a port at which an
+earlier parked read waits for room. A port has room for a read while one of
+its 32 tags is free and the read fits in what is left of the port's
+completion space (64 lines of 64 bytes, one for each 64-byte block a read
+spans) and of its R beat budget (64 beats, one for each R beat of the read).
+Both are reserved when a read is issued to the port and returned when its
+tag is freed. The outcome of a request that must wait is given in the
 following table.
 
 ==================================================== ==========================================
@@ -605,17 +654,19 @@ entries of 63) can wait for their B. A further posted write beyond the 32
 waits in the decoder and holds the W channel in the same way.
 
 A parked request leaves once every earlier response of its ID has been
-given, or once those still owed come from its own destination. Its
+given, or once those still owed come from its own destination, and a read to
+a running port leaves only while the port also has room for it. Its
 destination is its port for a read or configuration write to a running
 port, and the block itself for every request answered locally, root port
 header accesses included. It is then issued as if it had just arrived, so a
 request to a port that has stopped running by then sends no TLP and is
 answered locally (section 9.1). A root port header write reaches the header
 only when it leaves the side queue. Parked requests of one ID leave in
-request order. A port that holds a request unanswered, such as a drive that
-has hung with its link up, therefore
-delays only the IDs that have responses owed by that port, until the
-completion timeout or the containment flush answers.
+request order. A port that holds requests unanswered, such as a drive that
+has hung with its link up, therefore delays only the IDs that have responses
+owed by that port and the reads sent to it, until the completion timeout or
+the containment flush answers, as long as the read side queue has room for
+the reads that wait.
 
 9.4 Transmit order
 ------------------
@@ -636,6 +687,15 @@ is in address lanes, one beat per 64-byte block of the AXI transfer. Each
 completion must carry the byte count still owed and the lower address
 (bits 6:0) of the next byte owed, which for a configuration request are 4
 and 0.
+
+A completion arrives in the cycle in which its eop beat is accepted on
+``s_rx``. Its tag is checked then, and a completion whose tag is not
+expected at that point is unexpected. Each port has room for every
+completion that can arrive while the completer splits each read only at a
+read completion boundary (64 or 128 bytes), so completions then never hold
+``s_rx_ready`` for lack of space. A completer that splits more finely can
+hold ``s_rx_ready`` low until the completions already taken are released,
+and no TLP is lost.
 
 The port's error response (ERR_MODE) decides how an error is answered: SLVERR
 (mode 0), or all-ones data with OKAY (mode 1). Configuration reads always get
@@ -660,20 +720,23 @@ Port contained with the read pending Error response
 
 A completion with status UR, CA or CRS, or with a wrong byte count or lower
 address, ends its request, and later completions for it are unexpected. A
-poisoned completion does not, and the completions that follow it for the same read
-are taken and counted as usual, not as unexpected. The read is answered
-once, when its last completion is released, so its tag stays expected while
-a completion for it is due.
+poisoned completion does not, and the completions that follow it for the same
+read are taken and counted as usual, not as unexpected. The tag stops being
+expected when the completion that ends its request arrives, so a completion
+for it that arrives later is unexpected, even while the read still waits
+for earlier writes. The read is answered once, when its last completion is
+released.
 
 Every tag is answered exactly once. The completion timer runs from the cycle
-the request is queued to the cycle its last completion arrives, with the
-period in COMPLETION_TIMEOUT. It is counted in quarter periods, so a request
-times out between one and one and a quarter periods after it is queued, and
-the timeout is seen (containment cycle 0) in the cycle the timer expires. When the last completion arrives in the cycle
-the timeout would fire, the completion wins. A completion for a tag that has
-been answered is dropped, and a timed-out tag is not reused for one further
-timeout period. Its generation changes at each reuse, so a late completion
-is unexpected.
+the request is queued to the cycle in which the eop beat of its last
+completion is accepted on ``s_rx``, with the period in COMPLETION_TIMEOUT. It
+is counted in quarter periods, so a request times out between one and one
+and a quarter periods after it is queued, and the timeout is seen
+(containment cycle 0) in the cycle the timer expires. When the eop beat of
+the last completion is accepted in that cycle, the completion wins and the
+read is answered from it. A completion for a tag that has been answered is
+dropped, and a timed-out tag is not reused for one further timeout period.
+Its generation changes at each reuse, so a late completion is unexpected.
 
 11 Containment
 ==============
@@ -708,12 +771,17 @@ is processed, and one that ends in cycle 1 or 2 is either processed or
 dropped whole.
 
 Processed TLPs keep their normal outcome, except that completions toward the
-port are dropped. Every outbound request that holds a tag of the port is
-answered with the port's error response within 100 cycles of cycle 0, and
-these answers take priority on R and B. Requests queued toward the port are
-dropped and answered the same way. A request parked in a side queue, or
-held in the decoder behind a full side queue, is not covered by the bound.
-It is answered when it leaves them (section 9.3).
+port are dropped. A completion whose tag was expected when its eop beat was
+accepted is not logged as unexpected, even when it is processed after the
+trigger. Every outbound request that holds a tag of the port is answered
+with the port's error response within 100 cycles of cycle 0, and these
+answers take priority on R and B. This includes a read whose last
+completion has been received and waits for earlier writes. The B of a
+configuration write whose W beat has not yet been taken waits for its W
+handshake, as AXI requires. Requests queued toward the port are dropped and
+answered the same way. A request parked in a side queue, or held in the
+decoder behind a full side queue, is not covered by the bound. It is
+answered when it leaves them (section 9.3).
 
 Reads of the port already issued on m_axi finish there and their
 completions are dropped. A read of the port that has not begun to issue by
@@ -726,11 +794,12 @@ port present an AR for the first time after cycle 3.
 
 While the port is not RUNNING, a request to it that leaves the decoder
 sends no TLP and is answered locally (section 9.1), and peer writes toward
-it are dropped as accepted. After a trigger the port is no longer RUNNING from cycle 3, or
-from cycle 1 for a completion timeout or a surprise link-down and from
-cycle 2 for a transmit stall. The port's INTx levels are cleared on entry to
-CONTAINING and again on entry to CONTAINED, and INTx messages released while
-the port is not RUNNING change nothing. The port reaches CONTAINED when
+it are dropped as accepted. After a trigger the port is no longer RUNNING
+from cycle 3 for an error message or a malformed TLP, from cycle 2 for a
+completion timeout or a transmit stall, and from cycle 1 for a surprise
+link-down. The port's INTx levels are cleared on entry to CONTAINING and
+again on entry to CONTAINED, and INTx messages released while the port is
+not RUNNING change nothing. The port reaches CONTAINED when
 nothing is owed, its buffers are empty and ``link_up`` has been low for a
 cycle, so processed posted writes of the port have left its buffer by then,
 and a LINK_CTRL.EN set again after CONTAINED always finds the link down and
@@ -770,9 +839,10 @@ the ports still pending.
 13 Reset
 ========
 
-There is one clock domain and one reset. While ``rst_n`` is low every ready,
-valid and credit output is low (``s_apb_pready`` included), ``link_disable`` is
-high, ``irq_err`` and ``irq_intx`` are low, and no transfer is accepted or
-issued. Every port leaves reset CONTAINED with its link enable clear, so a
-link never stays up across a reset. An access on any interface in the first
-cycle after ``rst_n`` rises is handled normally.
+There is one clock domain and one reset. While ``rst_n`` is low, from its
+first cycle, every ready, valid and credit output is low (``s_apb_pready``
+and ``s_apb_pslverr`` included), ``link_disable`` is high, ``irq_err`` and
+``irq_intx`` are low, and no transfer is accepted or issued. Every port
+leaves reset CONTAINED with its link enable clear, so a link never stays up
+across a reset. An access on any interface in the first cycle after
+``rst_n`` rises is handled normally.

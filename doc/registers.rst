@@ -106,8 +106,9 @@ of the block only through a commit (section 12.2.5).
 A COMPLETION_TIMEOUT below 8, 0 included, makes each quarter period one
 cycle long, so every request times out as soon as it is queued unless its
 last completion arrives within a few cycles. The timeout is seen no earlier
-than the sixth cycle after the request is queued, and in that cycle when no
-completion for it has arrived and no other tag of the port expires with it.
+than the fifth cycle after the request is queued. It is seen in that cycle
+unless the eop beat of its last completion is accepted in that cycle or
+earlier, or another tag of the port expires with it.
 
 12.2.4 Port control and status registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
