@@ -621,3 +621,128 @@ corrupts data, and each ends when a timeout or a B response ends the wait.
      - ``probe_multi_contain`` (its split-read part), ``probe_link_flap``
        seed 17, which reaches the same assertion under random traffic,
        and ``trv_ord_tb``, which holds up to 96 completions in one port
+
+8 Probe of the Ports Against the Interface Specification
+========================================================
+
+The top-level ports were driven against the Interface Specification and the
+register map, without the RTL bodies, and the answers at the pins were
+compared with what those documents give. Eight faults were found and are
+given with their fixes in the following table as R17 to R24. R25 is a fault
+in the reset gating inside the units, which the layout timing found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R17
+     - The completion of an outbound read is accepted on ``s_rx`` long
+       before the timeout but waits inside the port behind a read that
+       finds the epoch ring full, while B responses are held. Its arrival
+       counted only when trv_ord took it, so the completion timer ran on
+       and timed out a read whose data had arrived, and a containment
+       flush in the wait logged the completion as UNEXP_CPL.
+     - high
+     - A completion arrives when its eop beat is accepted on ``s_rx``.
+       trv_tlrx checks its tag and presents it to the tag table in the
+       next cycle, which stops the timer. The flush answers such a read,
+       and its completions are freed at their release as expected ones
+       (Interface Specification, sections 10 and 11).
+     - ``cpl_arrival_ring_full`` (configuration and memory reads on every
+       port, timeout trigger off and on), ``cpl_arrival_contain`` (eop 36
+       cycles before cycle 0 and in cycles 0, 1 and 2 of a link-down),
+       ``trv_obreq_tb``, the arrival assertions of ``trv_tlrx_chk``, the
+       ended tag assertions of ``trv_obreq_chk`` and property T5 of the
+       tag table proof
+   * - R18
+     - A TLP with Fmt 101 and Type memory was classed as non-posted, and one
+       with Fmt 110 or 111 as posted. It was logged as MALFORMED and still
+       returned an NPH or PH credit, one above the advertisement.
+     - medium
+     - Every credit class needs Fmt bit 2 clear, also behind a prefix, so
+       such a TLP makes no descriptor and returns no credit.
+     - ``rx_reserved_fmt_credit`` (the three values on every port),
+       ``trv_tlrx_tb``, ``a_reserved_fmt_no_class``
+   * - R19
+     - A poisoned MWr from a Requester ID outside the bus range logged
+       POISONED instead of BUS_RANGE, and an IORd from outside the range
+       logged UNSUP_REQ with BUS_RANGE.
+     - low
+     - Each check is gated by the checks above it, and every routing event
+       by all of them (Interface Specification, section 6.2).
+     - ``rx_check_priority``, ``trv_tlrx_tb``, ``a_check_event_alone``
+   * - R20
+     - A completion sent again while its read waits for the B of an
+       earlier write was taken as expected, because the tag stayed expected
+       until its first completion was released. It was freed without
+       UNEXP_CPL and without a count.
+     - low
+     - A tag stops being expected when the completion that ends its read
+       arrives.
+     - ``cpl_repeat_unexpected``
+   * - R21
+     - A configuration write is accepted on AW while the transmit stream of
+       its port is stalled, and its W beat is presented but not taken. The
+       transmit stall trigger contains the port, and the flush answer left
+       on B about 12 cycles later with ``s_axi_wvalid`` high and
+       ``s_axi_wready`` low, which AXI4 forbids.
+     - medium
+     - The tag table holds the B of the one configuration write of a port
+       that waits for its W beat until the beat is taken, whichever of the
+       completion, the timer or the flush decides the answer.
+     - ``ob_cfgwr_b_after_w``, the B before last W check of the CPU model
+       in every top-level test, ``trv_obreq_tb``, ``a_b_after_w_last`` and
+       property T6 of the tag table proof
+   * - R22
+     - With port 0 on buses 0x20 to 0x2F and the secondary bus of port 1 at
+       0x25, bus 0x25 device 0 went to port 1 as a type 0 read and device 3
+       was answered all-ones, although port 0 claims the bus.
+     - medium
+     - The decode picks the lowest port whose secondary bus or range holds
+       the bus, and only then chooses the type for that port.
+     - ``ob_bus_overlap`` (every overlap of two ranges, each bus read at
+       devices 0 and 3 and written at device 0), ``trv_obreq_tb``,
+       ``a_cfg_lowest_port``
+   * - R23
+     - A drive hangs with its link up after taking all 32 tags of its port.
+       One more read to it waited for a tag at the head of the read issue
+       stage, so the reads of every port waited until a tag of the hung
+       port was freed by its timeout and reuse hold. The cause is that of
+       R15.
+     - high
+     - A read to a running port with no free tag, or too few pool lines or
+       R beats, is parked in the read side queue and leaves only while the
+       port has room. Up to 4 reads wait there, and a fifth that must wait
+       holds the read address channel (Interface Specification, section
+       9.3).
+     - ``ob_read_tag_wait_hung_port`` (reads of the other ports and a root
+       port header read answered at their usual latency),
+       ``trv_obreq_tb``, and ``probe_multi_contain``, a known failure that
+       gives the hung drive 8 reads over its tags
+   * - R24
+     - Reads answered in completions of 64 bytes, each behind a slow write
+       of the same port, filled the inbound completion queue of 32 entries
+       and held the receive stream. The cause is that of R16.
+     - medium
+     - The completion queue has 128 entries per port, above the 96 that
+       64 reserved pool lines and 32 tags allow (Ordering Engine, section
+       2.1).
+     - ``ib_split_cpl_queue`` (32 reads of 512 bytes in eight completions
+       each, with ``s_rx_ready`` held only by a full epoch ring)
+   * - R25
+     - Handshakes inside the units were gated with ``rst_n``, which put
+       ``rst_n`` on one-cycle paths between units. The reset exception of
+       the synthesis timing hid those paths, and layout timed them and
+       missed setup in trv_dmaw by about 670 ps.
+     - medium
+     - The gates inside the units are removed, and trv_top gates every
+       ready, valid and credit output of the block once (Interface
+       Specification, section 13). Synthesis times every path from
+       ``rst_n`` with no exception.
+     - ``reset_mid_traffic``, ``reset_first_cycle``, the reset checker of
+       trv_top, and the timing of ``make synth``
