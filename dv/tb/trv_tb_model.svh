@@ -192,7 +192,9 @@ class trv_ref_model;
       answer_ur = tlp.tlp_class() == CLASS_NP;
       return "bus range";
     end
-    if (tlp.ep && tlp.has_data()) return "poisoned";
+    // Poison is checked on memory writes and messages with data only. Other
+    // requests with data are unsupported and answered with UR whatever EP is.
+    if (tlp.ep && tlp.has_data() && (tlp.is_mwr() || tlp.is_msg())) return "poisoned";
     if (tlp.is_mrd()) begin
       for (int q = 0; q < PORTS; q++) begin
         if (in_port_window(q, tlp.addr)) begin
