@@ -131,6 +131,8 @@ Completion release                 In arrival order, at most 4 completions
                                    waiting in the ordering engine, each
                                    released when the solver chooses.
 ``rq_pop``, ``bq_pop``             Only when the answer is offered.
+``alloc_valid`` of a write         Never while a configuration write waits
+                                   for its CfgWr to be queued.
 =================================  ===========================================
 
 3.2 Properties
@@ -163,9 +165,10 @@ T5    A timeout never fires for a tag whose last  ``a_arrived_no_timeout``
       in which it arrives, and while such a tag   ``g_tag[*].a_ended_due``
       is unanswered it is not pending and that
       completion is still held.
-T6    A configuration write B that was allocated  ``a_config_answer_after_w``
-      before its W beat is not popped until the
-      beat is taken.
+T6    A configuration write B is not popped       ``a_config_answer_after_w``
+      until its CfgWr is queued.
+T7    A timeout never fires for a configuration   ``a_config_timer_at_queue``
+      write whose CfgWr is not yet queued.
 ====  ==========================================  ============================
 
 Together, T1 and T2 make every retired tag answered exactly once, and T3
@@ -176,7 +179,7 @@ freed once per allocation.
 3.3 Induction
 -------------
 
-T1 to T6 alone are not inductive, because an unreachable state can hold a
+T1 to T7 alone are not inductive, because an unreachable state can hold a
 tag twice in an answer order queue or a completion of a retired generation.
 The harness therefore also asserts the lemmas in the following table, which
 tie the tag table to its two order queues (trv_fifo) and to the completions
@@ -199,8 +202,9 @@ L4    Every completion held by the harness is for an allocated tag
 L5    For the watched allocation, the answers delivered equal
       ``issued_reg``, the completions counted by the harness equal
       ``queued_reg``, and its kind is the one recorded at allocation.
-L6    The harness copy of the write waiting for its W beat equals
+L6    The harness copy of the write waiting for its CfgWr equals
       ``w_due_reg``, and a watched allocation that waits is that write.
+      While it waits, the tag's age is zero and it is not cooling.
 ====  ========================================================================
 
 The cover run of the tag harness goes to depth 18, so that it also reaches

@@ -801,15 +801,30 @@ write claims its port one cycle before it takes a tag there (``wr_claim_reg``),
 and reads to that port wait while the claim stands, so neither channel's
 admission depends on the other's request in the same cycle.
 
-A configuration write admitted from the decoder takes its tag before its W
-beat, which goes straight into the CfgWr. Until trv_obreq_wr takes that beat
-(``tag_w_valid``), the tag table holds the write's answer at the head of the
-B order (``w_due_reg``, ``w_due_index_reg``), whether a completion, the
-timer or the flush decided it. B therefore never precedes the last W
+A configuration write takes its tag before its CfgWr is queued toward the
+port. From the decoder it takes the tag before its W beat, which goes
+straight into the CfgWr. From the side queue it takes the tag one cycle or
+more before the stored CfgWr enters the emitter. Until trv_obreq_wr queues
+the CfgWr (``cfg_queued``), the tag table holds the tag's timer at zero and
+keeps the write's answer at the head of the B order (``w_due_reg``,
+``w_due_index_reg``). The timer therefore starts in the cycle the CfgWr is
+queued, as a read's does in the cycle its header enters the header queue,
+and a late W beat cannot time out a request that has not been sent. Only the
+flush can answer the tag before then, and B never precedes the last W
 handshake, which the bound assertion ``a_b_after_w_last`` checks for every
 write of s_axi. Only one write at a time can wait, because trv_obreq_wr
-admits nothing while it is in STATE_CONFIG. A write leaving the side queue
-already holds its data and takes its tag without the hold.
+admits nothing while it is in STATE_CONFIG or STATE_STORED.
+
+A configuration write to a running port is also parked, with its W beat,
+when the port has no free tag (``write_free`` of the port's tag table, from
+flops). The side queue picks such an entry only while its port has a free
+tag and checks that again in the turn, so a write that holds the claim of
+its port always gets a tag (``a_write_claim_tag``), and neither the write
+address channel nor the side queue's turn waits for one. A port whose tags
+are all held by a device that does not answer therefore delays only the
+IDs with configuration writes parked for it. A read can take a freed tag in
+the cycle before the write's claim, and the write then waits for the next
+one.
 
 A write that is not posted takes its W beats when it is parked, so the W
 channel, which carries no ID, keeps moving for the writes behind it. A
@@ -848,7 +863,8 @@ error response at its last release.
 
 The completion timer of each tag counts quarter periods of
 COMPLETION_TIMEOUT while the tag is allocated, unanswered and without
-``arrived_reg``. The search for an expired tag is registered
+``arrived_reg``, and for a configuration write only once its CfgWr is
+queued. The search for an expired tag is registered
 (``expired_found_reg``, ``expired_index_reg``, and the same pick one-hot in
 ``expired_pick_reg``). It takes in a tag that expires at the current tick
 and leaves out the tag being tried, so in the usual case the timeout fires

@@ -301,9 +301,8 @@ module trv_obreq #(
   wire [                     1:0] wr_alloc_port;
   wire [           `TRV_S_ID_W-1:0] wr_alloc_id;
   wire                            wr_alloc_ready;
-  wire                            wr_alloc_w_due;
-  wire                            wr_tag_w_valid;
-  wire [                     1:0] wr_tag_w_port;
+  wire                            wr_cfg_queued;
+  wire [                     1:0] wr_cfg_queued_port;
   reg                             wr_claim_reg;
   reg  [                     1:0] wr_claim_port_reg;
   wire [           NUM_PORTS-1:0] wr_owns;
@@ -315,6 +314,7 @@ module trv_obreq #(
   wire [           NUM_PORTS-1:0] read_free;
   wire [         NUM_PORTS*7-1:0] pool_avail;
   wire [         NUM_PORTS*7-1:0] beat_budget;
+  wire [           NUM_PORTS-1:0] write_free;
 
   // Configuration writes are rare and go first when both want one port. A
   // write claims its port one cycle before it takes a tag there, so neither
@@ -435,6 +435,7 @@ module trv_obreq #(
       .rst_n        (rst_n),
       .port_running (port_running),
       .err_mode     (err_mode),
+      .port_write_free(write_free),
       .cmd_valid    (aw_cmd_valid),
       .cmd_ready    (aw_cmd_ready),
       .cmd          (aw_cmd),
@@ -447,9 +448,8 @@ module trv_obreq #(
       .alloc_id     (wr_alloc_id),
       .alloc_ready  (wr_alloc_ready),
       .alloc_tag    (alloc_tag[wr_alloc_port*`TRV_TAG_W+:`TRV_TAG_W]),
-      .alloc_w_due  (wr_alloc_w_due),
-      .tag_w_valid  (wr_tag_w_valid),
-      .tag_w_port   (wr_tag_w_port),
+      .cfg_queued   (wr_cfg_queued),
+      .cfg_queued_port(wr_cfg_queued_port),
       .direct_done  (direct_done),
       .posted_done  (posted_done),
       .posted_b_valid(posted_b_valid),
@@ -611,14 +611,14 @@ module trv_obreq #(
           .alloc_offset    (ar_offset),
           .alloc_bytes     (alloc_config_any ? 10'd4 : rd_sel_cmd[`TRV_OB_CMD_BYTES]),
           .alloc_lowaddr   (alloc_config_any ? 7'd0 : rd_sel_cmd[`TRV_OB_CMD_LOWADDR]),
-          .alloc_w_due     (wr_alloc_w_due),
           .alloc_tag       (alloc_tag[port*`TRV_TAG_W+:`TRV_TAG_W]),
           .arrive_valid    (cpl_arrive_valid[port]),
           .arrive_desc     (cpl_arrive_desc[port*`TRV_IBD_W+:`TRV_IBD_W]),
           .read_free       (read_free[port]),
           .pool_avail      (pool_avail[port*7+:7]),
           .beat_budget     (beat_budget[port*7+:7]),
-          .w_taken         (wr_tag_w_valid && (wr_tag_w_port == port)),
+          .write_free      (write_free[port]),
+          .cfg_queued      (wr_cfg_queued && (wr_cfg_queued_port == port)),
           .rel_valid       (rel_valid && (rel_port == port)),
           .rel_ready       (rel_ready_port[port]),
           .rel_desc        (rel_desc),

@@ -26,15 +26,16 @@ module trv_obreq_tags (
     input  wire [            5:0] alloc_offset,
     input  wire [            9:0] alloc_bytes,
     input  wire [            6:0] alloc_lowaddr,
-    input  wire                   alloc_w_due,
     output wire [ `TRV_TAG_W-1:0] alloc_tag,
 
     // Room for a read, seen by the read side queue
     output wire       read_free,
     output wire [6:0] pool_avail,
     output wire [6:0] beat_budget,
-    // W beat of the waiting configuration write
-    input wire w_taken,
+
+    // Free tag for a configuration write, and its CfgWr queued
+    output wire write_free,
+    input  wire cfg_queued,
 
     // Completion arrival
     input wire                  arrive_valid,
@@ -178,6 +179,7 @@ module trv_obreq_tags (
   assign alloc_tag = {gen_reg[free_index] + 1'b1, free_index};
 
   assign read_free   = free_found && rq_in_ready;
+  assign write_free  = free_found && bq_in_ready;
   assign pool_avail  = pool_avail_reg;
   assign beat_budget = budget_reg;
 
@@ -373,10 +375,12 @@ module trv_obreq_tags (
   assign rq_size      = size_reg[rq_index];
   assign rq_offset    = offset_reg[rq_index];
 
-  // A configuration write takes its tag before its W beat. Its answer, from
-  // a completion, the timer or the flush, is held until the beat is taken,
-  // because AXI allows no B before the last W handshake. Only one write of
-  // the port can be waiting at a time.
+  // A configuration write takes its tag a cycle or more before its CfgWr
+  // is queued, and before its W beat when it comes from the decoder. Until
+  // the CfgWr is queued its timer is held at zero and its answer, which only
+  // the flush can decide by then, is kept at the head of the B order, because
+  // AXI allows no B before the last W handshake. Only one write of the port
+  // can be waiting at a time.
   reg             w_due_reg;
   reg [IDX_W-1:0] w_due_index_reg;
 
@@ -384,10 +388,10 @@ module trv_obreq_tags (
     if (!rst_n) begin
       w_due_reg       <= 1'b0;
       w_due_index_reg <= {IDX_W{1'b0}};
-    end else if (alloc_fire && alloc_write && alloc_w_due) begin
+    end else if (alloc_fire && alloc_write) begin
       w_due_reg       <= 1'b1;
       w_due_index_reg <= free_index;
-    end else if (w_taken) begin
+    end else if (cfg_queued) begin
       w_due_reg <= 1'b0;
     end
   end
@@ -469,7 +473,8 @@ module trv_obreq_tags (
       tick_count_reg <= tick ? 32'd0 : tick_count_reg + 32'd1;
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         if (tick && (age_reg[tag] != AGE_EXPIRED) &&
-            ((alloc_reg[tag] && !answered_reg[tag]) || cool_reg[tag])) begin
+            ((alloc_reg[tag] && !answered_reg[tag] &&
+              !(w_due_reg && (w_due_index_reg == tag[IDX_W-1:0]))) || cool_reg[tag])) begin
           age_reg[tag] <= age_reg[tag] + 1'b1;
         end
         if (cool_reg[tag] && (age_reg[tag] == AGE_EXPIRED)) begin

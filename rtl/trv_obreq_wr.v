@@ -12,6 +12,7 @@ module trv_obreq_wr #(
     input wire                 rst_n,
     input wire [NUM_PORTS-1:0] port_running,
     input wire [NUM_PORTS-1:0] err_mode,
+    input wire [NUM_PORTS-1:0] port_write_free,
 
     // Decoded write
     input  wire                     cmd_valid,
@@ -33,9 +34,8 @@ module trv_obreq_wr #(
     output wire [`TRV_S_ID_W-1:0] alloc_id,
     input  wire                  alloc_ready,
     input  wire [`TRV_TAG_W-1:0] alloc_tag,
-    output wire                  alloc_w_due,
-    output wire                  tag_w_valid,
-    output wire [           1:0] tag_w_port,
+    output wire                  cfg_queued,
+    output wire [           1:0] cfg_queued_port,
 
     // Posted bursts whose TLPs are all queued, in write order
     output wire [NUM_PORTS-1:0] direct_done,
@@ -128,6 +128,7 @@ module trv_obreq_wr #(
   wire                      to_port;
   wire                      is_mem;
   wire                      is_regs;
+  wire                      starved;
 
   assign id        = cmd[`TRV_OB_CMD_ID];
   assign kind      = cmd[`TRV_OB_CMD_KIND];
@@ -138,6 +139,7 @@ module trv_obreq_wr #(
   assign is_mem    = running && (kind == `TRV_OB_KIND_MEM);
   assign to_port   = running && ((kind == `TRV_OB_KIND_MEM) || is_config);
   assign is_regs   = (kind == `TRV_OB_KIND_REGS);
+  assign starved   = to_port && is_config && !port_write_free[port[PORT_W-1:0]];
 
   // ==========================================================================
   // Order check
@@ -194,6 +196,7 @@ module trv_obreq_wr #(
       .clk           (clk),
       .rst_n         (rst_n),
       .port_running  (port_running),
+      .port_free     (port_write_free),
       .add_valid     (add_valid),
       .add_bucket    (add_bucket),
       .add_dest      (add_dest),
@@ -239,7 +242,9 @@ module trv_obreq_wr #(
   // ==========================================================================
   // A parked write goes first. A posted write is sent at once and only its
   // B waits when its ID has earlier answers elsewhere. Any other write that
-  // has to wait takes its W beats now and parks with its data or answer.
+  // has to wait takes its W beats now and parks with its data or answer. A
+  // configuration write whose port has no free tag parks the same way, so
+  // it never holds the address channel for a port that does not answer.
   wire side_turn;
   wire scan_taking;
   wire scan_active;
@@ -253,15 +258,14 @@ module trv_obreq_wr #(
 
   assign side_turn = idle && side_valid;
   assign defer = is_mem && !order_ok;
-  assign park = !is_mem && !order_ok;
+  assign park = (!is_mem && !order_ok) || starved;
   assign park_single = (to_port && is_config) || (is_regs && (cmd[`TRV_OB_CMD_NBEATS] == 9'd1));
 
   assign alloc_valid = side_claim ? (side_turn && side_running) :
-      (idle && cmd_valid && to_port && is_config && order_ok);
+      (idle && cmd_valid && to_port && is_config && order_ok && !starved);
   assign alloc_port = side_claim ? side_port : port;
   assign alloc_id = side_claim ? side_id : id;
   assign side_fire = side_turn && side_running && alloc_ready;
-  assign alloc_w_due = !side_claim;
   assign side_regs = side_turn && (side_kind == `TRV_OB_PARK_KIND_REGS);
   assign side_local = side_turn && !side_running && !side_regs && local_in_ready;
 
@@ -448,9 +452,9 @@ module trv_obreq_wr #(
   assign cfg_push = w_take && ((state_reg == STATE_PARK) ||
       ((state_reg == STATE_DRAIN) && last_beat && parked_reg));
 
-  // Configuration write beat taken
-  assign tag_w_valid = w_take && (state_reg == STATE_CONFIG);
-  assign tag_w_port = port_reg;
+  // CfgWr queued, which starts its completion timer
+  assign cfg_queued = inject_valid && inject_ready;
+  assign cfg_queued_port = port_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -11,6 +11,7 @@ module trv_obreq_wrpark #(
     input wire                 clk,
     input wire                 rst_n,
     input wire [NUM_PORTS-1:0] port_running,
+    input wire [NUM_PORTS-1:0] port_free,
 
     // Updates of the order table
     input wire                        add_valid,
@@ -104,6 +105,7 @@ module trv_obreq_wrpark #(
   // ==========================================================================
   reg     [   BUCKET_W-1:0] entry_bucket [0:DEPTH-1];
   reg     [     DEST_W-1:0] entry_dest   [0:DEPTH-1];
+  reg     [      DEPTH-1:0] entry_tag;
   reg     [      DEPTH-1:0] entry_free;
   reg     [      DEPTH-1:0] older_same;
   reg     [      DEPTH-1:0] younger_same;
@@ -130,6 +132,13 @@ module trv_obreq_wrpark #(
           {1'b0, port_reg[entry]} : DEST_LOCAL;
     end
 
+    // A configuration write to a running port goes only while the port has
+    // a free tag, so its turn never waits for one
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      entry_tag[entry] = (entry_dest[entry] == DEST_LOCAL) ||
+          port_free[port_reg[entry][PORT_W-1:0]];
+    end
+
     // A run answers once every earlier response of its bucket has left
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       older_same[entry]   = 1'b0;
@@ -148,7 +157,7 @@ module trv_obreq_wrpark #(
         entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
             !busy_reg[entry] && (ready_reg[entry] != {RUN_W{1'b0}});
       end else begin
-        entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
+        entry_free[entry] = valid_reg[entry] && !older_same[entry] && entry_tag[entry] &&
             (!busy_reg[entry] || (bucket_dest_reg[entry] == entry_dest[entry]));
       end
     end

@@ -434,6 +434,35 @@ module trv_obreq_chk #(
                          (g_port[port].u_tags.queued_reg[tag] != 4'd0));
       end
 
+      // A write that holds the claim of its port always finds a tag there,
+      // because a configuration write to a port without one is parked
+      a_write_claim_tag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_wr.alloc_valid && (u_wr.alloc_port == port) &&
+                       g_port[port].write_selected |-> g_port[port].u_tags.alloc_ready);
+
+      // The timer of a configuration write is held until its CfgWr is
+      // queued, and the CfgWr queued carries that tag
+      a_config_timer_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.w_due_reg |->
+                       g_port[port].u_tags.age_reg[g_port[port].u_tags.w_due_index_reg] == 3'd0);
+
+      a_config_queued_tag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_wr.cfg_queued && (u_wr.cfg_queued_port == port) |->
+                       g_port[port].u_tags.w_due_reg &&
+                       (u_wr.config_hdr_reg[40+:`TRV_TAG_IDX_W] ==
+                        g_port[port].u_tags.w_due_index_reg));
+
+      // A read takes its tag, and starts its timer, in the cycle its header
+      // is queued
+      a_read_timer_at_queue :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.alloc_fire && !g_port[port].u_tags.alloc_write |->
+                       u_rdissue.u_headers.in_valid && u_rdissue.u_headers.in_ready &&
+                       (u_rdissue.alloc_port == port));
+
       a_arrived_no_timeout :
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.timeout_fire |->
@@ -485,6 +514,14 @@ module trv_obreq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rdissue.cmd_valid && u_rdissue.new_starved && u_rdissue.park_ready |->
                    u_rdissue.cmd_ready);
+
+  // A configuration write whose port has no free tag leaves the decoder
+  // while the side queue has space, so it never holds the write address
+  // channel
+  a_write_no_tag_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.idle && !u_wr.side_claim && u_wr.cmd_valid && u_wr.starved &&
+                   u_wr.park_space |-> u_wr.cmd_ready);
 
   // The side queue gives a turn only to a read with room at its port
   a_read_turn_room :

@@ -27,8 +27,7 @@ module trv_obreq_fv_chk (
     input wire                      rq_pop,
     input wire [`TRV_TAG_IDX_W-1:0] rq_index,
     input wire                      alloc_write,
-    input wire                      alloc_w_due,
-    input wire                      w_taken,
+    input wire                      cfg_queued,
 
     input wire                      bq_pop,
     input wire                      bq_config,
@@ -90,20 +89,24 @@ module trv_obreq_fv_chk (
   a_retire_clean :
   assert property (disable iff (!rst_n) retire_found |-> retire_clean);
 
-  // A configuration write answer waits for its W beat
+  // A configuration write answer waits for its CfgWr, and so for its W beat
   logic [TAGS-1:0] w_due;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       w_due <= '0;
     end else begin
-      if (w_taken) w_due <= '0;
-      if (alloc_fire && alloc_write && alloc_w_due) w_due[free_index] <= 1'b1;
+      if (cfg_queued) w_due <= '0;
+      if (alloc_fire && alloc_write) w_due[free_index] <= 1'b1;
     end
   end
 
   a_config_answer_after_w :
   assert property (disable iff (!rst_n) bq_pop |-> !w_due[bq_index]);
+
+  // Its timer starts when the CfgWr is queued, so it never times out before
+  a_config_timer_at_queue :
+  assert property (disable iff (!rst_n) timeout_fire |-> !w_due[expired_index]);
 
   // State and causes one cycle back
   logic [TAGS-1:0] open_prev;

@@ -24,8 +24,7 @@ module trv_obreq_fv #(
     input wire [            5:0] alloc_offset,
     input wire [            9:0] alloc_bytes,
     input wire [            6:0] alloc_lowaddr,
-    input wire                   alloc_w_due,
-    input wire                   w_taken,
+    input wire                   cfg_queued,
 
     // Completions from the link and their release by the ordering engine
     input wire                  arrive_valid,
@@ -89,14 +88,14 @@ module trv_obreq_fv #(
       .alloc_offset    (alloc_offset),
       .alloc_bytes     (alloc_bytes),
       .alloc_lowaddr   (alloc_lowaddr),
-      .alloc_w_due     (alloc_w_due),
       .alloc_tag       (alloc_tag),
       .arrive_valid    (arrive_valid),
       .arrive_desc     (arrive_fields),
       .read_free       (),
       .pool_avail      (),
       .beat_budget     (),
-      .w_taken         (w_taken),
+      .write_free      (),
+      .cfg_queued      (cfg_queued),
       .rel_valid       (rel_valid),
       .rel_ready       (rel_ready),
       .rel_desc        (rel_desc),
@@ -199,22 +198,22 @@ module trv_obreq_fv #(
     end
   end
 
-  // One configuration write at a time waits for its W beat
+  // One configuration write at a time waits for its CfgWr to be queued
   reg w_due_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       w_due_reg <= 1'b0;
-    end else if (alloc_fire && alloc_write && alloc_w_due) begin
+    end else if (alloc_fire && alloc_write) begin
       w_due_reg <= 1'b1;
-    end else if (w_taken) begin
+    end else if (cfg_queued) begin
       w_due_reg <= 1'b0;
     end
   end
 
   always @(*) begin
     if (rst_n && w_due_reg) begin
-      assume (!(alloc_valid && alloc_write && alloc_w_due));
+      assume (!(alloc_valid && alloc_write));
     end
   end
 
@@ -258,9 +257,9 @@ module trv_obreq_fv #(
       answered_prev_reg <= 1'b0;
       cause_prev_reg    <= 1'b0;
       dead_reg          <= 1'b0;
-      watch_w_due_reg   <= alloc_write && alloc_w_due;
+      watch_w_due_reg   <= alloc_write;
     end else if (watch_reg) begin
-      if (w_taken) begin
+      if (cfg_queued) begin
         watch_w_due_reg <= 1'b0;
       end
       dead_reg <= dead_reg || (flush && (pending_reg != 3'd0));
@@ -318,6 +317,13 @@ module trv_obreq_fv #(
     end
   end
 
+  // A configuration write never times out before its CfgWr is queued
+  always @(posedge clk) begin
+    if (rst_n && timeout) begin
+      assert (!(w_due_reg && (u_dut.w_due_index_reg == expired_index)));
+    end
+  end
+
   // ==========================================================================
   // Lemmas for the induction
   // ==========================================================================
@@ -340,6 +346,10 @@ module trv_obreq_fv #(
       assert (write_wr == write_rd + write_count[IDX_W-1:0]);
       assert (cpl_count_reg <= CPL_DEPTH);
       assert (w_due_reg == u_dut.w_due_reg);
+      if (w_due_reg) begin
+        assert (u_dut.age_reg[u_dut.w_due_index_reg] == 3'd0);
+        assert (!u_dut.cool_reg[u_dut.w_due_index_reg]);
+      end
       if (watch_reg && watch_w_due_reg) begin
         assert (w_due_reg && (u_dut.w_due_index_reg == watch_index_reg) && !watch_read_reg);
       end

@@ -1076,6 +1076,11 @@ module trv_obreq_tb;
 
   always @(posedge clk) for (int p = 0; p < P; p++) if (rst_n && trig_cto[p]) cto_cycle[p] = cycle;
 
+  // Last W handshake
+  longint w_cycle;
+
+  always @(posedge clk) if (rst_n && s_axi_wvalid && s_axi_wready) w_cycle = cycle;
+
   // A 4-byte write whose TLP is expected in posted_expect; returns the AW cycle
   task automatic doorbell(input logic [7:0] id, input int port, input int slot,
                           output longint at);
@@ -1820,6 +1825,124 @@ module trv_obreq_tb;
       check(idle == '1, "idle after the port out of tags");
       for (int id = 8'h40; id < 8'h74; id++)
       check(read_results[id].size() == 0, $sformatf("id %0d answered more than once", id));
+    end
+
+    // Port 1 hangs with every tag taken by reads. Its configuration writes
+    // park, one at once and one at its side queue turn, and the writes of
+    // other IDs pass them.
+    $display("configuration writes beside a port out of tags");
+    begin
+      logic [511:0] data[$];
+      logic [ 63:0] strb[$];
+      logic [ 47:0] header_addr;
+      logic [  1:0] held_resp;
+      longint       start;
+      longint       at;
+      longint       latency_max;
+      int           writes_before;
+      hung_port = 1;
+      cto_cycle[1] = 0;
+      for (int k = 0; k < TAGS; k++) send_ar(8'(8'h40 + k), mem_base(1) + 48'(64 * k), 2, 0);
+      start = cycle;
+      writes_before = cfg_writes;
+
+      // ID 0x28 finds no tag at once, and a doorbell of its ID follows it
+      config_write_start(8'h28, 1);
+      doorbell(8'h28, 2, 0, at);
+
+      // ID 0x29 parks behind its own header write, whose B is held back
+      bready_pct = 0;
+      header_addr = ecam_addr(8'd0, 5'd1, 3'd0, 10'd9);
+      data = {random_line()};
+      strb = {64'hf << (4 * header_addr[5:2])};
+      fork
+        send_aw(8'h29, header_addr, 2, 0);
+        send_w(data, strb);
+      join
+      config_write_start(8'h29, 1);
+      repeat (10) @(posedge clk);
+      bready_pct = 100;
+
+      // Writes of other IDs, to healthy ports and to a root port header
+      latency_max = 0;
+      for (int k = 0; k < 6; k++) begin
+        logic [1:0] other_resp;
+        doorbell(8'(8'h2b + k), 2 + k % 2, 1 + k, at);
+        wait_write(8'(8'h2b + k), other_resp, 200);
+        check(other_resp == `TRV_AXI_RESP_OKAY, "doorbell beside a port out of tags BRESP");
+        if (cycle - at > latency_max) latency_max = cycle - at;
+      end
+      header_addr = ecam_addr(8'd0, 5'd3, 3'd0, 10'd11);
+      data = {random_line()};
+      strb = {64'hf << (4 * header_addr[5:2])};
+      fork
+        send_aw(8'h2a, header_addr, 2, 0);
+        send_w(data, strb);
+      join
+      at = aw_cycle;
+      wait_write(8'h2a, held_resp, 200);
+      check(held_resp == `TRV_AXI_RESP_OKAY, "header write beside a port out of tags BRESP");
+      if (cycle - at > latency_max) latency_max = cycle - at;
+      $display("  writes beside a port out of tags: AW to B at most %0d cycles", latency_max);
+      check(latency_max <= 60, $sformatf(
+            "write beside a port out of tags took %0d cycles", latency_max));
+      check(cto_cycle[1] == 0, "timeout before the writes of the other IDs");
+      check(cfg_writes == writes_before + 2, "header writes beside a port out of tags");
+      check(b_count(8'h28) == 0, "B of id 0x28 before its configuration write was sent");
+      check(b_count(8'h29) == 1, "B of id 0x29 for its header write only");
+
+      // The reads time out, and the configuration writes take their tags
+      // once the reuse hold ends
+      for (int k = 0; k < TAGS; k++) begin
+        wait_read(8'(8'h40 + k), r, 3000);
+        check_fill(r, 1, `TRV_AXI_RESP_SLVERR, 0, "read to the port out of tags");
+      end
+      hung_port = -1;
+      wait_write(8'h29, held_resp, 100);
+      check(held_resp == `TRV_AXI_RESP_OKAY, "header write of id 0x29 BRESP");
+      wait_write(8'h28, held_resp, 3000);
+      check(held_resp == `TRV_AXI_RESP_OKAY, "parked configuration write of id 0x28 BRESP");
+      check(cfgwr_cycle[1] > cto_cycle[1], "parked configuration write sent before a tag was free");
+      wait_write(8'h28, held_resp, 200);
+      check(held_resp == `TRV_AXI_RESP_OKAY, "doorbell of id 0x28 BRESP");
+      wait_write(8'h29, held_resp, 3000);
+      check(held_resp == `TRV_AXI_RESP_OKAY, "parked configuration write of id 0x29 BRESP");
+      check_writes(posted_expect, "doorbells beside a port out of tags");
+      posted_expect = {};
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the configuration writes beside a port out of tags");
+      for (int id = 8'h28; id < 8'h60; id++)
+      check(read_results[id].size() == 0 && write_results[id].size() == 0, $sformatf(
+            "id %0d answered more than once", id));
+    end
+
+    // The timer of a configuration write starts when its CfgWr is queued,
+    // which is the W handshake here, not when it takes its tag
+    $display("configuration write with a late W beat");
+    begin
+      logic [511:0] data[$];
+      logic [ 63:0] strb[$];
+      logic [  1:0] late_resp;
+      hung_port = 2;
+      cto_cycle[2] = 0;
+      data = {random_line()};
+      strb = {64'hf};
+      send_aw(8'h2e, ecam_addr(sec_bus(2), 5'd0, 3'd0, 10'd0), 2, 0);
+      repeat (2 * TIMEOUT) @(posedge clk);
+      check(cto_cycle[2] == 0, "timeout of a configuration write before its W beat");
+      check(b_count(8'h2e) == 0, "B of a configuration write before its W beat");
+      send_w(data, strb);
+      wait_write(8'h2e, late_resp, 3 * TIMEOUT);
+      check(late_resp == `TRV_AXI_RESP_OKAY, "timed-out configuration write BRESP");
+      check(cto_cycle[2] != 0, "no timeout of the configuration write");
+      check(cto_cycle[2] - w_cycle >= TIMEOUT, $sformatf(
+            "configuration write timed out %0d cycles after its W beat", cto_cycle[2] - w_cycle));
+      check(cto_cycle[2] - w_cycle <= TIMEOUT + TIMEOUT / 4 + 20, $sformatf(
+            "configuration write timed out %0d cycles after its W beat", cto_cycle[2] - w_cycle));
+      hung_port = -1;
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the late W beat");
+      check(write_results[8'h2e].size() == 0, "configuration write answered twice");
     end
 
     $display("reset under traffic");
