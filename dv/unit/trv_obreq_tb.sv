@@ -1839,6 +1839,7 @@ module trv_obreq_tb;
       longint       start;
       longint       at;
       longint       latency_max;
+      longint       offered;
       int           writes_before;
       hung_port = 1;
       cto_cycle[1] = 0;
@@ -1863,29 +1864,34 @@ module trv_obreq_tb;
       repeat (10) @(posedge clk);
       bready_pct = 100;
 
-      // Writes of other IDs, to healthy ports and to a root port header
+      // Writes of other IDs, to healthy ports and to a root port header,
+      // timed from the cycle their AW is offered
       latency_max = 0;
       for (int k = 0; k < 6; k++) begin
         logic [1:0] other_resp;
+        offered = cycle;
         doorbell(8'(8'h2b + k), 2 + k % 2, 1 + k, at);
         wait_write(8'(8'h2b + k), other_resp, 200);
         check(other_resp == `TRV_AXI_RESP_OKAY, "doorbell beside a port out of tags BRESP");
-        if (cycle - at > latency_max) latency_max = cycle - at;
+        if (cycle - offered > latency_max) latency_max = cycle - offered;
       end
       header_addr = ecam_addr(8'd0, 5'd3, 3'd0, 10'd11);
       data = {random_line()};
       strb = {64'hf << (4 * header_addr[5:2])};
+      offered = cycle;
       fork
         send_aw(8'h2a, header_addr, 2, 0);
         send_w(data, strb);
       join
-      at = aw_cycle;
       wait_write(8'h2a, held_resp, 200);
       check(held_resp == `TRV_AXI_RESP_OKAY, "header write beside a port out of tags BRESP");
-      if (cycle - at > latency_max) latency_max = cycle - at;
-      $display("  writes beside a port out of tags: AW to B at most %0d cycles", latency_max);
+      if (cycle - offered > latency_max) latency_max = cycle - offered;
+      $display("  writes beside a port out of tags: AW offered to B at most %0d cycles",
+               latency_max);
       check(latency_max <= 60, $sformatf(
             "write beside a port out of tags took %0d cycles", latency_max));
+      check(cycle - start < TIMEOUT, $sformatf(
+            "writes beside a port out of tags took %0d cycles", cycle - start));
       check(cto_cycle[1] == 0, "timeout before the writes of the other IDs");
       check(cfg_writes == writes_before + 2, "header writes beside a port out of tags");
       check(b_count(8'h28) == 0, "B of id 0x28 before its configuration write was sent");
