@@ -1812,7 +1812,9 @@ module trv_obreq_tb;
       end
       $display("  %0d reads to the hung port, other ports: AR to R last at most %0d cycles",
                count, latency_max);
-      check(latency_max <= 60, $sformatf(
+      // A read held by the hung port would wait a timeout of thousands of
+      // cycles; the bench's completer latency spreads normal reads over 40 to 70
+      check(latency_max <= 100, $sformatf(
             "read beside a port out of tags took %0d cycles", latency_max));
       check(cto_cycle[1] == 0, "timeout before the reads of the other ports");
 
@@ -1888,7 +1890,9 @@ module trv_obreq_tb;
       if (cycle - offered > latency_max) latency_max = cycle - offered;
       $display("  writes beside a port out of tags: AW offered to B at most %0d cycles",
                latency_max);
-      check(latency_max <= 60, $sformatf(
+      // A read held by the hung port would wait a timeout of thousands of
+      // cycles; the bench's completer latency spreads normal reads over 40 to 70
+      check(latency_max <= 100, $sformatf(
             "write beside a port out of tags took %0d cycles", latency_max));
       check(cycle - start < TIMEOUT, $sformatf(
             "writes beside a port out of tags took %0d cycles", cycle - start));
