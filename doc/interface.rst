@@ -615,7 +615,8 @@ come from: a port, the local answers, or on the write channel the posted
 write answers. A request from another source than its ID's owed responses,
 or whose ID already has a parked request, must wait. So must a read to a
 running port that has no room for it, and a read to a port at which an
-earlier parked read waits for room. A port has room for a read while one of
+earlier parked read waits for room, and a configuration write to a
+running port that has no free tag. A port has room for a read while one of
 its 32 tags is free and the read fits in what is left of the port's
 completion space (64 lines of 64 bytes, one for each 64-byte block a read
 spans) and of its R beat budget (64 beats, one for each R beat of the read).
@@ -655,7 +656,9 @@ waits in the decoder and holds the W channel in the same way.
 
 A parked request leaves once every earlier response of its ID has been
 given, or once those still owed come from its own destination, and a read to
-a running port leaves only while the port also has room for it. Its
+a running port leaves only while the port also has room for it. A
+configuration write to a running port leaves only while the port has a free
+tag. Its
 destination is its port for a read or configuration write to a running
 port, and the block itself for every request answered locally, root port
 header accesses included. It is then issued as if it had just arrived, so a
@@ -664,9 +667,9 @@ answered locally (section 9.1). A root port header write reaches the header
 only when it leaves the side queue. Parked requests of one ID leave in
 request order. A port that holds requests unanswered, such as a drive that
 has hung with its link up, therefore delays only the IDs that have responses
-owed by that port and the reads sent to it, until the completion timeout or
-the containment flush answers, as long as the read side queue has room for
-the reads that wait.
+owed by that port and the requests sent to it, until the completion
+timeout or the containment flush answers, as long as the side queues have
+room for the requests that wait.
 
 9.4 Transmit order
 ------------------
@@ -728,13 +731,15 @@ for earlier writes. The read is answered once, when its last completion is
 released.
 
 Every tag is answered exactly once. The completion timer runs from the cycle
-the request is queued to the cycle in which the eop beat of its last
+the request's TLP is queued toward the port to the cycle in which the eop beat of its last
 completion is accepted on ``s_rx``, with the period in COMPLETION_TIMEOUT. It
 is counted in quarter periods, so a request times out between one and one
 and a quarter periods after it is queued, and the timeout is seen
 (containment cycle 0) in the cycle the timer expires. When the eop beat of
 the last completion is accepted in that cycle, the completion wins and the
-read is answered from it. A completion for a tag that has been answered is
+read is answered from it. A configuration write is queued no earlier than
+the handshake of its W beat, so a late W beat never times it out. A
+completion for a tag that has been answered is
 dropped, and a timed-out tag is not reused for one further timeout period.
 Its generation changes at each reuse, so a late completion is unexpected.
 
