@@ -719,11 +719,16 @@ in the reset gating inside the units, which the layout timing found.
        R beats, is parked in the read side queue and leaves only while the
        port has room. Up to 4 reads wait there, and a fifth that must wait
        holds the read address channel (Interface Specification, section
-       9.3).
+       9.3). A configuration write to a running port with no free tag is
+       taken with its W beat and parked in the write side queue in the same
+       way, and its completion timer starts only when its CfgWr is queued,
+       so a late W beat cannot time it out.
      - ``ob_read_tag_wait_hung_port`` (reads of the other ports and a root
        port header read answered at their usual latency),
-       ``trv_obreq_tb``, and ``probe_multi_contain``, a known failure that
-       gives the hung drive 8 reads over its tags
+       ``trv_obreq_tb`` (reads and configuration writes beside a port out
+       of tags, a configuration write with a late W beat), and
+       ``probe_multi_contain``, a known failure that gives the hung drive 8
+       reads over its tags
    * - R24
      - Reads answered in completions of 64 bytes, each behind a slow write
        of the same port, filled the inbound completion queue of 32 entries
