@@ -754,14 +754,16 @@ class trv_scoreboard;
     span = req.span_end() - req.span_start();
     cpu_open.push_back(req);
 
+    // The local SLVERR cases come ahead of the decode
+    if (req.burst != `TRV_AXI_BURST_INCR || (!req.write && (span > 512 || req.beats() > 64)) ||
+        (kind != DEC_MEM && kind != DEC_DECERR && req.beats() > 1)) begin
+      req.exp_resp = `TRV_AXI_RESP_SLVERR;
+      req.note = "unsupported";
+      return;
+    end
     if (kind == DEC_DECERR) begin
       req.exp_resp = `TRV_AXI_RESP_DECERR;
       req.note = "decode miss";
-      return;
-    end
-    if (req.burst != `TRV_AXI_BURST_INCR || (!req.write && (span > 512 || req.beats() > 64))) begin
-      req.exp_resp = `TRV_AXI_RESP_SLVERR;
-      req.note = "unsupported";
       return;
     end
     case (kind)
