@@ -211,7 +211,7 @@ def print_timing(build, unit_stats):
         fail("block", "timing report cut short")
     for section in ("cells", "units", "setup_wc", "hold_bc", "unit", "unit_hold", "cross",
                     "cross_failing",
-                    "cross_hold", "chain", "chain_any", "port_in", "port_out", "port_hold"):
+                    "cross_hold", "chain", "chain_any", "port_in", "port_reset", "port_out", "port_hold"):
         if section not in keyed:
             fail("block", f"no {section} section in the timing report")
     if failures:
@@ -272,6 +272,7 @@ def print_timing(build, unit_stats):
             print(f"  {section:<10} {words[0]} {slack:>8} {depth:>5}  {start} -> {end}  [{units}]")
 
     paths("Block inputs, setup at WC", "port_in")
+    paths("Reset input, setup at WC", "port_reset")
     paths("Block outputs, setup at WC", "port_out")
     paths("Block ports, hold at BC", "port_hold")
 

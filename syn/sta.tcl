@@ -274,6 +274,8 @@ dict for {instance unit} $units {
 set inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 put_paths port_in 3 [find_timing_paths -path_delay max -corner WC -from $inputs \
   -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack]
+put_paths port_reset 3 [find_timing_paths -path_delay max -corner WC -from [get_ports rst_n] \
+  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack]
 put_paths port_out 3 [find_timing_paths -path_delay max -corner WC -to [all_outputs] \
   -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack]
 put_paths port_hold 1 [find_timing_paths -path_delay min -corner BC -from $inputs \
