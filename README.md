@@ -165,11 +165,13 @@ also listed in `dv/tests/known_failures.txt`.
 
 | Item | Reason |
 |---|---|
-| `r5_stuck_after_fast` at 75.5 to 76.8 % | A port that passed its share of one master while its link was fast keeps up to 32 reads there when its drive stops, until the transmit stall trigger contains it (Interface Specification, section 7, and Torrevieja-RC Design Review Record, section 4). |
-| `r13_unaligned_mix` at 88.4 to 89.9 % on seed 1 and 88.5 to 90.2 % on sweep seeds 2001 to 2004 | Unaligned reads at MPS 512, 512, 512 and 256 ask 2.017 R beats a cycle of two channels that carry 2.0, so the mix has a ceiling of 89.3 % (Interface Specification, section 6.4). |
-| `r6_unaligned_mps512` at 86.3 to 86.7 % | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4). |
+| `r5_stuck_after_fast` at 75.5 to 76.8 %, and `r5_stuck_after_fast_alt` at 66.9 to 69.5 % over 12 seeds | A port that passed its share of one master while its link was fast keeps up to 32 reads there when its drive stops, until the transmit stall trigger contains it. When every read of each port changes master, every second read of the other ports needs one of the 32 slots of that master that are left, so they fall lower (Interface Specification, section 7, and Torrevieja-RC Design Review Record, section 4). |
+| `r13_unaligned_mix` at 88.4 to 89.9 % on seed 1 and 88.5 to 90.2 % on sweep seeds 2001 to 2004, and `r13_unaligned_mix_alt` at 88.9 to 91.6 % over 12 seeds | Unaligned reads at MPS 512, 512, 512 and 256 ask 2.017 R beats a cycle of two channels that carry 2.0, so the mix has a ceiling of 89.3 % (Interface Specification, section 6.4). With every read changing master at a random DW offset the mix asks 1.997 to 2.004 beats a cycle, and seeds 1001 and 3009 miss 90 % on some ports at a demand of 2.000 and 1.997, within the two channels. |
+| `r6_unaligned_mps512` at 86.3 to 86.7 %, and `r6_unaligned_mps512_alt` at 86.5 to 87.7 % over 12 seeds | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4), and at 87.1 to 87.3 % for reads at random DW offsets. Figures of 85.8 % (this case) and 87.7 % (the mix above) reported with alternating masters were not reproduced with DW offsets in these runs. |
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
-| `probe_multi_contain`: reads of healthy ports wait up to 7,839 cycles beside a hung drive | The test gives a hung drive 8 reads more than its 32 tags. A read that finds no tag is parked, but the read side queue holds 4, so the fifth read waiting for a tag holds the read address channel, and reads of the other ports wait for one completion timeout and one reuse hold, several milliseconds at the reset timeout. No data is lost (Interface Specification, section 9.3, and Torrevieja-RC Design Review Record, section 7, R15). |
+| `probe_multi_contain`: no read of the healthy ports answered 1,579 cycles after issue beside a hung drive | The test gives a hung drive 8 reads more than its 32 tags. A read that finds no room at its port is parked, but the read side queue holds 4, so the fifth read waiting for a tag holds the read address channel, and reads of the other ports wait for one completion timeout and one reuse hold, several milliseconds at the reset timeout. The same holds on the write side for a fifth configuration write waiting for a tag. No data is lost (Interface Specification, section 9.3, and Torrevieja-RC Design Review Record, section 7, R15). |
+| A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag (found by review, no test). |
+| TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | `make gls-reset` fails on `s_axi_wready` in the first reset cycle | Synthesis re-encoded the write state of trv_obreq and folded the reset into its next-state logic, and `port_running`, X before the first edge, keeps one state bit X through it. A SAT proof on the trv_obreq netlist finds `s_axi_wready` low after one edge in reset from every start state, so the X is four-state pessimism, and the check is kept. The whole netlist has not been compiled in Icarus within 8 GiB (Torrevieja-RC Synthesis, section 8.4). |
 | Hold at BC before layout, -50.0 ps | A port or register wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
