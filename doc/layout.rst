@@ -35,6 +35,8 @@ Port delays             maximum 700 ps and minimum 50 ps on every port but
                         ``clk``, from the port clock ``clk_port``
 Port clock latency      62.92 ps to 340.84 ps for setup (WC), 31.99 ps to
                         228.82 ps for hold (BC), section 2
+Port drive and load     inputs driven by a BUFx2, 4.0 fF on every output,
+                        320 ps transition limit, 92.16 fF on an input
 Corners                 WC (SS) and BC (FF), both loaded in every step
 Core utilization        40 %, lower for runs with many port bits, 30 % in a
                         parent run, 21 % in the trv_dmaw parent
@@ -537,221 +539,117 @@ either.
 6 Results
 =========
 
-The runs of this section were made on the present RTL (that of
-commit a4e20f2), with the configuration and constraint file of commit
-0d8dd41, by ``make pnr`` in a copy of the repository, two or three runs at
-a time on the eight cores of the build machine. The figures printed by
-``syn/pnr_report.py`` for the runs that pass are given in the following
-table. Slacks are in ps at 425 MHz, the minutes are the sum of the flow's
-step times, and the memory is the peak of any step.
+The runs of this section were made with the present constraint file, which
+drives every input of a run with a BUFx2 and loads every output with 4.0 fF
+(section 1), on the RTL of main, by ``make pnr`` in a copy of the
+repository, two or three runs at a time on the eight cores of the build
+machine. The commit of each run is given in section 7. The RTL of each run's
+unit is that of main commit 3674270. The figures printed by
+``syn/pnr_report.py`` for the runs that reached the final report are given
+in the following table. Slacks are in ps at 425 MHz, the minutes are the
+sum of the flow's step times, and the memory is the peak of any step. No
+run has a transition or capacitance limit violation.
 
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
-Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
-                         cells              (um2)
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
-trv_ctn                  82          528    130.4      0         0    96.67 WC     27.29 BC    2.1      1.1
-trv_obreq_bresp          299         854    224.5      0         0    22.67 WC     20.90 BC    3.1      1.1
-trv_obreq_decode_read    2,301       5,403  1,920.3    0         0    29.49 WC     17.56 BC    24.7     4.8
-trv_obreq_decode_write   2,261       5,361  1,875.6    0         0    27.45 WC     13.76 BC    20.2     2.5
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  ===========
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  =======  ===========
+Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Hold     Minutes  Memory (GB)
+                         cells              (um2)                                              buffers
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  =======  ===========
+trv_obreq_decode_read    2,353       5,323  1,925.0    0         0    39.42 WC     15.96 BC    1,922    23.5     3.3
+trv_obreq_bresp          284         778    223.7      0         0    20.03 WC     -17.09 BC   291      4.8      1.1
+trv_fc                   2,495       4,180  1,693.2    0         0    20.34 WC     -37.69 BC   1,179    28.9     2.5
+=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  =======  ===========
 
-Most cells that the flow adds are hold buffers. They delay the inputs of a
-run, which the port clock launches as early as 31.99 ps after the edge at
-BC, to the run's registers, and the paths from the run's registers to its
-outputs, which the port clock captures as late as 228.82 ps after the edge.
-The worst setup path of every run goes from an input to an output through
-logic that is not registered at the module boundary (``trig_fatal`` to
-``tx_stop`` in trv_ctn, ``bq_valid`` to ``bq_pop`` in trv_obreq_bresp,
-``cfg_all`` to ``out_cmd`` in the decoders), so it carries both port delays
-and the whole spread of the port clock.
-
-The hold repair of global routing aims 40 ps above zero, because the hold
-slack of a path moves by up to about 30 ps between the estimate of global
-routing and the parasitics extracted after detailed routing, where no
-repair follows. With a 20 ps aim, trv_obreq_decode_read ended at -0.32 ps
-on ``s2_too_large_reg`` to ``out_cmd[12]``, and it passes with 40 ps.
-
-trv_fc misses hold in both of its runs, as the following table shows. Its
+trv_obreq_decode_read passes. trv_obreq_bresp misses hold on the path from
+``u_arb.priority_reg`` to the output ``posted_pop``, and trv_fc on the path
+from ``g_class[1].data_limit_reg`` to the output ``tx_ok_np``. trv_fc's
 outputs ``tx_ok_np``, ``tx_ok_cpl`` and ``tx_stop`` are driven both by its
 registers and, through logic, by its inputs. A register path to such an
 output needs about 100 ps of hold delay, while the input path to the same
-output leaves less than 30 ps of setup slack, so the repair cannot add the
-delay on the shared part. With the 40 ps aim, the repair of global routing
-stopped with RSZ-0064 (not all hold checks repaired within the margin) at
-32 ps above zero, and the extracted parasitics took that path to -27.39 ps.
+output leaves little setup slack, so the repair cannot add the delay on the
+shared part.
 
-==========  ========  ======  ===  ========  ==========  ===========  ============================================
-Hold aim    Commit    Cells   DRC  Unrouted  Setup (ps)  Hold (ps)    Worst hold path
-==========  ========  ======  ===  ========  ==========  ===========  ============================================
-20 ps       53d06f1   3,783   0    0         27.68 WC    -2.25 BC     ``g_class[1].data_room_reg`` to ``tx_ok_np``
-40 ps       1408fe0   4,256   0    0         22.84 WC    -27.39 BC    ``g_class[1].hdr_ok_reg`` to ``tx_ok_np``
-==========  ========  ======  ===  ========  ==========  ===========  ============================================
+The other runs stopped before the final report, as the following table
+shows. The figures after clock tree synthesis are those that
+``syn/pnr_report.py`` gives for a stopped run.
 
-trv_tlrx_port0 routes with every net routed and no router DRC violation,
-but misses setup and hold, as the following table shows. It was made with
-the configuration of commit 53d06f1, whose hold repair aims at 20 ps. Its
-detailed routing was stopped once by the machine's memory limit while
-another run routed, and the run went on from its global routing result
-with the stock flow command of section 5 (``NUM_CORES=4``), so its minutes
-leave out the 22 minutes of the stopped routing. The worst
-setup path runs from the input ``pb_peer_rd_line`` to the output
-``pb_peer_rd_next`` through logic alone, so it carries both port delays and
-the whole port clock spread across the die. The worst hold path runs from
-a register of ``ibd`` to the output of the same name.
+=======================  ==========================================  ===========================================
+Run                      Stopped in                                  After clock tree synthesis
+=======================  ==========================================  ===========================================
+trv_ctn                  clock tree synthesis, buffer limit          not reached, -54.50 ps of hold left at the
+                         (RSZ-0060)                                  limit of 206 hold buffers
+trv_obreq_rresp          global routing, congestion (GRT-0116)       17,820 cells, setup 1.76 ps, hold 38.31 ps
+trv_dmaw_master          global routing, congestion (GRT-0116)       66,562 cells, setup 2.13 ps, hold 40.01 ps
+=======================  ==========================================  ===========================================
 
-=======================  ==========  ======  ======  =========  ========  ===  ===========  ===========  =======  ===========
-Run                      Synthesis   Cells   Macros  Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Minutes  Memory (GB)
-                         cells                       (um2)
-=======================  ==========  ======  ======  =========  ========  ===  ===========  ===========  =======  ===========
-trv_tlrx_port0           24,847      44,123  8       18,028.7   0         0    -64.84 WC    -13.20 BC    99.8     13.8
-=======================  ==========  ======  ======  =========  ========  ===  ===========  ===========  =======  ===========
-
-trv_obreq_rresp routes every net with no router DRC violation and meets
-hold, but misses setup, as the following table shows. Its worst setup path
-runs from the input ``pool_rd_data`` to the output ``s_axi_rdata`` through
-logic alone, across a die of 6 % utilization that its
-2,889 port bits need (section 3), so it carries both port delays and the
-whole port clock spread. It has had one run.
-
-=======================  ==========  ======  =========  ========  ===  ===========  ==========  =======  ===========
-Run                      Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Minutes  Memory (GB)
-                         cells               (um2)
-=======================  ==========  ======  =========  ========  ===  ===========  ==========  =======  ===========
-trv_obreq_rresp          5,256       18,131  8,407.4    0         0    -25.92 WC    11.26 BC    54.5     7.3
-=======================  ==========  ======  =========  ========  ===  ===========  ==========  =======  ===========
-
-trv_obreq_pool failed in both of its runs. At 40 % its global routing,
-with routing to M5 as a macro run, overflowed M2 and M3 around its eight
-register file macros (16,909 overflows, GRT-0116). At 30 %, 1,704 endpoints
-missed hold after clock tree synthesis, the worst at -206.20 ps at the data
-input ``wdata_in`` of a register file macro, whose hold time is 50 ps. The
-repair inserted 10,641 hold buffers into a run of 10,715 placed cells, and
-the detailed placement that follows it found no site for 10 of them
-(DPL-0036), which ends the run.
-
-trv_regs was laid out twice with the port clock and stopped in its hold
-repair both times, so it has no routed figures. Its clock tree reaches
-3,853 registers with an insertion delay of 229.59 ps to 264.37 ps at WC and
-149.79 ps to 178.15 ps at BC. Its inputs therefore need up to about 100 ps
-of hold delay at BC, and its outputs, launched 149.79 ps to 178.15 ps after
-the edge and captured 228.82 ps after it, about 50 ps. On commit a109b5e,
-with one latency pair for both corners, the repair after clock tree
-synthesis raised the cells from 24,477 to 40,833 and stopped with RSZ-0066,
-leaving 1,368 endpoints at BC, the worst at -72.53 ps, and the run was
-stopped in global routing. On commit 5fac25f, with the latencies of each
-corner, the repair after clock tree synthesis stopped with RSZ-0060 (its
-buffer limit) after 4,980 hold buffers, with 3,022 endpoints left and the
-worst at -110.16 ps (``intx_level_reg``). The endpoints are the registers
-that take the unit's inputs (``err_hdr_reg``, ``err_status_reg``,
-``shadow_reg``, ``req_wdata_reg``, ``intx_level_reg``) and the outputs of
-the port configuration (``cfg_all``, 1,240 bits, ``link_enable``,
-``ecam_base``). Each path needs its own delay, because each input and each
-output bit ends at its own pin, so the repair needs thousands of buffers.
-No change of the RTL removes them, since the unit's own tree is longer
-than the early port clock figure and shorter than the late one.
+Every output of a run is captured by the port clock as late as 228.82 ps
+after the edge at BC, so a path from a register to an output needs about
+200 ps of hold delay, and the hold repair adds it in buffers at each output
+bit. With the output load, the repair needs far more buffers for it. A copy
+of the constraint file without the output load, run on trv_ctn (commit
+24d6d3d), passes with 536 cells, 340 hold buffers, 57.34 ps of setup slack
+and 29.51 ps of hold slack. A copy without the input driving cell stops
+like the present file, after 199 hold buffers. The runs of trv_obreq_rresp
+and trv_dmaw_master grew from 5,120 and 27,017 synthesized cells to 17,820
+and 66,562 in the hold repair of clock tree synthesis (18,849 hold buffers
+in trv_dmaw_master), and their global routing then overflowed. The runs of
+the table that this section does not name have not been made with the
+present constraint file.
 
 6.1 Hierarchical build of trv_dmaw
 ----------------------------------
 
-The trv_dmaw parent and its macro run were laid out by
-``make pnr PNR_RUNS="trv_dmaw_master trv_dmaw" JOBS=3``, with ``NUM_CORES``
-of 3, one run at a time, on the shared build machine. Each run was made at
-most twice, and a run changed between the two only in the settings named
-below. The figures printed by ``syn/pnr_report.py`` for the runs that
-reached the final report are given in the following table, with the same
-units as above. The core is in um2 and the utilization in percent.
+The trv_dmaw parent has not been run on the present RTL, because its macro
+run stopped in global routing. A write master no longer gates its handshake
+outputs with ``rst_n`` (Torrevieja-RC Microarchitecture, section 2.3), so
+the path from ``rst_n`` through both masters to ``pick_cancel``, which
+failed setup by about 670 ps in the earlier parent runs, is gone. The block
+timing of ``make synth`` gives 773.4 ps as the worst setup slack of any
+path from ``rst_n`` (Torrevieja-RC Synthesis, section 5).
 
-=================  ========  ==========  ======  ========  ====  ========  ===  ===========  ==========  =======  =======  ===========
-Run                Commit    Synthesis   Cells   Core      Util  Unrouted  DRC  Setup (ps)   Hold (ps)   Hold     Minutes  Memory (GB)
-                             cells                                                                       buffers
-=================  ========  ==========  ======  ========  ====  ========  ===  ===========  ==========  =======  =======  ===========
-trv_dmaw_master    8302958   26,973      56,772  14,716.4  40.3  0         0    43.56 WC     -23.76 BC   25,711   76.5     13.9
-=================  ========  ==========  ======  ========  ====  ========  ===  ===========  ==========  =======  =======  ===========
+6.2 Earlier runs
+----------------
 
-The first trv_dmaw_master run, on commit 83d5eaf at 30 % utilization and a
-density of 0.45, stopped in global routing with GRT-0116 (section 3). After
-clock tree synthesis it had 56,216 cells, 6.45 ps of setup slack and
-20.03 ps of hold slack, and its steps took 22.3 minutes. The second run, at
-25 % and 0.35, routed every net without a DRC violation after five passes
-of the detailed router, and met setup with 43.56 ps. It fails hold by
-23.76 ps at BC, on the path from the register ``u_awq.mem[0][28]`` through
-one gate and the output buffer to the port ``m_axi_awaddr[7]``, and the
-final report counts 707 hold violations. The hold repair of global routing
-had left the run with 20.00 ps of hold slack and none violated. The path
-has no hold buffer. Its launch clock reaches the register 170.03 ps after
-the clock edge at BC with the parasitics that global routing estimates,
-and 129.52 ps after it with the parasitics extracted from the routed
-layout, while the port clock captures the output at 228.82 ps in both. Over
-both corners, the rising clock insertion delay of the run is 163.99 ps to
-287.30 ps on the estimated parasitics and 126.98 ps to 240.09 ps on the
-extracted ones. The slack of this output fell by 43.76 ps after the last
-hold repair, 40.51 ps of it in the launch clock, which is more than twice
-the margin of the repair (``HOLD_SLACK_MARGIN``, section 2). The peak
-memory of 13.9 GB is that of detailed routing.
-
-Hold buffers make up 25,711 of the 56,772 cells. The hold repair reported
-(RSZ-0032) 1,587 buffers after clock tree synthesis and 255 after global
-routing. The hold buffer count given above for trv_regs (4,980) has the form of
-these messages and may fall short in the same way.
-
-The first trv_dmaw parent run, over these views, was made on the
-configuration of commit 8302958, with the macros placed by the flow's macro
-placer at 30 % utilization (section 4). Its synthesis bound ``u_master0``
-and ``u_master1`` to ``trv_dmaw_master_macro`` and kept 347 cells of its own
-logic, and its die is 328.1 um wide. Global routing ended its fifth pass
-over the congestion with at least 70,820 tracks of overflow in the 20,000
-gcells that its report lists, nearly all over the macros, where only M6 and
-M7 are left, and in the 12 um strip between the macros and the west edge.
-The run was stopped there, in its sixth pass. ``syn/pnr_report.py`` gives
-it as stopped in global routing with, after clock tree synthesis,
--1,204.23 ps of setup slack, 22.13 ps of hold slack and 17,459 cells, in
-19.7 minutes of steps and 1.7 GB.
-
-The second parent run, on commit efd4c12, places the macros side by side
-across a channel of 70 um on a die of 391.3 um (section 4). Clock tree
-synthesis and its hold repair raised the run from 18,933 cells after
-placement to 43,726, of which 24,780 are hold buffers. After clock tree
-synthesis it had -811.79 ps of setup slack on 160 endpoints and -550.18 ps
-of hold slack on 1,158. The worst hold path runs from ``rst_n`` to the one
-register of the parent's own logic (``tie_reg``), whose clock the tree
-delays through a chain of 17 buffers (``delaybuf``) to 621.83 ps at WC. The
-hold repair stopped with RSZ-0064 (not all violations repaired within the
-margin). Global routing ended with no overflow after 14 passes over the
-congestion, which had been 5,012 tracks after five, nearly all over the
-macros. Its setup repair ended at -1,083.11 ps on 178 endpoints, and its
-hold repair found 1,726 endpoints that violate hold. The run was stopped in
-that repair after 130 iterations, at -556.86 ps, so it has no routed
-figures. ``syn/pnr_report.py`` gives it as stopped in global routing with
-the figures of clock tree synthesis above, in 80.6 minutes of steps and 2.6
-GB.
-
-Setup fails by far in both parent runs, and the paths that fail start at
-``rst_n``. A write master gates its handshake outputs (``want``,
-``wr_ready``, ``free_valid`` and the AXI valid outputs) with ``rst_n``, so
-the port has a combinational path to them, and in the trv_dmaw_master run
-``rst_n`` is buffered to the reset logic of its registers. The timing model
-gives 427.50 ps from ``rst_n`` to ``want`` of one master and 565.00 ps from
-``other_want`` to ``pick`` of the other, whose picks the parent compares to
-cancel a port that both masters picked (``pick_cancel``). The path from
-``rst_n`` through ``want`` of one master and ``pick`` of the other, back to
-``pick_cancel``, therefore carries the input delay of 700 ps at the
-parent's port, both macro paths and the setup time of ``pick_cancel``.
-Timed on the floorplan of the first parent run, with ideal clocks, it has
--671.86 ps of slack, and the 10 endpoints that fail setup all start at
-``rst_n``. The worst path that starts at a register, which also runs
-through both masters, has 487.36 ps, and the worst from another input
-38.41 ps. Each macro run times its part of the path between two port
-delays, while the parent puts the parts and the reset's input delay into
-one cycle. A repair of the layout flow cannot shorten the macros' own
-paths, so setup in the parent is a matter of the RTL or of the reset's port
-delay. These paths also leave the hold repair no setup slack to delay
-``rst_n``.
+The runs of section 7 that were made before the constraint file had port
+drives and loads were made on earlier RTL, and their figures no longer
+stand for the block. Three of their findings bear on the runs still to be
+made. trv_regs stopped in its hold repair twice, with thousands of
+endpoints, because its clock tree is longer than the early port clock
+figure at its inputs and shorter than the late one at its outputs, and
+each of its 1,240 configuration output bits needs its own delay.
+trv_obreq_pool overflowed global routing around its eight register file
+macros at 40 % utilization, and at 30 % its hold repair put 10,641 buffers
+at the macros' data inputs, whose hold time is 50 ps. trv_tlrx_port0 and
+trv_obreq_rresp routed with no DRC violation but missed setup on paths
+from an input to an output through logic alone (``pb_peer_rd_line`` to
+``pb_peer_rd_next``, -64.84 ps, and ``pool_rd_data`` to ``s_axi_rdata``,
+-25.92 ps), which carry both port delays and the whole port clock spread.
 
 7 What was run
 ==============
 
-The runs of the following table were made in a copy of the repository on
-the present RTL, one make command per row. A run made with a
+The runs of the present constraint file were made by the commands of the
+following table, each in a copy of the repository at its commit, two or
+three at a time. trv_ctn was also run once on commit 24d6d3d with a copy of
+the constraint file that leaves out the output load, and once with one
+that leaves out the input driving cell (section 6).
+
+===============================================================================  ========  ===============================================
+Make target                                                                      Commit    Result
+===============================================================================  ========  ===============================================
+``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=4``                                    ab6061c   trv_ctn stopped in clock tree synthesis,
+                                                                                           trv_fc routed, hold -37.69 ps
+``make pnr PNR_RUNS="trv_ctn trv_dmaw" JOBS=4``                                  24d6d3d   trv_ctn stopped in clock tree synthesis,
+                                                                                           trv_dmaw_master stopped in global routing,
+                                                                                           the parent not started
+``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_read                       1fc8b79   bresp routed, hold -17.09 ps, decode_read
+trv_obreq_decode_write" JOBS=2``                                                           passes, decode_write PENDING_WRITE
+``make pnr PNR_RUNS="trv_obreq_rresp trv_obreq_tags" JOBS=3``                    3674270   rresp stopped in global routing, tags
+                                                                                           PENDING_TAGS
+===============================================================================  ========  ===============================================
+
+The earlier runs of the following table were made in a copy of the
+repository on earlier RTL, with the earlier constraint file, which had no
+port drive or load, one make command per row. A run made with a
 configuration older than that of commit 0d8dd41 differs from it only in the
 hold aim (20 ps before commit 1408fe0).
 
@@ -773,7 +671,7 @@ Make target                                                        Commit    Res
 ``make pnr-insertion PNR_RUNS=...`` on the six runs above          0d8dd41   clock insertion delays of section 2
 =================================================================  ========  ===============================================
 
-The trv_dmaw runs of section 6.1 were made in another copy of the
+The earlier trv_dmaw runs were made in another copy of the
 repository by the commands of the following table, one after another, with
 the hold aim of 20 ps of their commits. They took 22.9 minutes, 1 hour 38
 minutes and 1 hour 22 minutes of wall time, and the last two were stopped
@@ -789,6 +687,5 @@ Make target                                                      Commit    Resul
                                                                            stopped in global routing
 ===============================================================  ========  ===========================================
 
-No other run of the table has been laid out to the end on the present
-RTL, so ``make pnr`` over the whole table fails. The reduced flat runs of
-trv_ord, trv_dmar and trv_obreq have left the table.
+No other run of the table has been laid out on the present RTL, so
+``make pnr`` over the whole table fails.

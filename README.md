@@ -81,10 +81,10 @@ prints the R demand of its mix.
 | The same writes without RO, default mode | none | Each W channel at least 90 % busy | 2.1 to 2.4 % when every write changes master, 26.1 to 30.4 % when the master changes every 4 KB, each change waiting for a B (Interface Specification, section 8) | miss | `make test`: `ib_write_no_ro_default:1` |
 | Read throughput, aligned 512-byte reads, 400-cycle latency, every MPS and RCB | Interface Specification, section 6.4 | At least 90 % of each link | 99.4 to 100.0 % | met | `make test`: `ib_read:1` to `ib_read:4`, `ib_read_rate_aligned_0:1` to `_2:1` |
 | Read throughput, unaligned 512-byte reads, mixes within the two R channels | Interface Specification, section 6.4 | At least 90 % of each link | 95.6 to 100.0 % on seed 1, 92.5 to 99.2 % on the five further seeds of the test list | met | `make test`: `ib_read_rate_unaligned_0:1` to `_2:1`, `ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2:2014` |
-| Read throughput, unaligned 512-byte reads at MPS 512 on four ports | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 86.5 % | 86.3 to 86.7 % | miss | `make test`: `r6_unaligned_mps512:1` |
-| Read throughput, unaligned 512-byte reads at MPS 512, 512, 512 and 256 | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 89.3 % | 88.4 to 89.9 % | miss | `make test`: `r13_unaligned_mix:1` |
+| Read throughput, unaligned 512-byte reads at MPS 512 on four ports | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 86.5 % | 86.3 to 86.7 %, and 86.5 to 87.7 % with every read changing master at a random DW offset (ceiling 87.1 to 87.3 % of that traffic) | miss | `make test`: `r6_unaligned_mps512:1`, `r6_unaligned_mps512_alt:1`, and seeds 1001 and 3001 to 3010 of the second |
+| Read throughput, unaligned 512-byte reads at MPS 512, 512, 512 and 256 | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 89.3 % | 88.4 to 89.9 %, and 88.9 to 91.6 % with every read changing master at a random DW offset | miss | `make test`: `r13_unaligned_mix:1`, `r13_unaligned_mix_alt:1`, and seeds 1001 and 3001 to 3010 of the second |
 | Read throughput beside a slow, stopped or half-rate port, or with latency spread over 300 to 520 cycles | Interface Specification, section 7 | At least 90 % of each healthy link | 96.6 to 100.0 % | met | `make test`: `dr08_slow_port_reads:1`, `r5_stuck_port:1`, `r5_half_rate_port:1`, `r7_latency_spread:1` |
-| Read throughput beside a port that stops after its link was fast, until the stall trigger contains it | Interface Specification, section 7 | At least 90 % of each healthy link | 75.5 to 76.8 % | miss | `make test`: `r5_stuck_after_fast:1` |
+| Read throughput beside a port that stops after its link was fast, until the stall trigger contains it | Interface Specification, section 7 | At least 90 % of each healthy link | 75.5 to 76.8 % with reads in phase on the two masters, 66.9 to 69.5 % with every read changing master | miss | `make test`: `r5_stuck_after_fast:1`, `r5_stuck_after_fast_alt:1`, and seeds 1001 and 3001 to 3010 of the second |
 | Read throughput beside a port contained with reads queued, held by ARREADY or split | Interface Specification, section 11 | At least 90 % of each healthy link | 97.3 to 100.0 % | met | `make test`: `rd_contain_held_lines:1`, `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
 | Reads of a contained port that present their first AR after cycle 3 | Interface Specification, section 11 | At most 5 | 0 to 1 | met | `make test`: `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
 | MMIO latency, 4-byte read, AR to first TLP beat | none | At most 10 cycles | 7 cycles | met | `make test`: `ob_read:1` |
@@ -93,8 +93,8 @@ prints the R demand of its mix.
 | Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger | 96 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
 | Re-enable after containment with a late link-down | Interface Specification, section 11 | CONTAINED only once `link_up` is low, full transmit credit windows after recovery | No CONTAINED read with the link up, posted and non-posted windows 4 of 4 | met | `make test`: `ctn_reenable_link_late:1` |
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
-| Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 55.6 ps of setup slack at WC before placement, 900,752 cells, 177,389 um2 with 228 macros, on commit a4e20f2, whose RTL is that of main | met | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
-| Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -50.0 ps at BC, from `s_axi_wdata` straight to the write buffer macro of trv_obreq, with ideal clocks, on commit a4e20f2 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
+| Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 105.5 ps of setup slack at WC before placement, with every path from `rst_n` timed and no timing exception (the worst from `rst_n` 773.4 ps), 994,173 cells, 188,430 um2 with 228 macros, on main commit 3674270 | met | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
+| Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -48.6 ps at BC, from a register of trv_tlrx straight to a completion pool macro of trv_obreq, and -42.1 ps from `s_axi_wdata` to the write buffer macro, with ideal clocks, on main commit 3674270 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
 | Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | On the present RTL trv_ctn, trv_obreq_bresp, trv_obreq_decode_read and trv_obreq_decode_write pass. trv_fc misses hold by 2.25 ps at best in two runs, trv_tlrx_port0 routes with no DRC violation but misses setup by 64.84 ps and hold by 13.20 ps, trv_obreq_pool failed placement and routing in its two runs, trv_regs stopped in its hold repair in two runs, trv_obreq_rresp routes with no DRC violation but misses setup by 25.92 ps in its one run, trv_dmaw_master routes with no DRC violation but misses hold by 23.76 ps, the trv_dmaw parent stopped in global routing at -811.79 ps of setup, and the other runs of the table have not been laid out | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of commit a4e20f2 (900,752 cells, every unit in gates), 28 minutes from an empty build folder, 4.62 GB peak | met | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | The whole netlist needs about 8.5 GB in Icarus and stopped at the 8 GiB limit. With trv_dmar or trv_ord in RTL (691,495 and 607,952 cells in gates), 24 of 25 outputs pass, and `s_axi_wready` is X at the first check in reset and 0 from the second | miss | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
