@@ -197,12 +197,13 @@ The runs are given in the following table, in the order in which
 The figures of full-size modules are those of Torrevieja-RC Synthesis,
 section 4. Those of ``trv_obreq_bresp`` (which synthesis of the whole unit
 flattens into its parent) and of the trv_dmaw parent were measured by the
-flow's synthesis step at the settings of the table. The cells of a parent
+flow's synthesis step at the settings of the table, and so was that of
+``trv_obreq_pool``, before its completion chains grew to 128 entries. The cells of a parent
 run are those of its own logic, and the macros count as one cell each.
 Those of the trv_ord, trv_dmar and trv_obreq parents are the own logic that
-Torrevieja-RC Synthesis, section 4, gives for these units (less
-``trv_obreq_bresp`` for trv_obreq), because their parent runs have not been
-made. The completion unit of trv_dmar (``trv_dmar_cpl``) has 38,770 cells,
+an earlier synthesis gave for these units (less ``trv_obreq_bresp`` for
+trv_obreq), because their parent runs have not been made. The completion
+unit of trv_dmar (``trv_dmar_cpl``) has 39,557 cells,
 so it is one run, which also holds its walker and formatter. It is run once
 for each port, because its ``PORT`` parameter sets constants of its logic
 and each of the four instances is a macro of its own.
@@ -210,31 +211,31 @@ and each of the four instances is a macro of its own.
 ======================  =================  ================================  =======
 Run                     Module             Parameters                        Cells
 ======================  =================  ================================  =======
-trv_ctn                 trv_ctn            none                              82
+trv_ctn                 trv_ctn            none                              78
 trv_fc                  trv_fc             none                              2,495
-trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        2,324
-trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        2,344
-trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     5,107
+trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        2,361
+trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        2,193
+trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     5,141
 trv_obreq_bresp         trv_obreq_bresp    NUM_PORTS = 4                     299
 trv_obreq_pool          trv_obreq_pool     none                              9,881
-trv_obreq_tags          trv_obreq_tags     none                              22,499
-trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     26,132
-trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     42,424
-trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     12,832
-trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     20,748
-trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          38,770
-trv_dmar_cpl_port1      trv_dmar_cpl       PORT = 1                          38,770
-trv_dmar_cpl_port2      trv_dmar_cpl       PORT = 2                          38,770
-trv_dmar_cpl_port3      trv_dmar_cpl       PORT = 3                          38,770
-trv_regs                trv_regs           NUM_PORTS = 4                     22,978
-trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        24,847
-trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        24,819
-trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        24,948
-trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        24,990
-trv_dmaw_master         trv_dmaw_master    NUM_PORTS = 4, OUTSTANDING = 128  26,967
-trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     15,013
-trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     25,024
-trv_ord_rx              trv_ord_rx         none                              32,501
+trv_obreq_tags          trv_obreq_tags     none                              23,425
+trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     27,699
+trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     43,365
+trv_dmar_issue          trv_dmar_issue     NUM_PORTS = 4                     12,693
+trv_dmar_rob            trv_dmar_rob       NUM_PORTS = 4                     20,517
+trv_dmar_cpl_port0      trv_dmar_cpl       PORT = 0                          39,557
+trv_dmar_cpl_port1      trv_dmar_cpl       PORT = 1                          39,557
+trv_dmar_cpl_port2      trv_dmar_cpl       PORT = 2                          39,557
+trv_dmar_cpl_port3      trv_dmar_cpl       PORT = 3                          39,557
+trv_regs                trv_regs           NUM_PORTS = 4                     22,586
+trv_tlrx_port0          trv_tlrx           NUM_PORTS = 4, PORT_ID = 0        26,760
+trv_tlrx_port1          trv_tlrx           NUM_PORTS = 4, PORT_ID = 1        26,802
+trv_tlrx_port2          trv_tlrx           NUM_PORTS = 4, PORT_ID = 2        26,881
+trv_tlrx_port3          trv_tlrx           NUM_PORTS = 4, PORT_ID = 3        27,053
+trv_dmaw_master         trv_dmaw_master    NUM_PORTS = 4, OUTSTANDING = 128  27,017
+trv_ord_peer            trv_ord_peer       NUM_PORTS = 4                     15,008
+trv_ord_tx              trv_ord_tx         NUM_PORTS = 4                     26,148
+trv_ord_rx              trv_ord_rx         none                              40,491
 trv_dmaw                trv_dmaw           NUM_PORTS = 4                     347
 trv_ord                 trv_ord            NUM_PORTS = 4                     2,651
 trv_dmar                trv_dmar           NUM_PORTS = 4                     46
@@ -367,7 +368,7 @@ trv_obreq  3,335   trv_obreq_decode_read   ``u_ar_decode``
 =========  ======  ======================  ===================================
 
 Every unit is built at full size. The own logic of each parent is under
-4,000 cells, and the largest macro run (``trv_obreq_wr``, 42,424 cells)
+4,000 cells, and the largest macro run (``trv_obreq_wr``, 43,365 cells)
 stays below ``PNR_MAX_CELLS`` (section 5).
 
 A macro run is the ordinary run of its row, with two settings of its own.
