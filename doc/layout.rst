@@ -645,7 +645,8 @@ Make target                                                                     
 ``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_read                       1fc8b79   bresp routed, hold -17.09 ps, decode_read
 trv_obreq_decode_write" JOBS=2``                                                           passes, decode_write PENDING_WRITE
 ``make pnr PNR_RUNS="trv_obreq_rresp trv_obreq_tags" JOBS=3``                    3674270   rresp stopped in global routing, tags
-                                                                                           PENDING_TAGS
+                                                                                           stopped by hand in its floorplan to leave
+                                                                                           memory to the gate-level runs, no figures
 ===============================================================================  ========  ===============================================
 
 The earlier runs of the following table were made in a copy of the
