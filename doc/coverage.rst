@@ -17,6 +17,74 @@ stopped and fails. A failing run listed in ``dv/tests/known_failures.txt``
 is reported as known, and a listed run that passes fails the target, so
 that the list is taken down when a failure is fixed.
 
+The list holds 117 runs of 89 tests. The tests are given by area in the
+following table.
+
+=================================  ======================================================================
+Area                               Tests
+=================================  ======================================================================
+Bring-up and registers             ``bringup``, ``ecam_hdr``, ``bme_clear_inbound``,
+                                   ``mse_clear_outbound``, ``cov_ecam_header_write``, ``cov_error_logs``
+Inbound writes                     ``ib_write``, ``ib_write_no_ro_relaxed``, ``ib_write_no_ro_default``
+Inbound reads and read rate        ``ib_read``, ``ib_read_rate_aligned_0``, ``ib_read_rate_aligned_1``,
+                                   ``ib_read_rate_aligned_2``, ``ib_read_rate_unaligned_0``,
+                                   ``ib_read_rate_unaligned_1``, ``ib_read_rate_unaligned_2``,
+                                   ``ib_read_line_reuse``, ``rd_sb_any_order``, ``dr08_slow_port_reads``,
+                                   ``rd_share_resume``, ``r5_stuck_port``, ``r5_half_rate_port``,
+                                   ``r5_stuck_after_fast``, ``r5_stuck_after_fast_alt``,
+                                   ``r6_unaligned_mps512``, ``r6_unaligned_mps512_alt``,
+                                   ``r7_latency_spread``, ``r8_read_2k_unaligned``,
+                                   ``r13_unaligned_mix``, ``r13_unaligned_mix_alt``, ``cov_mps_128``
+Ordering                           ``ord_cex_dest_return``, ``ord_cex_dest_return_ido``,
+                                   ``ord_cex_dest_return_msi``, ``dr01_dest_flag``,
+                                   ``dr02_ring_full_msi``, ``dr11_intx_after_write``, ``zero_len_flush``,
+                                   ``ib_split_cpl_queue``
+Outbound requests and completions  ``ob_write``, ``ob_read``, ``ob_cfgwr_b_after_w``, ``ob_bus_overlap``,
+                                   ``ob_read_tag_wait_hung_port``, ``bus_scan_empty_bay``,
+                                   ``cpl_timeout_race``, ``cpl_poison_split``, ``cpl_rcb_reassembly``,
+                                   ``cpl_late_after_reuse``, ``cpl_repeat_unexpected``,
+                                   ``cpl_arrival_ring_full``, ``dr09_timeouts_trigger_off``,
+                                   ``r2_narrow_read``, ``r3_hung_port_ids``, ``r3_side_queue_full``,
+                                   ``r3_parked_local``
+Receive checks and credits         ``rx_reserved_fmt_credit``, ``rx_check_priority``,
+                                   ``np_malformed_credits``, ``dr03_long_credit_run``
+Containment                        ``ctn_linkdown_split_read``, ``ctn_target``, ``ctn_each_trigger``,
+                                   ``ctn_trigger_cycles``, ``ctn_contain_clear``, ``ctn_window_loss``,
+                                   ``ctn_reenable_link_late``, ``cpl_arrival_contain``,
+                                   ``r4_intx_pulled_drive``, ``dr07_pulled_peer``,
+                                   ``rd_contain_held_lines``, ``rd_contain_deep_queue``,
+                                   ``r10_contain_ar_held``, ``r11_contain_split_read``,
+                                   ``r12_peer_write_contained``, ``r12_message_before_commit``,
+                                   ``probe_multi_contain``, ``probe_commit_contain``,
+                                   ``probe_link_flap``, ``cov_trigger_containing``,
+                                   ``cov_linkdown_contained``, ``cov_stall_containing``
+Commit and reset                   ``commit_queued_old_window``, ``reset_mid_traffic``,
+                                   ``reset_first_cycle``
+Random traffic                     ``main_mix``, ``main_mix_errors``, ``commit_random``, ``ctn_random``
+=================================  ======================================================================
+
+The results of ``make test`` in the ``.ci/run`` of main commit 1d6f47c are
+given in the following table. The run started with an empty ``HOME``, with
+``JOBS=2``, ``MUTANT_JOBS=2`` and ``TEST_JOBS=3``, on 8 cores shared with
+synthesis and two layout runs, and the whole ``.ci/run`` passed in
+32 min 16 s.
+
+===========================  ====  ======  ==============  ======
+Part                         Runs  Passed  Known failures  Failed
+===========================  ====  ======  ==============  ======
+Unit testbenches             4     4       0               0
+Top-level tests              117   109     8               0
+===========================  ====  ======  ==============  ======
+
+The unit testbenches are ``trv_ord_tb``, ``trv_ord_tb`` at 4 epochs,
+``trv_tlrx_tb`` and ``trv_obreq_tb``, each on seed 1. The golden image
+check found all 19 images equal to those of cocotbext-pcie 0.2.16. The eight known failures are
+``ib_write_no_ro_default``, ``r5_stuck_after_fast``,
+``r5_stuck_after_fast_alt``, ``r6_unaligned_mps512``,
+``r6_unaligned_mps512_alt``, ``r13_unaligned_mix``,
+``r13_unaligned_mix_alt`` and ``probe_multi_contain``, each on seed 1 and
+each with its figures in ``dv/tests/known_failures.txt``.
+
 ``ctn_random`` draws its victim port and trigger kind from the seed. Its
 seeds in the test list were chosen so that every trigger kind fires and
 every port is the victim at least once. The first line that each of these
@@ -75,27 +143,25 @@ also prints the figures without the merge of instances, for information.
 3 Coverage Results
 ==================
 
-The figures of ``make coverage`` in a full ``.ci/run`` on a fresh clone of
-main commit d476a77 are given in the following table. The unit testbenches
-of ``make test`` are not instrumented and add no data.
+The figures of ``make coverage`` in the ``.ci/run`` of main commit 1d6f47c
+(section 1) are given in the following table. The unit testbenches of
+``make test`` are not instrumented and add no data.
 
 ==================================  ========================  ======  ======
 Figure                              Measured                  Target  Result
 ==================================  ========================  ======  ======
-Line points of rtl/                 99.3 % (669 of 674)       90 %    pass
-Branch points of rtl/               98.4 % (1561 of 1586)     90 %    pass
-Line points, per instance           98.9 % (1109 of 1121)     none
-Branch points, per instance         97.2 % (2194 of 2258)     none
+Line points of rtl/                 99.3 % (671 of 676)       90 %    pass
+Branch points of rtl/               98.8 % (1581 of 1600)     90 %    pass
+Line points, per instance           98.9 % (1111 of 1123)     none
+Branch points, per instance         98.0 % (2233 of 2278)     none
 Cover points not excluded           36 of 36 hit              all     pass
-Runs of the test list with data     97 of 100                 all     pass
+Runs of the test list with data     109 of 117                all     pass
 ==================================  ========================  ======  ======
 
-The three runs without data are those of the known failures
-(``r5_stuck_after_fast``, ``r6_unaligned_mps512`` and
-``r13_unaligned_mix``), which stop before their data is written and are
-named in the report as skipped. No line of ``rtl/`` is excluded. The 5 line
-points and 25 branch points not reached are marked in the annotated
-sources.
+The eight runs without data are those of the known failures of section 1,
+which stop before their data is written and are named in the report as
+skipped. No line of ``rtl/`` is excluded. The 5 line points and 19 branch
+points not reached are marked in the annotated sources.
 
 4 Cover Points
 ==============
@@ -136,11 +202,55 @@ Point                           Hit when
 ``c_every_tag_outstanding``     All 32 tags of a port are open at once
 ==============================  ==========================================================
 
-Every point not excluded was hit in the runs above. ``c_share_above`` and
-``c_share_slow_full`` were added after those runs, and the run of
-``dr08_slow_port_reads`` on seed 1 hits both. ``c_commit_old_window``
-and ``c_timeout_meets_completion`` were hit once each, by
-``commit_queued_old_window`` and ``cpl_timeout_race``.
+Every point not excluded is hit in the runs of section 3. The hits of the
+cover properties are given in the following table.
+
+==============================  ======
+Point                           Hits
+==============================  ======
+``c_linkdown_split_read``       5
+``c_timeout_meets_completion``  1
+``c_commit_old_window``         13
+``c_zero_length_flush``         1789
+``c_poison_among_several``      78
+``c_epoch_ring_full``           30303
+``c_side_queue_full``           776536
+``c_rob_both_banks``            75271
+``c_share_above``               20329
+``c_share_slow_full``           67772
+``c_every_tag_outstanding``     34141
+==============================  ======
+
+The hits of ``cg_trigger`` are given in the following table by trigger and
+state. The excluded bins are those of section 5.
+
+==================  =======  ==========  =========
+Trigger             RUNNING  CONTAINING  CONTAINED
+==================  =======  ==========  =========
+surprise link-down  19       58          2
+ERR_FATAL           19       2           excluded
+ERR_NONFATAL        199      3           excluded
+completion timeout  118      excluded    excluded
+malformed TLP       1471     1           excluded
+transmit stall      17       2           excluded
+==================  =======  ==========  =========
+
+The hits of ``cg_completion`` are given in the following table by maximum
+payload size and read completion boundary. ``cg_error_mode`` has 243 hits
+as SLVERR and 67 as all-ones data.
+
+================  ======  =======  ======
+MPS (bytes)       RCB 64  RCB 128  Either
+================  ======  =======  ======
+128               15817   2774     18591
+256               17526   17517    35043
+512               45579   6834     52413
+Any               78922   27125    106047
+================  ======  =======  ======
+
+``c_timeout_meets_completion`` and the bin
+``cg_trigger.cp_malformed.containing`` have one hit each over the whole
+list.
 
 The following tests were added to reach cover points and lines that the
 rest of the list missed. Their expected values come from the reference
@@ -202,23 +312,40 @@ Point or line                          Reason
 ==============
 
 ``make test-seed2`` runs every top-level test of the list once more, outside
-CI, with its seed raised by 1000 (``SEED2_OFFSET``). Before the read share
-rule of the Interface Specification, section 7, took its present form, 86
-of its 88 runs passed, and the two that failed were
-``dr08_slow_port_reads`` and ``r6_unaligned_mps512``. The whole run has not
-been repeated since. With the present rule, ``ib_read``, the three unaligned
-``ib_read_rate`` tests, ``dr08_slow_port_reads``, ``r5_stuck_port``,
-``r5_half_rate_port`` and ``r7_latency_spread`` were run on seed 1001 and
-pass, the lowest read rate among them being 93.8 % of link beat slots.
+CI, with its seed raised by 1000 (``SEED2_OFFSET``). Its last whole run was
+made on main commit 4dcb0b7, by ``make test-seed2`` with ``TEST_JOBS=3`` in
+the clone of its ``.ci/run``. That commit has older RTL than main commit
+1d6f47c, and its list held 105 runs, without the twelve tests
+``cpl_arrival_ring_full``, ``cpl_arrival_contain``,
+``rx_reserved_fmt_credit``, ``rx_check_priority``,
+``cpl_repeat_unexpected``, ``ob_cfgwr_b_after_w``, ``ob_bus_overlap``,
+``ob_read_tag_wait_hung_port``, ``ib_split_cpl_queue`` and the three
+``_alt`` tests. The run has not been repeated on main commit 1d6f47c.
 
-The whole run was made again on main commit 4dcb0b7, by
-``make test-seed2`` with ``TEST_JOBS=3`` in the clone of its ``.ci/run``.
-Of its 105 runs, 100 passed and five failed, each a known failure on its
-own seed listed in ``dv/tests/known_failures.txt``: ``r5_stuck_after_fast``
-(76.8 % while port 0 waits for containment), ``r6_unaligned_mps512``
-(86.5 %), ``r13_unaligned_mix`` (89.1 %), ``ib_write_no_ro_default``
-(2.1 % W busy) and ``probe_multi_contain`` (completion queue full on port
-1, ``a_no_room_hold``).
+Of the 105 runs on main commit 4dcb0b7, 100 passed and five failed. Each
+failure is a known failure on its own seed, listed in
+``dv/tests/known_failures.txt``, with the figures given in the following
+table.
+
+==========================  ==========================================================
+Test, seed 1001             Figure on main commit 4dcb0b7
+==========================  ==========================================================
+``r5_stuck_after_fast``     Port 1 at 76.8 % of link beat slots while port 0 waits for
+                            containment
+``r6_unaligned_mps512``     86.5 % of link beat slots
+``r13_unaligned_mix``       89.1 % of link beat slots
+``ib_write_no_ro_default``  W channel 2.1 % busy
+``probe_multi_contain``     Completion queue full on port 1 (``a_no_room_hold``)
+==========================  ==========================================================
+
+With the RTL of main commit 1d6f47c, ``probe_multi_contain`` on seed 1001
+fails as on seed 1, with no read of the other ports answered beside the
+hung port, as ``dv/tests/known_failures.txt`` gives. The three ``_alt``
+tests were run on seed 1001 apart from the whole run. They miss the read
+target there, at 67.4 to 69.1 % (``r5_stuck_after_fast_alt``), 86.7 to
+87.7 % (``r6_unaligned_mps512_alt``) and 89.1 to 90.9 %
+(``r13_unaligned_mix_alt``) of link beat slots, and these runs are listed
+in ``dv/tests/known_failures.txt`` as well.
 
 7 Seed Sweep
 ============
@@ -229,13 +356,37 @@ own seed listed in ``dv/tests/known_failures.txt``: ``r5_stuck_after_fast``
 ``make test-sweep``, also outside CI, runs the tests of
 ``dv/tests/sweep.txt`` on seeds from 2001 up, which no other test target
 used before the sweep. The seeds were taken in order and fixed before the
-first run. The four random traffic tests (``main_mix``,
-``main_mix_errors``, ``commit_random`` and ``ctn_random``) run on seeds
-2001 to 2032, and every other test of the list on seeds 2001 to 2004, 364
-runs in all. ``dr08_slow_port_reads`` and ``r6_unaligned_mps512`` are left
-out, because both missed a rate target on every seed when the list was
-made. ``dr08_slow_port_reads`` passes since the present read share rule.
-A run passes and fails as in ``make test``.
+first run. A run passes and fails as in ``make test``. The lines of the
+list are given in the following table.
+
+=============================================  ============  =====  ====
+Tests                                          Seeds         Tests  Runs
+=============================================  ============  =====  ====
+Random traffic                                 2001 to 2032  4      128
+Other tests, ``r13_unaligned_mix`` included    2001 to 2004  63     252
+Read rate with every read changing master      3001 to 3010  3      30
+All                                                          70     410
+=============================================  ============  =====  ====
+
+The random traffic tests are ``main_mix``, ``main_mix_errors``,
+``commit_random`` and ``ctn_random``. The tests that change master on every
+read are ``r5_stuck_after_fast_alt``, ``r6_unaligned_mps512_alt`` and
+``r13_unaligned_mix_alt``.
+
+Of the 89 tests of ``dv/tests/tests.txt``, 19 are not swept.
+``dr08_slow_port_reads`` and ``r6_unaligned_mps512`` are left out, because
+both missed a rate target on every seed when the list was made, and
+``dr08_slow_port_reads`` passes on seed 1 in ``make test``. The others are
+``r5_stuck_after_fast``, ``ctn_reenable_link_late``, ``rd_share_resume``,
+``r12_peer_write_contained``, ``r12_message_before_commit``, the three
+``probe_`` tests and the nine tests from ``cpl_arrival_ring_full`` to
+``ib_split_cpl_queue`` at the end of the list.
+
+``r13_unaligned_mix`` misses at its ceiling on each of its four seeds, and
+the three ``_alt`` tests miss the read target on all 30 of their seeds.
+Each of these runs is a known failure whose figures are listed in
+``dv/tests/known_failures.txt``. Those figures come from runs on RTL older
+than that of main commit 1d6f47c and have not been repeated on it.
 
 Over its 32 seeds ``ctn_random`` fires every trigger kind and makes every
 port the victim at least once. The runs of each trigger kind are given in
@@ -255,14 +406,18 @@ surprise link-down  2
 7.2 Results
 -----------
 
-The sweeps are given in the following table. They ran with ``TEST_JOBS=2``
-on a shared 8-core machine unless stated, and the time includes the build
-of the testbench. The first two ran before the read share rule of the
-Interface Specification, section 7, and the area changes of trv_ord and
-trv_obreq, and the third on main commit 3d92671, whose RTL and testbench
-are those of this document. The failure that stays is
-``ib_read_rate_unaligned_0`` on seed 2002, with the same figures in all
-three sweeps.
+The whole sweeps are given in the following table. They ran on a list of
+364 runs, which held neither ``rd_contain_deep_queue``,
+``r10_contain_ar_held``, ``r11_contain_split_read`` and
+``r13_unaligned_mix`` nor the three ``_alt`` tests. They ran with
+``TEST_JOBS=2`` on a shared 8-core machine unless stated, and the time
+includes the build of the testbench. The first two ran before the read
+share rule of the Interface Specification, section 7, and the area changes
+of trv_ord and trv_obreq, and the third on main commit 3d92671, whose RTL
+is older than that of main commit 1d6f47c. No whole sweep has been run on
+main commit 1d6f47c. The failure left in all three sweeps is
+``ib_read_rate_unaligned_0`` on seed 2002, with the same figures in each,
+and that run passes on main commit 1d6f47c (section 7.4).
 
 =====================================  ====  ======  ==================  ======
 Sweep                                  Runs  Passed  Failed              Time
@@ -322,9 +477,9 @@ to 3004. All 120 runs passed.
 7.4 Unaligned Read Rate
 -----------------------
 
-The read rate misses of the sweep are known failures. Their figures,
-measured with ``dv/scripts/run_tests.sh`` on main commit 2432c17, are given
-in the following table in percent of link beat slots. The maximum payload
+The read rate misses of the sweep, measured with
+``dv/scripts/run_tests.sh`` on main commit 2432c17, are given in the
+following table in percent of link beat slots. The maximum payload
 sizes of ports 0 to 3 are 128, 256, 512 and 512 in
 ``ib_read_rate_unaligned_0``, and 512, 128, 256 and 256 in
 ``ib_read_rate_unaligned_2``.
@@ -346,8 +501,9 @@ miss therefore lies in how the R channels are shared between the ports,
 not in their capacity.
 
 With the issue of reads by link credit (Torrevieja-RC Microarchitecture,
-section 4.5.2) the five runs pass, at the figures of the following table,
-taken from the ``.ci/run`` of main commit d476a77.
+section 4.5.2) the five runs pass. They are in the test list, and their
+figures in the ``.ci/run`` of main commit 1d6f47c are given in the
+following table.
 
 ==============================  =====  ======  ======  ======  ======
 Test                            Seed   Port 0  Port 1  Port 2  Port 3
