@@ -41,43 +41,44 @@ for one port (tag proof)
 2 Results
 =========
 
-The proofs and their results from ``make formal`` are given in the following
-table. A bounded proof checks every run from reset up to its depth, counted
-in clock cycles with the reset cycle as step 0, so a depth of D contains
-steps 0 to D - 1. An induction holds for every length of run. The run times
-are wall-clock with eight of the thirteen tasks sharing eight cores on a
-machine loaded by other work, and the processor times are those SymbiYosys
-reports for the task. Both include model preparation.
+The proofs and their results from ``make formal`` in the ``.ci/run`` of
+main commit 1d6f47c are given in the following table. A bounded proof checks
+every run from reset up to its depth, counted in clock cycles with the reset
+cycle as step 0, so a depth of D contains steps 0 to D - 1. An induction
+holds for every length of run, and a cover run searches up to its depth.
+The run time is wall-clock time from the start of SymbiYosys to its end,
+with model preparation included, and the engine time is the time that
+SymbiYosys records for the task in its status file. The thirteen tasks ran
+eight at a time, each within a limit of 600 s, on 8 cores shared with
+synthesis and two layout runs.
 
-=================  ========  ==============  ===========  ========  ======  ======
-Proof              Property  Engine          Depth        Run time  CPU     Result
-                                                                    time
-=================  ========  ==============  ===========  ========  ======  ======
-``order_cpl``      O1-O3     abc bmc3 -c     10           505 s     121 s   pass
-``order_intx``     O1-O3     abc bmc3 -c     10           506 s     123 s   pass
-``order_write``    O1-O3     abc bmc3 -c     10           471 s     91 s    pass
-``order_read``     O1-O3     abc bmc3 -c     10           453 s     80 s    pass
-``order_late``     O1-O3     abc bmc3 -c     12           488 s     100 s   pass
-``counts``         C1        abc bmc3 -c     7            346 s     61 s    pass
-``progress``       P1        abc bmc3 -c     12           359 s     61 s    pass
-``tags``           T1-T6     smtbmc yices    induction 8  33 s      8 s     pass
-``commit``         R1-R5     smtbmc yices    induction 4  33 s      4 s     pass
-=================  ========  ==============  ===========  ========  ======  ======
+==========================  ========  ===============  ===========  ========  ======  ======
+Proof                       Property  Engine           Depth        Run time  Engine  Result
+                                                                              time
+==========================  ========  ===============  ===========  ========  ======  ======
+``trv_ord_order_cpl``       O1-O3     abc bmc3 -c      10           165 s     112 s   pass
+``trv_ord_order_intx``      O1-O3     abc bmc3 -c      10           169 s     121 s   pass
+``trv_ord_order_write``     O1-O3     abc bmc3 -c      10           134 s     82 s    pass
+``trv_ord_order_read``      O1-O3     abc bmc3 -c      10           125 s     82 s    pass
+``trv_ord_order_late``      O1-O3     abc bmc3 -c      12           146 s     83 s    pass
+``trv_ord_counts``          C1        abc bmc3 -c      7            105 s     61 s    pass
+``trv_ord_progress``        P1        abc bmc3 -c      12           100 s     60 s    pass
+``trv_ord_cover``           covers    smtbmc bitwuzla  cover to 10  70 s      43 s    pass
+``trv_ord_cover_late``      cover     smtbmc bitwuzla  cover to 12  48 s      26 s    pass
+``trv_obreq_tags``          T1-T7     smtbmc yices     induction 8  11 s      9 s     pass
+``trv_obreq_cover``         covers    smtbmc yices     cover to 18  8 s       4 s     pass
+``trv_regs_commit``         R1-R5     smtbmc yices     induction 4  10 s      5 s     pass
+``trv_regs_cover``          covers    smtbmc yices     cover to 10  4 s       2 s     pass
+==========================  ========  ===============  ===========  ========  ======  ======
 
-The whole set took 8 min 28 s of wall-clock time and 12 min 31 s of
-processor time, on a machine whose one-minute load average ranged from 9
-to 26 from other work. Most of each run time is model preparation. The seven
-ordering tasks started together and spent 4 to 5 minutes of it in Yosys,
-against about one minute each in earlier single runs, and the longest
-proof finished 94 s inside its 600 s limit. The four cover runs took 200 s
-(``cover`` of trv_ord_fv, to depth 10), 248 s (``cover_late``, to depth 12),
-26 s and 21 s (``cover`` of the tag and commit harnesses, to depths 18 and
-10) and reached every cover.
+Each proof is named by its SymbiYosys file and task, and the rest of this
+document names it by the task alone (``order_late``). The longest task
+(``order_intx``) took 169 s of its 600 s limit.
 
-The cover statements and the step at which each is first reached are given in
-the following table. Each bounded depth is at least the step of the deepest
-cover that its proof must contain plus the bound of its property. The order
-proofs at depth 10 contain the full epoch ring (step 6) and four writes
+The cover statements and the step at which each is first reached in that
+run are given in the following table. Each bounded depth is at least the
+step of the deepest cover that its proof must contain plus the bound of
+its property. The order proofs at depth 10 contain the full epoch ring (step 6) and four writes
 outstanding on a master (step 9), and ``order_late`` at depth 12 contains
 the offer of a write let go behind a barrier write (step 11). The progress
 proof at depth 12 contains the full ring and a wait of N = 6 cycles after
