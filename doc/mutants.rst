@@ -71,8 +71,9 @@ NORESULT      The run ended with neither a pass nor a reported failure.
 ===========
 
 The 30 rows of the table are spread over the units as given in the
-following table. M05 and M20 left with their lines, and M32 and M33 were
-drawn in their classes.
+following table. M05 (data) and M20 (control) left with their lines, and
+M23 (data) because it did not build. M31 and M32 were drawn in the data
+class and M33 in the control class.
 
 =============  =======  ====  =====
 Unit           Control  Data  Total
@@ -88,9 +89,50 @@ trv_regs       2        1     3
 All            15       15    30
 =============  =======  ====  =====
 
-The full ``make mutants-ci`` in the ``.ci/run`` of main commit d476a77
-killed 28 mutants and waived M15 and M32, in 542 s on 8 cores. M02, waived
-before, is killed by the ordering bench (section 3.4).
+The results of ``make mutants-ci`` in the ``.ci/run`` of main commit
+1d6f47c are given in the following table. The run had ``MUTANT_JOBS=2`` on
+8 cores shared with synthesis and two layout runs. The build time is that
+of the mutated copy, and the test time that of its run against the named
+test. The file is in ``rtl/``.
+
+======  =========  ======================  =======  ============  =======================  ======  =========  ========
+Mutant  Unit       File                    Class    Operator      Test                     Result  Build (s)  Test (s)
+======  =========  ======================  =======  ============  =======================  ======  =========  ========
+M01     trv_obreq  ``trv_obreq_wemit.v``   control  ``one-zero``  ``unit:trv_obreq_tb:1``  KILLED  55         2
+M02     trv_ord    ``trv_ord_epoch.v``     data     ``zero-one``  ``unit:trv_ord_tb:1``    KILLED  28         3
+M03     trv_ord    ``trv_ord_epoch.v``     control  ``drop-not``  ``unit:trv_ord_tb:1``    KILLED  32         4
+M04     trv_tlrx   ``trv_tlrx.v``          data     ``or-and``    ``dr01_dest_flag:1``     KILLED  40         3
+M06     trv_ord    ``trv_ord_epoch.v``     control  ``and-or``    ``unit:trv_ord_tb:1``    KILLED  25         3
+M07     trv_regs   ``trv_regs.v``          control  ``and-or``    ``bringup:1``            KILLED  45         0
+M08     trv_dmaw   ``trv_dmaw_master.v``   data     ``eq-ne``     ``ib_write:1``           KILLED  36         31
+M09     trv_ord    ``trv_ord_peer.v``      data     ``ge-gt``     ``unit:trv_ord_tb:1``    KILLED  27         2
+M10     trv_ord    ``trv_ord_tx_queue.v``  data     ``drop-not``  ``unit:trv_ord_tb:1``    KILLED  52         4
+M11     trv_obreq  ``trv_obreq_tags.v``    control  ``eq-ne``     ``unit:trv_obreq_tb:1``  KILLED  60         1
+M12     trv_ord    ``trv_ord_epoch.v``     control  ``or-and``    ``unit:trv_ord_tb:1``    KILLED  37         4
+M13     trv_ctn    ``trv_ctn.v``           control  ``eq-ne``     ``ctn_contain_clear:1``  KILLED  40         0
+M14     trv_regs   ``trv_regs.v``          control  ``zero-one``  ``bringup:1``            KILLED  40         0
+M15     trv_ord    ``trv_ord_peer.v``      data     ``lt-le``     ``unit:trv_ord_tb:1``    WAIVED  9          3
+M16     trv_fc     ``trv_fc.v``            data     ``zero-one``  ``bringup:1``            KILLED  41         1
+M17     trv_dmar   ``trv_dmar_issue.v``    data     ``zero-one``  ``ib_read:1``            KILLED  42         4
+M18     trv_ord    ``trv_ord_peer.v``      data     ``zero-one``  ``unit:trv_ord_tb:1``    KILLED  62         4
+M19     trv_obreq  ``trv_obreq_rresp.v``   data     ``lt-le``     ``unit:trv_obreq_tb:1``  KILLED  91         0
+M21     trv_ord    ``trv_ord_peer.v``      control  ``ne-eq``     ``unit:trv_ord_tb:1``    KILLED  65         2
+M22     trv_regs   ``trv_regs_port.v``     data     ``zero-one``  ``bringup:1``            KILLED  40         0
+M24     trv_ctn    ``trv_ctn.v``           data     ``zero-one``  ``bringup:1``            KILLED  40         0
+M25     trv_tlrx   ``trv_tlrx.v``          control  ``and-or``    ``ob_read:1``            KILLED  40         19
+M26     trv_fc     ``trv_fc.v``            data     ``zero-one``  ``main_mix:1``           KILLED  43         1
+M27     trv_dmar   ``trv_dmar_issue.v``    control  ``and-or``    ``ib_read:1``            KILLED  37         0
+M28     trv_obreq  ``trv_obreq_wr.v``      control  ``eq-ne``     ``unit:trv_obreq_tb:1``  KILLED  64         7
+M29     trv_ord    ``trv_ord_rx.v``        control  ``and-or``    ``unit:trv_ord_tb:1``    KILLED  44         0
+M30     trv_ord    ``trv_ord_peer.v``      control  ``and-or``    ``unit:trv_ord_tb:1``    KILLED  55         0
+M31     trv_ord    ``trv_ord_rx.v``        data     ``and-or``    ``unit:trv_ord_tb:1``    KILLED  30         0
+M32     trv_obreq  ``trv_obreq_wrpark.v``  data     ``zero-one``  ``main_mix:1``           WAIVED  38         8
+M33     trv_fc     ``trv_fc.v``            control  ``zero-one``  ``bringup:1``            KILLED  43         0
+======  =========  ======================  =======  ============  =======================  ======  =========  ========
+
+All 30 mutants are caught, 28 killed and 2 waived, and none survived, timed
+out or failed to build. The unmutated copy was built in 119 s, and the
+whole run took 835 s of wall-clock time.
 
 3 Waivers and their proofs
 ==========================
@@ -122,9 +164,12 @@ timed-out partition fails it.
 3.2 Results
 -----------
 
-The results from ``make mutants-eqy`` are given in the following table. The
-run time is wall-clock for the whole eqy run, on a machine loaded by other
-work. M15 ran with two partitions at a time, and M32 with three
+The results from ``make mutants-eqy`` are given in the following table.
+They were run on commit 03d4c39, which was merged as main commit 4d5cf72.
+trv_ord_peer and the trv_obreq units differ between that commit and main
+commit 1d6f47c, and the proofs have not been repeated on main commit
+1d6f47c. The run time is wall-clock for the whole eqy run, on a machine
+loaded by other work. M15 ran with two partitions at a time, and M32 with three
 (``make mutants-eqy MUTANT_PROOFS=M32 EQY_JOBS=3``). The SAT call
 of M15 took 632 s of wall-clock time for 193 s of processor time, and about
 150 s when run alone.
@@ -167,7 +212,7 @@ in the first cycle after it, and then the same read with the unit idle. The
 release condition reads only ``old``, ``cur`` and the counts, which hold the
 same values in both cases, so the read must show on ``np_valid`` after the
 same number of cycles. On the product both take 2 cycles. On M02 the first
-takes 3, and the bench fails. The waiver was removed.
+takes 3, and the bench fails, so M02 is not waived.
 
 3.5 M32 (trv_obreq_wrpark), proved at trv_obreq
 -----------------------------------------------
