@@ -143,9 +143,9 @@ has ``fakeregfile_64x64`` and ``fakeregfile_32x46``, which would hold the
 4 Area
 ======
 
-The figures of this section were printed by ``make synth`` on commit
-a4e20f2, in the one run of section 7, which synthesized every unit. Areas
-are in square micrometres from the WC Liberty files and include the
+The figures of this section were printed by ``make synth`` on main commit
+3674270, in the run of section 7, whose RTL is that of main commit 1d6f47c.
+Areas are in square micrometres from the WC Liberty files and include the
 register file macros. Flip-flop cells are the sequential cells of the
 library, and logic cells are all other standard cells, including the tie
 cells that the flow adds per module.
@@ -156,31 +156,33 @@ totals are given in the following table.
 =========  ======  ===========
 Cells      Count   Area (um2)
 =========  ======  ===========
-Flip-flop  112364  40981.1
-Logic      788160  73697.0
+Flip-flop  125352  45700.6
+Logic      868593  80017.9
 Macro      228     62711.3
-Total      900752  177389.4
+Total      994173  188430.2
 =========  ======  ===========
 
 The runs are listed in the following table. The time and the peak memory
 are those that the flow logged for the synthesis step of each run, with
-three runs at a time and two threads each.
+two runs at a time and ``NUM_CORES=4`` each. The trv_obreq run is that of
+main commit 3674270, and the other runs are those of main commit e201863
+(section 7).
 
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
 Run             Cells   Area     FF cells  FF area  Logic cells  Logic area  Macros  Macro area  Minutes  Peak (GiB)
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
-trv_ord         292800  55503.0  38345     13976.8  254391       23920.2     64      17606.0     13.7     0.7
-trv_obreq       211484  37961.9  27294     9973.1   184150       16988.8     40      11000.0     13.1     0.4
-trv_dmar        209257  50454.0  22030     8029.9   187135       17118.8     92      25305.3     7.4      0.5
-trv_dmaw        54317   7395.7   9337      3403.3   44980        3992.4      0       0.0         2.2      0.2
-trv_regs        22978   3134.3   3658      1333.3   19320        1801.0      0       0.0         1.2      0.2
-trv_tlrx_port0  24847   5374.5   2618      954.3    22221        2220.3      8       2200.0      1.3      0.2
-trv_tlrx_port1  24819   5373.3   2618      954.3    22193        2219.1      8       2200.0      1.4      0.2
-trv_tlrx_port2  24948   5380.6   2618      954.3    22322        2226.4      8       2200.0      1.8      0.2
-trv_tlrx_port3  24990   5391.8   2618      954.3    22364        2237.6      8       2200.0      1.8      0.2
+trv_ord         327693  59619.2  43369     15815.7  284260       26197.4     64      17606.0     20.8     0.7
+trv_obreq       259298  44214.4  35290     12865.6  223968       20348.8     40      11000.0     21.3     0.5
+trv_dmar        212151  50717.6  22030     8029.9   190029       17382.4     92      25305.3     11.3     0.5
+trv_dmaw        54442   7516.3   9337      3403.3   45105        4113.0      0       0.0         2.8      0.2
+trv_regs        22586   3101.2   3658      1333.3   18928        1767.8      0       0.0         1.4      0.2
+trv_tlrx_port0  26760   5443.1   2610      951.3    24142        2291.7      8       2200.0      2.1      0.2
+trv_tlrx_port1  26802   5450.8   2610      951.3    24184        2299.5      8       2200.0      2.1      0.2
+trv_tlrx_port2  26881   5451.8   2610      951.3    24263        2300.4      8       2200.0      2.0      0.2
+trv_tlrx_port3  27053   5469.6   2610      951.3    24435        2318.3      8       2200.0      2.0      0.2
 trv_fc          2495    341.5    286       104.2    2209         237.2       0       0.0         0.2      0.2
-trv_ctn         82      13.4     21        7.7      61           5.8         0       0.0         0.1      0.2
-trv_top         4       0.5      0         0.0      4            0.5         0       0.0         0.1      0.2
+trv_ctn         78      13.4     21        7.7      57           5.8         0       0.0         0.1      0.2
+trv_top         215     26.6     0         0.0      215          26.6        0       0.0         0.1      0.2
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
 
 Each unit that has sub-modules is broken down in one of the tables below,
@@ -195,25 +197,25 @@ The sub-modules of trv_ord are given in the following table.
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
 Instance            Copies  Module            Cells   FF area  Logic area  Macros  Area     Share (%)
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
-trv_ord             1       trv_ord           292800  13976.8  23920.2     64      55503.0  100.0
-. (own logic)       1                         2651    3.3      299.8       0       303.0    0.5
-. g_port[*].u_peer  4       trv_ord_peer      15013   632.4    1212.7      0       1845.1   13.3
-. . (own logic)     1                         10487   253.0    908.7       0       1161.6   8.4
-. . u_out           1       trv_fifo          4526    379.4    304.0       0       683.4    4.9
-. g_port[*].u_rx    4       trv_ord_rx        32501   1386.9   2762.8      8       6351.2   45.8
-. . (own logic)     1                         19423   950.3    1560.9      0       2511.2   18.1
-. . u_cpl_ram       1       trv_ram_1r1w      4       0.0      0.1         2       550.5    4.0
-. . u_epoch         1       trv_ord_epoch     13064   436.7    1201.6      0       1638.2   11.8
-. . u_np_ram        1       trv_ram_1r1w      5       0.0      0.1         3       825.7    6.0
-. . u_store         1       trv_ram_1r1w      5       0.0      0.1         3       825.7    6.0
-. g_port[*].u_tx    4       trv_ord_tx        25024   1474.0   1929.7      8       5603.7   40.4
-. . (own logic)     1                         2405    201.9    162.8       0       364.7    2.6
-. . u_out           1       trv_fifo          7873    569.3    537.4       0       1106.8   8.0
-. . u_queue         1       trv_ord_tx_queue  14746   702.8    1229.5      8       4132.2   29.8
-. . . (own logic)   1                         5819    91.1     577.0       0       668.1    4.8
-. . . u_c_desc      1       trv_fifo          3800    275.9    288.6       0       564.6    4.1
-. . . u_p_desc      1       trv_fifo          5118    335.7    363.8       0       699.5    5.0
-. . . u_ring_ram    1       trv_ram_1r1w      9       0.0      0.0         8       2200.0   15.9
+trv_ord             1       trv_ord           327693  15815.7  26197.4     64      59619.2  100.0
+. (own logic)       1                         1105    3.3      120.8       0       124.1    0.2
+. g_port[*].u_peer  4       trv_ord_peer      15008   632.4    1208.1      0       1840.5   12.3
+. . (own logic)     1                         10484   253.0    904.8       0       1157.7   7.8
+. . u_out           1       trv_fifo          4524    379.4    303.4       0       682.8    4.6
+. g_port[*].u_rx    4       trv_ord_rx        40491   1846.7   3347.3      8       7395.5   49.6
+. . (own logic)     1                         26757   1410.0   2074.6      0       3484.6   23.4
+. . u_cpl_ram       1       trv_ram_1r1w      4       0.0      0.1         2       550.5    3.7
+. . u_epoch         1       trv_ord_epoch     13719   436.7    1272.4      0       1709.1   11.5
+. . u_np_ram        1       trv_ram_1r1w      5       0.0      0.1         3       825.7    5.5
+. . u_store         1       trv_ram_1r1w      5       0.0      0.1         3       825.7    5.5
+. g_port[*].u_tx    4       trv_ord_tx        26148   1474.0   1963.7      8       5637.7   37.8
+. . (own logic)     1                         2429    201.9    166.3       0       368.2    2.5
+. . u_out           1       trv_fifo          7870    569.3    534.9       0       1104.3   7.4
+. . u_queue         1       trv_ord_tx_queue  15849   702.8    1262.5      8       4165.2   27.9
+. . . (own logic)   1                         6686    91.1     600.0       0       691.1    4.6
+. . . u_c_desc      1       trv_fifo          4167    275.9    300.9       0       576.8    3.9
+. . . u_p_desc      1       trv_fifo          4987    335.7    361.6       0       697.3    4.7
+. . . u_ring_ram    1       trv_ram_1r1w      9       0.0      0.0         8       2200.0   14.8
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
 
 The sub-modules of trv_dmar are given in the following table. Each reorder
@@ -222,59 +224,61 @@ buffer (``u_rob0`` and ``u_rob1``, one per master) holds two banks.
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
 Instance                                Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
-trv_dmar                                1       trv_dmar           209257  8029.9   17118.8     92      50454.0  100.0
+trv_dmar                                1       trv_dmar           212151  8029.9   17382.4     92      50717.6  100.0
 . (own logic)                           1                          46      0.0      3.6         0       3.6      0.0
-. g_cpl[*].u_cpl                        4       trv_dmar_cpl       38770   1307.5   3204.1      2       5061.9   40.1
-. . (own logic)                         1                          9626    158.2    853.3       0       1011.5   8.0
-. . u_entries                           1       trv_ram_1r1w       4       0.0      0.1         2       550.5    4.4
-. . u_fmt                               1       trv_dmar_fmt       11340   360.5    1026.5      0       1387.0   11.0
-. . u_walk                              1       trv_dmar_walk      17800   788.8    1324.3      0       2113.0   16.8
-. u_issue                               1       trv_dmar_issue     12832   589.8    1127.8      0       1717.6   3.4
-. . (own logic)                         1                          11640   564.6    1008.9      0       1573.5   3.1
-. . u_share                             1       trv_dmar_share     1192    25.1     118.9       0       144.1    0.3
-. u_rob0                                1       trv_dmar_rob       20551   1105.2   1563.8      42      14220.8  28.2
-. . (own logic)                         1                          16075   909.8    1192.7      0       2102.5   4.2
+. g_cpl[*].u_cpl                        4       trv_dmar_cpl       39557   1307.5   3264.0      2       5121.8   40.4
+. . (own logic)                         1                          9724    158.2    863.2       0       1021.4   8.1
+. . u_entries                           1       trv_ram_1r1w       4       0.0      0.1         2       550.5    4.3
+. . u_fmt                               1       trv_dmar_fmt       12032   360.5    1076.5      0       1437.0   11.3
+. . u_walk                              1       trv_dmar_walk      17797   788.8    1324.3      0       2113.0   16.7
+. u_issue                               1       trv_dmar_issue     12693   589.8    1112.7      0       1702.4   3.4
+. . (own logic)                         1                          11458   564.6    987.5       0       1552.1   3.1
+. . u_share                             1       trv_dmar_share     1235    25.1     125.2       0       150.3    0.3
+. u_rob0                                1       trv_dmar_rob       20517   1105.2   1629.2      42      14286.2  28.2
+. . (own logic)                         1                          16041   909.8    1258.1      0       2167.9   4.3
 . . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.4
 . . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2128    96.6     177.1       0       273.7    1.1
 . . . (own logic)                       1                          1546    96.6     125.1       0       221.7    0.9
 . . . u_lowest                          1       trv_first_set      582     0.0      52.0        0       52.0     0.2
 . . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.5
-. u_rob1                                1       trv_dmar_rob       20748   1105.2   1607.1      42      14264.2  28.3
-. . (own logic)                         1                          16228   909.8    1240.8      0       2150.6   4.3
+. u_rob1                                1       trv_dmar_rob       20667   1105.2   1581.0      42      14238.0  28.1
+. . (own logic)                         1                          16191   909.8    1209.9      0       2119.7   4.2
 . . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.4
-. . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2150    96.6     174.7       0       271.3    1.1
-. . . (own logic)                       1                          1568    96.6     122.7       0       219.3    0.9
+. . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2128    96.6     177.1       0       273.7    1.1
+. . . (own logic)                       1                          1546    96.6     125.1       0       221.7    0.9
 . . . u_lowest                          1       trv_first_set      582     0.0      52.0        0       52.0     0.2
 . . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.5
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
 
-The sub-modules of trv_obreq are given in the following table.
+The sub-modules of trv_obreq are given in the following table. The
+completion pool (trv_obreq_pool) is not kept as a sub-module in this run.
+Its chain FIFO (``u_chains``) and its RAM keep their own rows, and the rest
+of each pool is counted in the own logic of trv_obreq.
 
-==================  ======  =================  ======  =======  ==========  ======  =======  =========
-Instance            Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
-==================  ======  =================  ======  =======  ==========  ======  =======  =========
-trv_obreq           1       trv_obreq          211484  9973.1   16988.8     40      37961.9  100.0
-. (own logic)       1                          3634    180.8    264.3       0       445.1    1.2
-. g_port[*].u_pool  4       trv_obreq_pool     9881    395.5    808.4       8       3403.8   35.9
-. . (own logic)     1                          9871    395.5    808.3       0       1203.8   12.7
-. . u_ram           1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   23.2
-. g_port[*].u_tags  4       trv_obreq_tags     22499   1170.0   1738.7      0       2908.7   30.6
-. u_ar_decode       1       trv_obreq_decode   2324    67.8     223.4       0       291.2    0.8
-. u_aw_decode       1       trv_obreq_decode   2344    67.4     223.4       0       290.8    0.8
-. u_rdissue         1       trv_obreq_rdissue  26132   1361.0   2154.3      0       3515.3   9.3
-. . (own logic)     1                          2688    153.1    194.9       0       348.0    0.9
-. . u_order         1       trv_obreq_idord    19896   1030.0   1668.0      0       2698.0   7.1
-. . u_park          1       trv_obreq_rdpark   3548    177.9    291.5       0       469.3    1.2
-. u_rresp           1       trv_obreq_rresp    5107    52.5     439.1       0       491.6    1.3
-. u_wr              1       trv_obreq_wr       42424   1981.7   3496.2      8       7677.9   20.2
-. . (own logic)     1                          5914    297.4    437.3       0       734.7    1.9
-. . u_emit          1       trv_obreq_wemit    11156   419.5    925.0       8       3544.6   9.3
-. . . (own logic)   1                          11146   419.5    924.9       0       1344.5   3.5
-. . . u_buffer      1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   5.8
-. . u_order         1       trv_obreq_idord    19784   1030.0   1651.6      0       2681.6   7.1
-. . u_park          1       trv_obreq_wrpark   3445    140.7    299.5       0       440.2    1.2
-. . u_scan          1       trv_obreq_wscan    2125    94.0     182.7       0       276.7    0.7
-==================  ======  =================  ======  =======  ==========  ======  =======  =========
+===========================  ======  =================  ======  =======  ==========  ======  =======  =========
+Instance                     Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
+===========================  ======  =================  ======  =======  ==========  ======  =======  =========
+trv_obreq                    1       trv_obreq          259298  12865.6  20348.8     40      44214.4  100.0
+. (own logic)                1                          27775   799.0    2420.0      0       3219.0   7.3
+. g_port[*].u_pool.u_chains  4       trv_fifo           14256   943.7    1006.0      0       1949.7   17.6
+. g_port[*].u_pool.u_ram     4       trv_ram_1r1w       10      0.0      0.1         8       2200.1   19.9
+. g_port[*].u_tags           4       trv_obreq_tags     23425   1190.0   1818.1      0       3008.1   27.2
+. u_ar_decode                1       trv_obreq_decode   2361    67.8     223.9       0       291.7    0.7
+. u_aw_decode                1       trv_obreq_decode   2193    67.4     209.8       0       277.2    0.6
+. u_rdissue                  1       trv_obreq_rdissue  27699   1362.4   2233.7      0       3596.1   8.1
+. . (own logic)              1                          2855    153.1    218.8       0       371.9    0.8
+. . u_order                  1       trv_obreq_idord    20556   1030.0   1668.3      0       2698.3   6.1
+. . u_park                   1       trv_obreq_rdpark   4288    179.3    346.7       0       526.0    1.2
+. u_rresp                    1       trv_obreq_rresp    5141    52.5     438.4       0       490.9    1.1
+. u_wr                       1       trv_obreq_wr       43365   1981.7   3526.0      8       7707.7   17.4
+. . (own logic)              1                          5947    297.4    440.2       0       737.6    1.7
+. . u_emit                   1       trv_obreq_wemit    11104   419.5    922.6       8       3542.2   8.0
+. . . (own logic)            1                          11094   419.5    922.6       0       1342.1   3.0
+. . . u_buffer               1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   5.0
+. . u_order                  1       trv_obreq_idord    20556   1030.0   1668.3      0       2698.3   6.1
+. . u_park                   1       trv_obreq_wrpark   3524    140.7    301.9       0       442.6    1.0
+. . u_scan                   1       trv_obreq_wscan    2234    94.0     193.0       0       287.1    0.6
+===========================  ======  =================  ======  =======  ==========  ======  =======  =========
 
 The sub-modules of trv_dmaw are given in the following table. The write
 tracking table (``trv_dmaw_track``) is in flip-flops.
@@ -282,31 +286,31 @@ tracking table (``trv_dmaw_track``) is in flip-flops.
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area    Share (%)
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
-trv_dmaw         1       trv_dmaw         54317  3403.3   3992.4      0       7395.7  100.0
-. (own logic)    1                        345    0.4      33.0        0       33.3    0.5
-. u_master0      1       trv_dmaw_master  26967  1701.5   1984.7      0       3686.2  49.8
-. . (own logic)  1                        8006   333.5    606.2       0       939.8   12.7
-. . u_beatq      1       trv_fifo         8765   633.9    601.2       0       1235.1  16.7
-. . u_track      1       trv_dmaw_track   10196  734.1    777.2       0       1511.3  20.4
-. u_master1      1       trv_dmaw_master  27005  1701.5   1974.7      0       3676.2  49.7
-. . (own logic)  1                        8009   333.5    607.0       0       940.5   12.7
-. . u_beatq      1       trv_fifo         8765   633.9    601.2       0       1235.1  16.7
-. . u_track      1       trv_dmaw_track   10231  734.1    766.5       0       1500.6  20.3
+trv_dmaw         1       trv_dmaw         54442  3403.3   4113.0      0       7516.3  100.0
+. (own logic)    1                        345    0.4      33.0        0       33.3    0.4
+. u_master0      1       trv_dmaw_master  27017  1701.5   2044.4      0       3745.9  49.8
+. . (own logic)  1                        8057   333.5    611.0       0       944.5   12.6
+. . u_beatq      1       trv_fifo         8764   633.9    656.2       0       1290.1  17.2
+. . u_track      1       trv_dmaw_track   10196  734.1    777.2       0       1511.3  20.1
+. u_master1      1       trv_dmaw_master  27080  1701.5   2035.6      0       3737.0  49.7
+. . (own logic)  1                        8085   333.5    612.8       0       946.4   12.6
+. . u_beatq      1       trv_fifo         8764   633.9    656.2       0       1290.1  17.2
+. . u_track      1       trv_dmaw_track   10231  734.1    766.5       0       1500.6  20.0
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 
 The sub-modules of trv_tlrx on port 0 are given in the following table. The
-ports differ only in their decoder (``u_decode``), which has 4,700 to 4,871
+ports differ only in their decoder (``u_decode``), which has 4,633 to 4,926
 cells.
 
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area    Share (%)
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
-trv_tlrx         1       trv_tlrx         24847  954.3    2220.3      8       5374.5  100.0
-. (own logic)    1                        10822  515.8    938.1       0       1453.9  27.1
-. u_decode       1       trv_tlrx_decode  4728   101.3    460.0       0       561.3   10.4
-. u_pbuf         1       trv_tlrx_pbuf    9297   337.2    822.1       8       3359.3  62.5
-. . (own logic)  1                        9288   337.2    822.1       0       1159.3  21.6
-. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  40.9
+trv_tlrx         1       trv_tlrx         26760  951.3    2291.7      8       5443.1  100.0
+. (own logic)    1                        11963  512.9    982.5       0       1495.3  27.5
+. u_decode       1       trv_tlrx_decode  4633   101.3    447.3       0       548.6   10.1
+. u_pbuf         1       trv_tlrx_pbuf    10164  337.2    862.0       8       3399.1  62.4
+. . (own logic)  1                        10155  337.2    861.9       0       1199.1  22.0
+. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  40.4
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 
 The sub-modules of trv_regs are given in the following table.
@@ -314,9 +318,9 @@ The sub-modules of trv_regs are given in the following table.
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
 Instance            Copies  Module         Cells  FF area  Logic area  Macros  Area    Share (%)
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
-trv_regs            1       trv_regs       22978  1333.3   1801.0      0       3134.3  100.0
-. (own logic)       1                      1132   51.8     85.9        0       137.7   4.4
-. g_port[*].u_port  4       trv_regs_port  5461   320.4    428.8       0       749.2   95.6
+trv_regs            1       trv_regs       22586  1333.3   1767.8      0       3101.2  100.0
+. (own logic)       1                      1155   51.8     87.9        0       139.6   4.5
+. g_port[*].u_port  4       trv_regs_port  5358   320.4    420.0       0       740.4   95.5
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
 
 5 Block timing
@@ -324,30 +328,28 @@ trv_regs            1       trv_regs       22978  1333.3   1801.0      0       3
 
 The figures of this section were printed by the link and timing steps of
 ``make synth`` (``syn/link.tcl``, ``syn/sta.tcl`` and ``syn/report.py``) in
-the run of section 4, on commit a4e20f2. OpenSTA linked all 900,752 cells
-and the 17 unit instances under ``trv_top`` and timed them with the
+the run of section 4, on main commit 3674270. OpenSTA linked all 994,173
+cells and the 17 unit instances under ``trv_top`` and timed them with the
 constraints of section 2, at WC for setup and at BC for hold. Slacks are in
 ps at 425 MHz, and the depth counts the cells on the path.
 
 The worst slacks of the block are given in the following table against the
 targets of the requirements. Setup at WC meets 425 MHz. Hold at BC misses
-by 50.0 ps (section 6).
+by 48.6 ps (section 6).
 
 ===========  ===========  ==========  ======
 Check        Target (ps)  Worst (ps)  Result
 ===========  ===========  ==========  ======
-Setup at WC  0 or more    55.6        met
-Hold at BC   0 or more    -50.0       missed
+Setup at WC  0 or more    105.5       met
+Hold at BC   0 or more    -48.6       missed
 ===========  ===========  ==========  ======
 
-The worst setup path starts at the completion release register of trv_ord
-on port 0 (``u_ord/g_port[0].u_rx.cpl_rel_reg[2]``) and passes through a
-tag table of trv_obreq into the line links of the completion pool of port 2
-(``u_obreq/g_port[2].u_pool.next_reg[13][3]``), where it ends after 46
-cells. The worst hold path starts at the block input ``s_axi_wdata[0]`` and
-ends, with no cell between, at the data input ``wdata_in[0]`` of the
-register file macro of the write emit buffer in trv_obreq
-(``u_obreq/u_wr.u_emit.u_buffer``).
+The worst setup path starts at the block input ``txfc_cpld_limit[32]`` and
+passes through the credit check of trv_fc on port 2 into the transmit queue
+of trv_ord (``u_ord/g_port[2].u_tx.u_queue.p_used_reg[6]``), where it ends
+after 34 cells. The worst hold paths start at a register of trv_tlrx on
+port 0 and end, with no cell between, at the data input ``wdata_in[0]`` of
+a register file macro in trv_ord or trv_obreq.
 
 The worst setup path into each unit is given in the following table, with
 the units it passes through (port stands for a port of the block) and the
@@ -358,123 +360,141 @@ port. Register names are given without the cell suffix that synthesis adds.
 =========  =============  ============  =====  ===============================================================  =============================
 Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                                 Units on the way
 =========  =============  ============  =====  ===============================================================  =============================
-trv_obreq  55.6           -50.0         46     trv_ord ``cpl_rel_reg`` to ``u_pool.next_reg``                   trv_ord, trv_obreq
-trv_ord    77.8           -48.6         32     ``txfc_cpld_limit`` to ``u_tx.u_queue.p_used_reg``               port, trv_fc, trv_ord
-trv_fc     236.2          -3.0          30     ``txfc_cpld_limit`` to ``data_room_reg`` (port 0)                port, trv_fc, trv_ord, trv_fc
-trv_regs   348.2          -1.8          41     trv_ord ``cpl_rel_reg`` to ``err_hdr_reg``                       trv_ord, trv_obreq, trv_regs
-trv_tlrx   386.3          -48.6         41     ``ibd`` to ``u_pbuf.next_reg`` (port 3)                          trv_tlrx, trv_ord, trv_tlrx
-trv_ctn    745.0          -0.5          30     trv_ord ``cpl_rel_reg`` to ``link_disable_reg`` (port 2)         trv_ord, trv_obreq, trv_ctn
-trv_dmar   886.6          -48.6         30     a register of ``u_rob0`` to ``u_freelist.head_line`` of bank 0   trv_dmar
-trv_dmaw   919.0          0.2           15     ``m_axi1_bid`` to ``u_master1.outstanding_reg``                  port, trv_dmaw
+trv_ord    105.5          -48.6         34     ``txfc_cpld_limit`` to ``u_tx.u_queue.p_used_reg`` (port 2)      port, trv_fc, trv_ord
+trv_fc     200.1          -3.0          31     ``txfc_cpld_limit`` to ``data_room_reg`` (port 2)                port, trv_fc, trv_ord, trv_fc
+trv_obreq  263.1          -48.6         42     trv_ord ``cpl_rd_reg`` to ``u_pool.next_reg``                    trv_ord, trv_obreq
+trv_regs   429.0          -2.1          40     trv_ord ``cpl_rd_reg`` to ``err_hdr_reg``                        trv_ord, trv_obreq, trv_regs
+trv_tlrx   532.0          -48.6         31     trv_ord ``u_epoch.cnt_reg`` to ``u_pbuf.next_reg`` (port 3)      trv_ord, trv_tlrx
+trv_dmar   804.2          -48.6         33     a register of ``u_rob0`` to ``u_freelist.head_line`` of bank 0   trv_dmar
+trv_dmaw   897.2          -0.4          30     ``u_master1.u_beatq.count`` to ``u_master1.read_line``           trv_dmaw, trv_tlrx, trv_dmaw
+trv_ctn    1115.5         -0.4          23     trv_tlrx ``u_decode.tlp_is_cpl`` to ``cause`` (port 0)           trv_tlrx, trv_obreq, trv_ctn
 =========  =============  ============  =====  ===============================================================  =============================
 
 A path between units is one that passes through two units or more. None of
-the 1,871 paths between units among the 200 worst endpoints of each unit
+the 1,866 paths between units among the 200 worst endpoints of each unit
 misses 425 MHz at WC. The worst of them are given in the following table.
-The two worst run from the completion release register of trv_ord through
-a tag table of trv_obreq into its completion pool, and from the transmit
-credit limits of the block through the credit check of trv_fc into the
-transmit queue of trv_ord.
+The four worst run from the transmit credit limits of the block through the
+credit check of trv_fc, and the worst that starts at a register runs from
+``cpl_rd_reg`` of trv_ord through trv_obreq into the line links of its
+completion pool.
 
-==========  =====  ==========================================  =====================================================================  =============================
-Slack (ps)  Depth  Start                                       End                                                                    Units on the way
-==========  =====  ==========================================  =====================================================================  =============================
-55.6        46     trv_ord ``g_port[0].u_rx.cpl_rel_reg[2]``   trv_obreq ``g_port[2].u_pool.next_reg[13][3]``                         trv_ord, trv_obreq
-77.8        32     ``txfc_cpld_limit[20]``                     trv_ord ``g_port[1].u_tx.u_queue.p_used_reg[6]``                       port, trv_fc, trv_ord
-129.5       45     trv_ord ``g_port[0].u_rx.cpl_rel_reg[2]``   trv_obreq ``g_port[2].u_pool.free_count_reg[6]``                       trv_ord, trv_obreq
-165.5       32     ``txfc_cpld_limit[44]``                     trv_ord ``g_port[3].u_tx.u_queue.c_used_reg[5]``                       port, trv_fc, trv_ord
-236.2       30     ``txfc_cpld_limit[8]``                      trv_fc ``g_class[2].data_room_reg[11]`` (port 0)                       port, trv_fc, trv_ord, trv_fc
-243.2       31     ``txfc_cpld_limit[8]``                      trv_fc ``g_class[0].data_used_reg[11]`` (port 0)                       port, trv_fc, trv_ord, trv_fc
-312.5       21     ``txfc_cpld_limit[8]``                      trv_ord ``g_port[0].u_tx.u_queue.u_ring_ram`` macro ``raddr_in[0]``    port, trv_fc, trv_ord
-348.2       41     trv_ord ``g_port[0].u_rx.cpl_rel_reg[2]``   trv_regs ``g_port[0].u_port.err_hdr_reg[107]``                         trv_ord, trv_obreq, trv_regs
-==========  =====  ==========================================  =====================================================================  =============================
+==========  =====  ===========================================  =====================================================================  =============================
+Slack (ps)  Depth  Start                                        End                                                                    Units on the way
+==========  =====  ===========================================  =====================================================================  =============================
+105.5       34     ``txfc_cpld_limit[32]``                      trv_ord ``g_port[2].u_tx.u_queue.p_used_reg[6]``                       port, trv_fc, trv_ord
+135.3       32     ``txfc_cpld_limit[20]``                      trv_ord ``g_port[1].u_tx.u_queue.c_used_reg[5]``                       port, trv_fc, trv_ord
+200.1       31     ``txfc_cpld_limit[32]``                      trv_fc ``g_class[2].data_room_reg[11]`` (port 2)                       port, trv_fc, trv_ord, trv_fc
+238.4       32     ``txfc_cpld_limit[32]``                      trv_fc ``g_class[0].data_used_reg[11]`` (port 2)                       port, trv_fc, trv_ord, trv_fc
+263.1       42     trv_ord ``g_port[1].u_rx.cpl_rd_reg[2]``     trv_obreq ``g_port[1].u_pool.next_reg[38][4]``                         trv_ord, trv_obreq
+324.5       23     ``txfc_cpld_limit[8]``                       trv_ord ``g_port[0].u_tx.u_queue.u_ring_ram`` macro ``raddr_in[2]``    port, trv_fc, trv_ord
+429.0       40     trv_ord ``g_port[1].u_rx.cpl_rd_reg[2]``     trv_regs ``g_port[0].u_port.err_hdr_reg[100]``                         trv_ord, trv_obreq, trv_regs
+480.4       26     ``txfc_cpld_limit[20]``                      trv_fc ``g_class[2].hdr_used_reg[7]`` (port 1)                         port, trv_fc, trv_ord, trv_fc
+==========  =====  ===========================================  =====================================================================  =============================
 
 The trigger to transmit stop chain of every port meets 425 MHz, as the
 following table shows. The chain runs from the ``trig_malformed`` register
 of trv_tlrx through ``tx_stop`` of trv_ctn into the transmit queue of
 trv_ord (``u_tx.u_queue.p_used_reg``). The worst path through ``tx_stop``
-from any start begins at the containment state register of trv_ctn
-(``state``) and ends at the same register of trv_ord.
+from any start begins at the configuration register of the port in trv_regs
+(``g_port[n].u_port.cfg``) and ends at the same register of trv_ord.
 
 ====  ===================  =====  ==============  =====
 Port  trig_malformed (ps)  Depth  Any start (ps)  Depth
 ====  ===================  =====  ==============  =====
-0     1090.1               22     1043.8          24
-1     1090.0               22     1043.9          24
-2     1090.1               22     1043.8          24
-3     1129.9               21     1083.8          23
+0     1132.4               25     1129.4          25
+1     1132.5               25     1129.6          25
+2     1132.4               25     1129.4          25
+3     1162.1               23     1161.2          23
 ====  ===================  =====  ==============  =====
 
-The worst setup paths at the block's own ports, which carry the delays of
-section 2, are given in the following table. The worst path from an input
-is also the second path between units above.
+The three worst setup paths from the data inputs of the block are the
+first, second and third paths between units above. The worst setup paths
+to the outputs of the block are given in the following table.
 
-==========  =====  ==========================================  ===================================================  =================================
-Slack (ps)  Depth  Start                                       End                                                  Units on the way
-==========  =====  ==========================================  ===================================================  =================================
-77.8        32     ``txfc_cpld_limit[20]``                     trv_ord ``g_port[1].u_tx.u_queue.p_used_reg[6]``     port, trv_fc, trv_ord
-385.5       13     ``rst_n``                                   ``s_axi_wready``                                     port, trv_ord, trv_obreq, port
-544.9       27     trv_tlrx ``ibd[116]`` (port 3)              ``s_rx_ready[3]``                                    trv_tlrx, trv_ord, trv_tlrx, port
-574.6       10     ``rst_n``                                   ``s_rx_ready[0]``                                    port, trv_ord, trv_tlrx, port
-==========  =====  ==========================================  ===================================================  =================================
+==========  =====  =================================================  =================  ==========================================
+Slack (ps)  Depth  Start                                              End                Units on the way
+==========  =====  =================================================  =================  ==========================================
+510.4       10     ``s_axi_wvalid``                                   ``s_axi_wready``   port, trv_obreq, trv_top, port
+543.5       22     trv_tlrx ``ibd[114]`` (port 0)                     ``s_rx_ready[0]``  trv_tlrx, trv_ord, trv_tlrx, trv_top, port
+561.5       22     trv_ord ``g_port[3].u_rx.u_epoch.cnt_reg[80][2]``  ``s_rx_ready[3]``  trv_ord, trv_tlrx, trv_top, port
+==========  =====  =================================================  =================  ==========================================
+
+``rst_n`` is timed with no exception, with the port delays of the data
+inputs, and before placement with an ideal drive (section 2). Its three
+worst setup paths are given in the following table. All three end at a
+block output after three cells, so every path from ``rst_n`` to a register
+has at least 803.3 ps of slack.
+
+==========  =====  ==========  ======================  ======================
+Slack (ps)  Depth  Start       End                     Units on the way
+==========  =====  ==========  ======================  ======================
+773.4       3      ``rst_n``   ``irq_err[3]``          port, trv_regs, port
+773.4       3      ``rst_n``   ``irq_intx[0]``         port, trv_regs, port
+803.3       3      ``rst_n``   ``rxfc_npd_inc[41]``    port, trv_top, port
+==========  =====  ==========  ======================  ======================
 
 6 Hold before layout
 ====================
 
 The block misses hold at BC in the timing of ``make synth``, with a worst
-slack of -50.0 ps. Seven of the eight units have an endpoint with negative
-hold slack, and only trv_dmaw meets hold (section 5). The timing has an
-ideal clock at every register and no hold repair, which is a step of
-layout and is not part of ``make synth``. The worst hold paths that the
-report lists are given in the following table.
+slack of -48.6 ps. Every unit has an endpoint with negative hold slack
+(section 5). The timing has an ideal clock at every register and no hold
+repair, which is a step of layout and is not part of ``make synth``. The
+worst hold paths that the report lists are given in the following table.
 
-==========  =====  ====================================  ============================================================  ==================
-Slack (ps)  Depth  Start                                 End                                                           Units on the way
-==========  =====  ====================================  ============================================================  ==================
--50.0       0      ``s_axi_wdata[0]``                    trv_obreq ``u_wr.u_emit.u_buffer`` macro ``wdata_in[0]``      port, trv_obreq
--48.6       0      trv_tlrx ``ibd[0]`` (port 0)          trv_ord ``g_port[0].u_rx.u_np_ram`` macro ``wdata_in[0]``     trv_tlrx, trv_ord
--48.6       0      trv_tlrx ``ibd[0]`` (port 0)          trv_ord ``g_port[0].u_rx.u_store`` macro ``wdata_in[0]``      trv_tlrx, trv_ord
--3.0        1      trv_tlrx ``ret_pd[0]`` (port 0)       trv_fc ``pd_inc_reg[0]`` (port 0)                             trv_tlrx, trv_fc
-==========  =====  ====================================  ============================================================  ==================
+==========  =====  ====================================  ==========================================================  ===================
+Slack (ps)  Depth  Start                                 End                                                         Units on the way
+==========  =====  ====================================  ==========================================================  ===================
+-48.6       0      trv_tlrx ``ibd[0]`` (port 0)          trv_ord ``g_port[0].u_rx.u_np_ram`` macro ``wdata_in[0]``   trv_tlrx, trv_ord
+-48.6       0      trv_tlrx ``ibd[0]`` (port 0)          trv_ord ``g_port[0].u_rx.u_store`` macro ``wdata_in[0]``    trv_tlrx, trv_ord
+-48.6       0      trv_tlrx ``cpl_wr_data[0]`` (port 0)  trv_obreq ``g_port[0].u_pool.u_ram`` macro ``wdata_in[0]``  trv_tlrx, trv_obreq
+-42.1       0      ``s_axi_wdata[0]``                    trv_obreq ``u_wr.u_emit.u_buffer`` macro ``wdata_in[0]``    port, trv_obreq
+==========  =====  ====================================  ==========================================================  ===================
 
-A macro data input that is wired straight to a port or a register sees
-only the minimum input delay (50 ps) or the clock to output delay of the
+A macro data input that is wired straight to a port or a register sees only
+the minimum input delay (50 ps) or the clock to output delay of the
 register, against the 50 ps hold time of the macro and the 50 ps clock
-uncertainty. This gives -50.0 ps from a port and -48.6 ps from a register,
-and these are the worst hold slacks of the four units with register file
-macros (-50.0 ps in trv_obreq, -48.6 ps in trv_ord, trv_dmar and trv_tlrx).
-In the other units the worst hold slack is -3.0 ps (trv_fc), -1.8 ps
-(trv_regs), -0.5 ps (trv_ctn) and 0.2 ps (trv_dmaw). The report gives the worst hold slack of each unit and the three
-worst hold paths between units, and does not count the endpoints that miss.
+uncertainty. Such paths give -42.1 ps from a port and -48.6 ps from a
+register, and -48.6 ps is the worst hold slack of each of the four units
+with register file macros (trv_obreq, trv_ord, trv_dmar and trv_tlrx). In
+the other units the worst hold slack is -3.0 ps (trv_fc), -2.1 ps
+(trv_regs), -0.4 ps (trv_ctn) and -0.4 ps (trv_dmaw). The report gives the
+worst hold slack of each unit, the three worst hold paths between units and
+the worst hold path from a data input, and does not count the endpoints
+that miss.
 
 7 What was run
 ==============
 
-The figures of sections 4 to 6 come from one run of
-``make synth SYN_JOBS=3 JOBS=2`` on commit a4e20f2, whose RTL is that of
-main. It synthesized the twelve runs of ``SYN_RUNS``, linked the
-block and timed it, and the report found every run finished, no unit
-linked as a black box and exactly the cells of the unit netlists in the
-linked block. The command ran under ``/usr/bin/time``, which reported the
-figures of the following table. The peak memory is that of the largest
-process of the run. The link step logged its own time and memory.
+The figures of sections 4 to 6 come from one run of ``make synth`` with
+``SYN_JOBS=2`` on main commit 3674270, whose RTL is that of main commit
+1d6f47c. The run synthesized trv_obreq and kept the other eleven runs of
+``SYN_RUNS`` from the run of ``make synth`` on main commit e201863. The two
+commits differ in the four RTL files of trv_obreq (``trv_obreq.v``,
+``trv_obreq_tags.v``, ``trv_obreq_wr.v`` and ``trv_obreq_wrpark.v``) and in
+the timing scripts ``syn/sta.tcl`` and ``syn/report.py``, and in no other
+file of ``rtl/`` or ``syn/``. The run then linked the block and timed it,
+and the report found every run finished, no unit linked as a black box and
+exactly the cells of the unit netlists in the linked block. The steps of
+the run are given in the following table. The synthesis and link steps
+logged their own time and memory, and the other times are taken from the
+times of the files that the run wrote.
 
-=========================  ============  ==========
-Step                       Wall time     Peak (GiB)
-=========================  ============  ==========
-``make synth``, whole run  25 min 58 s   4.9
-Link (``syn/link.tcl``)    3 min 8 s     3.2
-=========================  ============  ==========
+=============================  ============  ==========
+Step                           Wall time     Peak (GiB)
+=============================  ============  ==========
+Synthesis of trv_obreq         21 min 19 s   0.54
+Link (``syn/link.tcl``)        3 min 49 s    3.67
+Timing (``syn/sta.tcl``)       8 min 34 s    not logged
+``make synth``, whole run      about 34 min  not logged
+=============================  ============  ==========
 
-The run used the flow configuration of commit a4e20f2. The layout run
-table (Torrevieja-RC Layout, sections 3 and 4) later gave trv_ord,
-trv_dmar, trv_obreq and trv_dmaw rows as parent runs, with their
-sub-modules as macros. ``make synth`` sets ``TRV_BLOCK_SYNTH``, under
-which the configuration ignores the macros of a row, so these four units
-are still synthesized whole. That the settings of synthesis are unchanged
-was checked by printing them from the flow for trv_ord and trv_dmaw, and
-the block has not been synthesized again with that configuration.
-``make unit-sta`` was not run for this document.
+``make synth`` sets ``TRV_BLOCK_SYNTH``, under which the configuration
+ignores the macros that the layout run table (Torrevieja-RC Layout,
+sections 3 and 4) gives trv_ord, trv_dmar, trv_obreq and trv_dmaw. Every
+unit of both runs was therefore synthesized whole, and the flow command of
+each run shows ``TRV_BLOCK_SYNTH=1``. ``make unit-sta`` was not run for
+this document.
 
 Floorplan, placement and routing are not part of ``make synth``, so no
 figure of sections 4 to 6 includes wire delay, buffering, resizing, hold
