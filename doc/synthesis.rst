@@ -83,8 +83,10 @@ clock at every register, and there the port clock has no latency either.
 The constraint file holds no timing exception. ``rst_n`` has the port
 delays of the data inputs, and synthesis and layout time every path from it
 alike. Inside the block it reaches only the synchronous resets of the
-registers and the output gates of trv_top (Torrevieja-RC Microarchitecture,
-section 2.3), so no path runs from ``rst_n`` through one unit into another.
+registers and the gates of the block outputs, which sit in trv_top and, for
+the APB response and the interrupt levels, in trv_regs (Torrevieja-RC
+Microarchitecture, section 2.3), so no path runs from ``rst_n`` through one
+unit into another.
 Before placement the reset is one unbuffered net to every register, so the
 timing of synthesis (the block timing of ``make synth`` and
 ``make unit-sta``, which set ``TRV_PRELAYOUT``) gives ``rst_n`` an ideal
