@@ -165,21 +165,16 @@ timed-out partition fails it.
 -----------
 
 The results from ``make mutants-eqy`` are given in the following table.
-They were run on commit 03d4c39, which was merged as main commit 4d5cf72.
-trv_ord_peer and the trv_obreq units differ between that commit and main
-commit 1d6f47c, and the proofs have not been repeated on main commit
-1d6f47c. The run time is wall-clock for the whole eqy run, on a machine
-loaded by other work. M15 ran with two partitions at a time, and M32 with three
-(``make mutants-eqy MUTANT_PROOFS=M32 EQY_JOBS=3``). The SAT call
-of M15 took 632 s of wall-clock time for 193 s of processor time, and about
-150 s when run alone.
+They were run on the RTL of main commit 3674270, with two partitions at a time (``EQY_JOBS`` of 2), on a machine
+loaded by synthesis, gate-level and layout runs. The run time is wall-clock
+for the whole eqy run.
 
 ======  ================  ======================  ===========  ==========  ========  ======
 Mutant  Module            Strategy and engine     Depth        Partitions  Run time  Result
 ======  ================  ======================  ===========  ==========  ========  ======
-M15     trv_ord_peer      ``sat`` (Yosys SAT)     induction    2           639 s     pass
+M15     trv_ord_peer      ``sat`` (Yosys SAT)     induction    2           173 s     pass
                                                   at step 1
-M32     trv_obreq         ``sat``, then ``sby``   induction    2791        485 s     pass
+M32     trv_obreq         ``sat``, then ``sby``   induction    2814        376 s     pass
                                                   to depth 4,
                           with abc pdr            then PDR
 ======  ================  ======================  ===========  ==========  ========  ======
