@@ -556,11 +556,12 @@ Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)
                          cells              (um2)                                              buffers
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  =======  ===========
 trv_obreq_decode_read    2,353       5,323  1,925.0    0         0    39.42 WC     15.96 BC    1,922    23.5     3.3
+trv_obreq_decode_write   2,195       5,183  1,826.8    0         0    37.54 WC     21.79 BC    1,923    21.6     2.2
 trv_obreq_bresp          284         778    223.7      0         0    20.03 WC     -17.09 BC   291      4.8      1.1
 trv_fc                   2,495       4,180  1,693.2    0         0    20.34 WC     -37.69 BC   1,179    28.9     2.5
 =======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  =======  ===========
 
-trv_obreq_decode_read passes. trv_obreq_bresp misses hold on the path from
+The two decoders pass. trv_obreq_bresp misses hold on the path from
 ``u_arb.priority_reg`` to the output ``posted_pop``, and trv_fc on the path
 from ``g_class[1].data_limit_reg`` to the output ``tx_ok_np``. trv_fc's
 outputs ``tx_ok_np``, ``tx_ok_cpl`` and ``tx_stop`` are driven both by its
@@ -643,7 +644,7 @@ Make target                                                                     
                                                                                            trv_dmaw_master stopped in global routing,
                                                                                            the parent not started
 ``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_read                       1fc8b79   bresp routed, hold -17.09 ps, decode_read
-trv_obreq_decode_write" JOBS=2``                                                           passes, decode_write PENDING_WRITE
+trv_obreq_decode_write" JOBS=2``                                                           passes, decode_write passes
 ``make pnr PNR_RUNS="trv_obreq_rresp trv_obreq_tags" JOBS=3``                    3674270   rresp stopped in global routing, tags
                                                                                            stopped by hand in its floorplan to leave
                                                                                            memory to the gate-level runs, no figures

@@ -95,7 +95,7 @@ prints the R demand of its mix.
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 105.5 ps of setup slack at WC before placement, with every path from `rst_n` timed and no timing exception (the worst from `rst_n` 773.4 ps), 994,173 cells, 188,430 um2 with 228 macros, on main commit 3674270 | met | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
 | Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -48.6 ps at BC, from a register of trv_tlrx straight to a completion pool macro of trv_obreq, and -42.1 ps from `s_axi_wdata` to the write buffer macro, with ideal clocks, on main commit 3674270 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
-| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the port drives and loads of the present constraint file, trv_obreq_decode_read passes. trv_obreq_bresp misses hold by 17.09 ps and trv_fc by 37.69 ps, trv_ctn stopped in clock tree synthesis at its hold buffer limit, trv_obreq_rresp and trv_dmaw_master stopped in global routing with congestion after their hold repair, and the other runs of the table have not been laid out with this constraint file | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the port drives and loads of the present constraint file, trv_obreq_decode_read and trv_obreq_decode_write pass. trv_obreq_bresp misses hold by 17.09 ps and trv_fc by 37.69 ps, trv_ctn stopped in clock tree synthesis at its hold buffer limit, trv_obreq_rresp and trv_dmaw_master stopped in global routing with congestion after their hold repair, and the other runs of the table have not been laid out with this constraint file | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of commit a4e20f2 (900,752 cells, every unit in gates), 28 minutes from an empty build folder, 4.62 GB peak | met | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | The whole netlist needs about 8.5 GB in Icarus and stopped at the 8 GiB limit. With trv_dmar or trv_ord in RTL (691,495 and 607,952 cells in gates), 24 of 25 outputs pass, and `s_axi_wready` is X at the first check in reset and 0 from the second | miss | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
 | Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.3 % of lines, 98.4 % of branches, 36 of 36 cover points, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
@@ -175,6 +175,6 @@ also listed in `dv/tests/known_failures.txt`.
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | `make gls-reset` fails on `s_axi_wready` in the first reset cycle | Synthesis re-encoded the write state of trv_obreq and folded the reset into its next-state logic, and `port_running`, X before the first edge, keeps one state bit X through it. A SAT proof on the trv_obreq netlist finds `s_axi_wready` low after one edge in reset from every start state, so the X is four-state pessimism, and the check is kept. The whole netlist has not been compiled in Icarus within 8 GiB (Torrevieja-RC Synthesis, section 8.4). |
 | Hold at BC before layout, -48.6 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
-| Layout runs not passed | With the port drives and loads of the present constraint file, one run of the 29 (trv_obreq_decode_read) passes, and seven have been made. Every output is captured by the port clock as late as 228.82 ps after the edge at BC, so a path from a register to an output needs about 200 ps of hold delay, and with the 4.0 fF output load the hold repair needs several times the buffers. trv_ctn stops at the flow's buffer limit, where a copy of the constraints without the output load passes, and trv_obreq_rresp and trv_dmaw_master grew to 17,820 and 66,562 cells in the repair and then failed global routing. trv_fc and trv_obreq_bresp route but miss hold. The runs made with the earlier constraint file also left trv_regs and trv_obreq_pool stopped in hold repair and placement, and trv_tlrx_port0 and trv_obreq_rresp missing setup on input-to-output paths (Torrevieja-RC Layout, sections 6 and 7). |
+| Layout runs not passed | With the port drives and loads of the present constraint file, two runs of the 29 (trv_obreq_decode_read and trv_obreq_decode_write) pass, and seven have been made. Every output is captured by the port clock as late as 228.82 ps after the edge at BC, so a path from a register to an output needs about 200 ps of hold delay, and with the 4.0 fF output load the hold repair needs several times the buffers. trv_ctn stops at the flow's buffer limit, where a copy of the constraints without the output load passes, and trv_obreq_rresp and trv_dmaw_master grew to 17,820 and 66,562 cells in the repair and then failed global routing. trv_fc and trv_obreq_bresp route but miss hold. The runs made with the earlier constraint file also left trv_regs and trv_obreq_pool stopped in hold repair and placement, and trv_tlrx_port0 and trv_obreq_rresp missing setup on input-to-output paths (Torrevieja-RC Layout, sections 6 and 7). |
 | The trv_dmaw parent has not been laid out on the present RTL | Its macro run stopped in global routing (above). The path from `rst_n` through both write masters that failed setup in the earlier parent runs is gone from the RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1). |
 | Port clock figures below the measured tree of trv_tlrx_port0 | The clock tree of trv_tlrx_port0 with its present floorplan reaches 430.68 ps at WC and 308.37 ps at BC, above the late figures of the constraint file (340.84 ps and 228.82 ps). The constraint file must take these, and every run must then be laid out again (Torrevieja-RC Layout, section 2). |
