@@ -635,20 +635,20 @@ three at a time. trv_ctn was also run once on commit 24d6d3d with a copy of
 the constraint file that leaves out the output load, and once with one
 that leaves out the input driving cell (section 6).
 
-===============================================================================  ========  ===============================================
-Make target                                                                      Commit    Result
-===============================================================================  ========  ===============================================
-``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=4``                                    ab6061c   trv_ctn stopped in clock tree synthesis,
-                                                                                           trv_fc routed, hold -37.69 ps
-``make pnr PNR_RUNS="trv_ctn trv_dmaw" JOBS=4``                                  24d6d3d   trv_ctn stopped in clock tree synthesis,
-                                                                                           trv_dmaw_master stopped in global routing,
-                                                                                           the parent not started
-``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_read                       1fc8b79   bresp routed, hold -17.09 ps, decode_read
-trv_obreq_decode_write" JOBS=2``                                                           passes, decode_write passes
-``make pnr PNR_RUNS="trv_obreq_rresp trv_obreq_tags" JOBS=3``                    3674270   rresp stopped in global routing, tags
-                                                                                           stopped by hand in its floorplan to leave
-                                                                                           memory to the gate-level runs, no figures
-===============================================================================  ========  ===============================================
+===========================================================================================  ========  ==========================================
+Make target                                                                                  Commit    Result
+===========================================================================================  ========  ==========================================
+``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=4``                                                ab6061c   trv_ctn stopped in clock tree synthesis,
+                                                                                                       trv_fc routed, hold -37.69 ps
+``make pnr PNR_RUNS="trv_ctn trv_dmaw" JOBS=4``                                              24d6d3d   trv_ctn stopped in clock tree synthesis,
+                                                                                                       trv_dmaw_master stopped in global routing,
+                                                                                                       the parent not started
+``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_read trv_obreq_decode_write" JOBS=2``  1fc8b79   bresp routed, hold -17.09 ps, decode_read
+                                                                                                       passes, decode_write passes
+``make pnr PNR_RUNS="trv_obreq_rresp trv_obreq_tags" JOBS=3``                                3674270   rresp stopped in global routing, tags
+                                                                                                       stopped by hand in its floorplan to leave
+                                                                                                       memory to the gate-level runs, no figures
+===========================================================================================  ========  ==========================================
 
 The earlier runs of the following table were made in a copy of the
 repository on earlier RTL, with the earlier constraint file, which had no

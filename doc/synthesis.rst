@@ -637,53 +637,52 @@ Outputs                                                               In reset
 ----------------
 
 Both targets ran on the block netlist that ``make synth`` linked on main
-commit a4e20f2, with 900,752 cells and 228 register file macros. No file of
-``rtl/`` differs between that commit and main commit 83d5eaf. The netlist
-was named by ``GLS_NETLIST``, and every step ran under an address space
-limit of 8 GiB on the shared build machine, beside layout runs, with the
+commit 3674270, with 994,173 cells and 228 register file macros, whose RTL
+is that of main. The netlist was the default ``GLS_NETLIST``, and every
+step ran under the address space limit of 12 GiB (``GLS_VMEM_KB``) on the
+shared build machine, beside layout runs and a ``.ci/run``, with the
 following commands.
 
 ::
 
-   make gls JOBS=3 GLS_VMEM_KB=8388608 GLS_NETLIST=<netlist>
-   make gls-reset GLS_VMEM_KB=8388608 GLS_NETLIST=<netlist> GLS_RTL_UNITS=trv_dmar
-   make gls-reset GLS_VMEM_KB=8388608 GLS_NETLIST=<netlist> GLS_RTL_UNITS=trv_ord
+   make gls JOBS=3
+   make gls-reset
 
 Wall times and peaks are those that ``/usr/bin/time`` reported. A peak is
 the resident memory of the largest single process of the step, so a step
 that compiles with ``JOBS=3`` can hold up to three compilers of that size.
 
 ``make gls`` ran on the whole netlist, with every unit in gates, from an
-empty build folder and compiler cache, and took 27 min 57 s. Its steps are
-listed in the following table. trv_fc and trv_ctn have one library each for
-their four instances, and trv_top is compiled into the testbench build.
+empty build folder and compiler cache, and took 46 min 42 s, at a peak of
+5.27 GB. Its steps are listed in the following table. trv_fc and trv_ctn
+have one library each for their four instances, and trv_top is compiled
+into the testbench build.
 
 ==================  =======  ============  ==========  ============  ==========
 Module              Cells    Inlining      Peak (GB)   Library       Peak (GB)
 ==================  =======  ============  ==========  ============  ==========
-trv_ord             292,800  1 min 46 s    4.62        6 min 23 s    3.50
-trv_obreq           211,484  1 min 19 s    3.44        4 min 12 s    2.53
-trv_dmar            209,257  1 min 23 s    3.34        4 min 3 s     2.52
-trv_dmaw            54,317   16 s          0.83        59 s          0.56
-trv_regs            22,978   7 s           0.37        30 s          0.32
-trv_tlrx_port0      24,847   9 s           0.48        41 s          0.41
-trv_tlrx_port1      24,819   9 s           0.48        44 s          0.40
-trv_tlrx_port2      24,948   11 s          0.48        47 s          0.40
-trv_tlrx_port3      24,990   10 s          0.49        43 s          0.41
-trv_fc              2,495    1 s           0.07        7 s           0.28
-trv_ctn             82       0.2 s         0.05        7 s           0.30
-trv_top             4        1 s           0.08
+trv_ord             327,693  3 min 17 s    5.02        10 min 57 s   3.84
+trv_obreq           259,298  2 min 41 s    4.02        8 min 4 s     3.03
+trv_dmar            212,151  2 min 11 s    3.35        6 min 40 s    2.58
+trv_dmaw            54,442   28 s          0.83        1 min 46 s    0.57
+trv_regs            22,586   11 s          0.37        44 s          0.30
+trv_tlrx_port0      26,760   15 s          0.46        54 s          0.35
+trv_tlrx_port1      26,802   14 s          0.46        56 s          0.35
+trv_tlrx_port2      26,881   12 s          0.46        52 s          0.35
+trv_tlrx_port3      27,053   12 s          0.46        47 s          0.35
+trv_fc              2,495    2 s           0.07        16 s          0.28
+trv_ctn             78       0.4 s         0.05        12 s          0.30
+trv_top             215      2 s           0.09
 ==================  =======  ============  ==========  ============  ==========
 
-The testbench build and the two tests are listed in the following table. No
-step took more than 4.62 GB.
+The testbench build and the two tests are listed in the following table.
 
 ============================  ============  ==========  ======
 Step                          Wall time     Peak (GB)   Result
 ============================  ============  ==========  ======
-Testbench build               1 min 3 s     0.41
+Testbench build               1 min 58 s    0.41
 ``bringup:1``                 8 s           0.03        pass
-``main_mix:1``                1 min 58 s    0.08        pass
+``main_mix:1``                2 min 39 s    0.08        pass
 ============================  ============  ==========  ======
 
 The tests printed the following lines.
@@ -699,53 +698,18 @@ The tests printed the following lines.
    FIGURE main_mix.max_reads_out_m1               25.00 reads          (limit 64)
    TEST main_mix PASSED
 
-``make gls-reset`` did not fit on the whole netlist. The Icarus compile
-stopped with ``std::bad_alloc`` at the 8 GiB limit after 1 min 17 s, at
-7.99 GB resident. The compile takes about 10 KB per cell, so the whole
-netlist would need about 8.5 GB. ``make gls-reset`` therefore ran twice on
-parts of the netlist, once with trv_dmar and once with trv_ord taken from
-its RTL (``GLS_RTL_UNITS``), so that every unit was in gates in at least
-one run. The runs are listed in the following table, with the cells
-simulated in gates.
-
-=========================================  =======  ============  ==========  ======
-Run                                        Cells    Wall time     Peak (GB)   Result
-=========================================  =======  ============  ==========  ======
-Icarus compile, whole netlist              900,752  1 min 17 s    7.99        stopped
-Icarus compile, trv_dmar in RTL            691,495  1 min 35 s    6.57
-Reset run, trv_dmar in RTL                 691,495  1 min 51 s    2.39        fail
-Icarus compile, trv_ord in RTL             607,952  1 min 2 s     5.79
-Reset run, trv_ord in RTL                  607,952  1 min 17 s    2.10        fail
-=========================================  =======  ============  ==========  ======
-
-The reset runs kept ``GLS_RESET_CYCLES`` (8) and ``GLS_AFTER_CYCLES``
-(200), and both printed the following lines.
+``make gls-reset`` ran on the whole netlist. The Icarus compile took
+2 min 31 s at a peak of 9.22 GB, and the reset run 3 min 17 s at 3.34 GB,
+with ``GLS_RESET_CYCLES`` (8) and ``GLS_AFTER_CYCLES`` (200). It printed the
+following line.
 
 ::
 
-   gls-reset: in reset cycle 0: s_axi_wready = 000000000000000X is not known
-   gls-reset: FAILED, 1 of 25 control outputs wrong
+   gls-reset: PASSED, 25 control outputs known and at their reset values over 8 cycles in reset and 200 after
 
-In both runs every other control output had its reset value from the
-first check in reset and stayed known for the 200 cycles after it.
-``s_axi_wready`` was expected at 0 from the first check and was X there.
-The check reports an output once, so the runs do not show it later. With a
-waveform dump added to a copy of the testbench, in a run with trv_dmar in
-RTL, 3 cycles in reset and 1 after, it was 0 from the second check on.
+Every block output of the table of section 8.3 is gated with ``rst_n`` where
+it leaves the block (Torrevieja-RC Microarchitecture, section 2.3), so it
+is known in the first reset cycle, whatever the state registers behind it
+hold before the first edge.
 
-The X comes from the write state register of trv_obreq. Synthesis
-re-encoded it and folded the reset into its next-state logic. Before the
-first rising edge, ``port_running`` from trv_ctn is X, and it reaches the
-D input of one state bit through reconvergent paths, so that bit stays X
-through the first edge in reset and takes its value at the second. The
-netlist of trv_obreq alone, started from X with only ``port_running`` X
-before the first edge, shows the same. A Yosys SAT proof on the inlined
-trv_obreq (``sat -seq 2`` with ``rst_n`` low in both steps, and every
-register, input and macro output free) finds ``s_axi_wready`` low in the
-second step, so the netlist is correct for every start state and the X is
-pessimism of the four-state simulation. The check is kept, and both runs fail.
-
-Not run: ``make gls-reset`` on the whole netlist, which needs more than
-8 GiB in Icarus, and ``make gls`` with tests other than the two of
-``GLS_TESTS``. The largest part that ran in Icarus holds 691,495 of the
-900,752 cells.
+Not run: ``make gls`` with tests other than the two of ``GLS_TESTS``.
