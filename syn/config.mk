@@ -34,6 +34,21 @@ export PRE_GLOBAL_ROUTE_TCL = $(TRV_ROOT)/syn/hold_repair.tcl
 # so the repair aims 40 ps above zero
 export HOLD_SLACK_MARGIN    = 40
 
+# Cells
+# The platform leaves out every cell of the thin xp sizes. The hold
+# buffers HB1xp67 to HB4xp67 are among them, and they give the hold repair
+# up to three times the delay of a BUFx2 for 1.4 times its area at the fast
+# corner, so that a port held against the port clock takes a third of the
+# buffers. Every other cell that the platform leaves out stays out. The
+# platform's configuration, read after this file, sets the list without
+# override, so this setting takes it.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* *xp5_ASAP7* *xp75_ASAP7* \
+                                 INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* AOI31xp67_ASAP7* OAI31xp67_ASAP7* \
+                                 SDF* ICG*
+# The ports are still buffered with BUFx2, which the flow's port buffering
+# would otherwise give up for a hold buffer
+export BUFFER_PORTS_ARGS    = -buffer_cell BUFx2_ASAP7_75t_R
+
 # Synthesis
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
