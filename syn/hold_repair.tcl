@@ -1,5 +1,5 @@
 # ============================================================================
-# hold_repair.tcl : buffer limit of the flow's timing repair
+# hold_repair.tcl : buffer limit and passes of the flow's timing repair
 # ============================================================================
 #
 # The flow sources this file before clock tree synthesis and before global
@@ -11,10 +11,20 @@
 # again on the design as it stands, whose instance count now includes the
 # buffers of the earlier pass, up to four passes in all. Any other error
 # ends the run as before.
+#
+# The hold repair also ends after the first pass in which it takes back a
+# buffer that broke setup, because it then clears its count of inserted
+# buffers and sees no progress. While the worst hold slack is below the
+# margin, the hold repair is therefore called again for as long as a call
+# gains. A hold buffer adds about 100 ps at WC and goes on every failing
+# load of a net at once, which the paths from inputs to outputs rarely
+# have room for, so the last calls leave the hold buffers out and repair
+# in the smaller steps of the plain buffers.
 
 if { [info commands repair_timing_helper_stock] == "" } {
   rename repair_timing_helper repair_timing_helper_stock
-  proc repair_timing_helper { args } {
+
+  proc repair_timing_limited { args } {
     set passes 4
     for { set pass 1 } { $pass <= $passes } { incr pass } {
       if { ![catch { repair_timing_helper_stock {*}$args -max_buffer_percent 100 } msg opts] } {
@@ -26,5 +36,30 @@ if { [info commands repair_timing_helper_stock] == "" } {
       puts "hold_repair: pass $pass stopped at the buffer limit"
     }
     error "hold_repair: buffer limit reached in each of $passes passes"
+  }
+
+  proc repair_hold_again { cells } {
+    set margin [expr { [info exists ::env(HOLD_SLACK_MARGIN)] ? $::env(HOLD_SLACK_MARGIN) : 0 }]
+    set calls 20
+    set slack [worst_slack -min]
+    for { set call 1 } { $call <= $calls && $slack < $margin } { incr call } {
+      repair_timing_limited -hold
+      set gain [expr { [worst_slack -min] - $slack }]
+      set slack [worst_slack -min]
+      puts [format "hold_repair: %s call %d, worst hold slack %.2f ps" $cells $call $slack]
+      if { $gain < 0.1 } {
+        break
+      }
+    }
+  }
+
+  proc repair_timing_helper { args } {
+    repair_timing_limited {*}$args
+    repair_hold_again "all buffers"
+
+    set hold_buffers [get_lib_cells HB*]
+    set_dont_use $hold_buffers
+    repair_hold_again "plain buffers"
+    unset_dont_use $hold_buffers
   }
 }
