@@ -26,27 +26,27 @@ export VERILOG_DEFINES      = -DTRV_ASAP7_MACROS $(TRV_RUN_DEFINES)
 export SDC_FILE             = $(TRV_ROOT)/syn/constraint.sdc
 # Parasitics, and the analysis type that the written constraints lose
 export LAYER_PARASITICS_FILE = $(TRV_ROOT)/syn/layout_rc.tcl
-# Buffer limit of the timing repair
+# Buffer limit and repeated calls of the timing repair
 export PRE_CTS_TCL          = $(TRV_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(TRV_ROOT)/syn/hold_repair.tcl
-# The last hold repair is that of global routing, and the parasitics
-# extracted after detailed routing moved repaired paths by up to about 30 ps,
-# so the repair aims 40 ps above zero
+# The last hold repair is that of global routing, so the repair aims 40 ps
+# above zero for the parasitics extracted after detailed routing. These
+# took up to about 42 ps off the worst hold slack of a run.
 export HOLD_SLACK_MARGIN    = 40
 
 # Cells
 # The platform leaves out every cell of the thin xp sizes. The hold
-# buffers HB1xp67 to HB4xp67 are among them, and they give the hold repair
-# up to three times the delay of a BUFx2 for 1.4 times its area at the fast
-# corner, so that a port held against the port clock takes a third of the
-# buffers. Every other cell that the platform leaves out stays out. The
-# platform's configuration, read after this file, sets the list without
-# override, so this setting takes it.
+# buffers HB1xp67 to HB4xp67 are among them, and HB4xp67 gives the hold
+# repair about three times the delay of a BUFx2 at the fast corner and a
+# light load, for 1.4 times its area, so that a port held against the port
+# clock takes a third of the buffers. Every other cell that the platform
+# leaves out stays out. The platform's configuration, read after this
+# file, sets the list without override, so this setting takes it.
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* *xp5_ASAP7* *xp75_ASAP7* \
                                  INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* AOI31xp67_ASAP7* OAI31xp67_ASAP7* \
                                  SDF* ICG*
-# The ports are still buffered with BUFx2, which the flow's port buffering
-# would otherwise give up for a hold buffer
+# Port buffers stay BUFx2, which the flow's port buffering would otherwise
+# give up for a hold buffer
 export BUFFER_PORTS_ARGS    = -buffer_cell BUFx2_ASAP7_75t_R
 
 # Synthesis

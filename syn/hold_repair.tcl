@@ -1,5 +1,5 @@
 # ============================================================================
-# hold_repair.tcl : buffer limit and passes of the flow's timing repair
+# hold_repair.tcl : buffer limit and repeated calls of the timing repair
 # ============================================================================
 #
 # The flow sources this file before clock tree synthesis and before global
@@ -8,15 +8,15 @@
 # ports need to hold against the port clock, and the flow then ends the run.
 # The limit is raised to the instance count, the largest that the repair
 # takes. When a repair still stops at the limit (RSZ-0060), it is started
-# again on the design as it stands, whose instance count now includes the
-# buffers of the earlier pass, up to four passes in all. Any other error
-# ends the run as before.
+# again on the design as it stands, whose instance count then includes the
+# buffers of the earlier call, up to four restarts in all. Any other error
+# is passed on and ends the run.
 #
 # The hold repair also ends after the first pass in which it takes back a
 # buffer that broke setup, because it then clears its count of inserted
 # buffers and sees no progress. While the worst hold slack is below the
 # margin, the hold repair is therefore called again for as long as a call
-# gains. A hold buffer adds about 100 ps at WC and goes on every failing
+# gains. HB4xp67 adds about 100 ps at WC and goes on every failing
 # load of a net at once, which the paths from inputs to outputs rarely
 # have room for, so the last calls leave the hold buffers out and repair
 # in the smaller steps of the plain buffers.
@@ -33,9 +33,9 @@ if { [info commands repair_timing_helper_stock] == "" } {
       if { $msg != "RSZ-0060" } {
         return -options $opts $msg
       }
-      puts "hold_repair: pass $pass stopped at the buffer limit"
+      puts "hold_repair: call $pass stopped at the buffer limit"
     }
-    error "hold_repair: buffer limit reached in each of $passes passes"
+    error "hold_repair: buffer limit reached in each of $passes calls"
   }
 
   proc repair_hold_again { cells } {
