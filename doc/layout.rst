@@ -38,8 +38,10 @@ Port clock latency      62.92 ps to 340.84 ps for setup (WC), 31.99 ps to
 Port drive and load     inputs driven by a BUFx2, 4.0 fF on every output,
                         320 ps transition limit, 92.16 fF on an input
 Corners                 WC (SS) and BC (FF), both loaded in every step
-Core utilization        40 %, lower for runs with many port bits, 30 % in a
-                        parent run, 21 % in the trv_dmaw parent
+Core utilization        40 %, lower for runs with many port bits, for
+                        trv_ctn, trv_obreq_bresp and trv_fc, and for
+                        trv_obreq_pool (section 3), 30 % in a parent run,
+                        21 % in the trv_dmaw parent
 Aspect ratio            1
 Core margin             2 um
 Placement density       0.45, and 0.35 in the receive unit runs and the
@@ -51,7 +53,11 @@ Pins                    M4 and M5 (platform default)
 Macros                  ``fakeregfile_128x64`` with a 2 um halo, and in a
                         parent run the macro runs with a 10 um halo
 Hold repair             after clock tree synthesis and after global routing,
-                        40 ps above zero, up to one buffer per instance
+                        40 ps above zero, with the hold buffer cells
+                        HB1xp67 to HB4xp67, a buffer limit of the instance
+                        count with up to four restarts, then repeated
+                        calls with and without the hold buffer cells
+                        (section 2)
 Threads                 ``NUM_CORES``, from ``JOBS`` of the Makefile
 ======================  ====================================================
 
@@ -144,16 +150,48 @@ the receive unit's must hold its outputs for up to the difference, and a
 run with a longer tree than trv_ctn's must delay its inputs by up to the
 difference. The flow's hold repair after clock tree synthesis and global
 routing inserts the buffers for both, and section 6 gives how far it gets.
-Two settings of the configuration serve it. The repair stops by default at
-a buffer count of 20 % of the instances, which in the smallest runs is
-fewer than their ports need, and the flow then ends the run with RSZ-0060.
-The flow sources ``syn/hold_repair.tcl`` before both steps
-(``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``), which raises the limit to the
-instance count. No hold repair follows detailed routing, and the
-parasitics extracted after it move a repaired path by up to about 30 ps, so
-the repair aims at 40 ps (``HOLD_SLACK_MARGIN``, section 6). Where the hold buffers
-outnumber the cells, they do not fit the die of 40 % utilization, so the
-three smallest runs are placed at lower utilization (section 3).
+The configuration serves it in three ways. First, the platform leaves
+out every cell of the thin xp sizes, and with them the hold buffer cells
+HB1xp67 to HB4xp67. In the fast corner's library, HB4xp67 has about three
+times the delay of BUFx2 at a light load for 1.4 times its area, so a port
+that must be held for 200 ps takes about a third of the buffers. The
+configuration therefore sets ``DONT_USE_CELLS`` to the platform's list less
+these four cells. It is set with ``override``, because the platform's
+configuration is read after this file and sets the list again. The flow's
+port buffers are kept at BUFx2 (``BUFFER_PORTS_ARGS``), where they would
+otherwise take a hold buffer. Every step may use the four cells. ABC in
+the flow's synthesis step maps some buffers to HB1xp67, and global
+placement removes these with every other buffer of synthesis, so in the
+runs of section 6 the four cells appear only as hold buffers of the
+repair.
+
+Second, the repair stops by default at a buffer count of 20 % of the
+instances, which in the smallest runs is fewer than their ports need, and
+the flow then ends the run with RSZ-0060. The flow sources
+``syn/hold_repair.tcl`` before both steps (``PRE_CTS_TCL``,
+``PRE_GLOBAL_ROUTE_TCL``), which raises the limit to the instance count,
+the most that the repair takes. A repair that still stops at the limit is
+restarted on the repaired design, whose instance count then includes the
+buffers of the earlier call, up to four restarts in all.
+
+Third, in the OpenROAD of the build machine (26Q2), the hold repair ends
+after the first pass in which it takes back a buffer that broke setup,
+because it then clears its count of inserted buffers and sees no progress,
+as its debug trace of the repair shows. While the worst hold slack is
+below the repair's aim, the same file therefore calls the hold repair
+again for as long as a call gains, up to 20 calls with every buffer and
+then up to 20 more without the hold buffer cells. HB4xp67 adds about
+100 ps at WC and goes on every failing load of a net at once, which a path
+from an input to an output, with its 625 ps of setup budget, rarely has
+room for, so the last calls repair in the smaller steps of BUFx2. The
+repeated calls cost setup slack where they act (section 6).
+
+No hold repair follows detailed routing, and the parasitics extracted after
+it take up to about 42 ps off the worst hold slack of a run (trv_dmaw_master,
+section 6), while the repair aims at 40 ps (``HOLD_SLACK_MARGIN``). The
+runs trv_ctn, trv_obreq_bresp and trv_fc are placed at 10, 15 and 20 %
+utilization, which leaves room for hold buffers of several times their
+cells (section 3).
 
 A virtual clock's latency given without ``-source`` is network latency,
 which OpenSTA drops once the flow propagates all clocks after clock tree
@@ -198,7 +236,7 @@ The figures of full-size modules are those of Torrevieja-RC Synthesis,
 section 4. Those of ``trv_obreq_bresp`` (which synthesis of the whole unit
 flattens into its parent) and of the trv_dmaw parent were measured by the
 flow's synthesis step at the settings of the table, and so was that of
-``trv_obreq_pool``, before its completion chains grew to 128 entries. The cells of a parent
+``trv_obreq_pool``. The cells of a parent
 run are those of its own logic, and the macros count as one cell each.
 Those of the trv_ord, trv_dmar and trv_obreq parents are the own logic that
 an earlier synthesis gave for these units (less ``trv_obreq_bresp`` for
@@ -217,7 +255,7 @@ trv_obreq_decode_read   trv_obreq_decode   NUM_PORTS = 4, IS_READ = 1        2,3
 trv_obreq_decode_write  trv_obreq_decode   NUM_PORTS = 4, IS_READ = 0        2,193
 trv_obreq_rresp         trv_obreq_rresp    NUM_PORTS = 4                     5,141
 trv_obreq_bresp         trv_obreq_bresp    NUM_PORTS = 4                     299
-trv_obreq_pool          trv_obreq_pool     none                              9,881
+trv_obreq_pool          trv_obreq_pool     none                              20,480
 trv_obreq_tags          trv_obreq_tags     none                              23,425
 trv_obreq_rdissue       trv_obreq_rdissue  NUM_PORTS = 4                     27,699
 trv_obreq_wr            trv_obreq_wr       NUM_PORTS = 4                     43,365
@@ -318,22 +356,25 @@ open core. The macro placer had packed them in two blocks whose channels
 had signal pins on both sides. The rotation of the receive data fills M2
 and M3 above its cells, so these runs are placed at a density of 0.35. With
 the three settings, global routing of trv_tlrx_port0 ends with no overflow
-and detailed routing with no violation (section 6).
+and detailed routing with no violation (section 6.2).
 
 The write master run (``trv_dmaw_master``) routes on M2 to M5 only, because
-it is hardened as a macro (section 4). At 30 % utilization and a density of
-0.45 its global routing ended with 178 overflows (GRT-0116), all within 11
-um of the left edge, where 756 of its port bits are placed, 503 of them
-``wr_desc``. Clock tree synthesis and its hold repair had raised the run
-from 30,326 cells after placement to 56,216, of which 25,331 are hold
-buffers. The strip of 11 um along that edge held 1.7 times the average cell
-count for its area, and 5,351 of its 8,448 cells are hold buffers. The run
+it is hardened as a macro (section 4). In a run with BUFx2 hold buffers
+alone, at 30 % utilization and a density of 0.45, its global routing ended
+with 178 overflows (GRT-0116), all within 11 um of the left edge, where
+756 of its port bits are placed, 503 of them ``wr_desc``. Clock tree
+synthesis and its hold repair had raised that run from 30,326 cells after
+placement to 56,216, of which 25,331 were hold buffers. The strip of 11 um
+along that edge held 1.7 times the average cell count for its area, and
+5,351 of its 8,448 cells were hold buffers (section 6.2). The run
 is therefore placed at 25 % and at a density of 0.35, which gives a die of
 125.4 um against 114.9 um and 5,164 pin slots against 4,724.
 
 The completion pool, which holds eight register file macros and is routed
 to M5 as a macro run, overflowed M2 and M3 around its macros in global
-routing at 40 % (16,909 overflows), so it is placed at 30 %.
+routing at 40 % (16,909 overflows), so it is placed at 30 %. The runs
+trv_ctn, trv_obreq_bresp and trv_fc, whose hold buffers with BUFx2 alone
+outnumbered their cells or came near them, are placed at 10, 15 and 20 %.
 
 4 Hierarchical build
 ====================
@@ -542,69 +583,88 @@ either.
 
 The runs of this section were made with the present constraint file, which
 drives every input of a run with a BUFx2 and loads every output with 4.0 fF
-(section 1), on the RTL of main, by ``make pnr`` in a copy of the
-repository, two or three runs at a time on the eight cores of the build
-machine. The commit of each run is given in section 7. The RTL of each run's
-unit is that of main commit 3674270. The figures printed by
-``syn/pnr_report.py`` for the runs that reached the final report are given
-in the following table. Slacks are in ps at 425 MHz, the minutes are the
-sum of the flow's step times, and the memory is the peak of any step. No
-run has a transition or capacitance limit violation.
+(section 1), by ``make pnr`` in a copy of the repository, three or four runs
+at a time on the eight cores of the build machine. The RTL of every run is
+that of main commit 3674270. The flow settings are those of section 2 as of
+main commit 7a16a9b. The runs made at commit 8466a22 lack the repeated hold
+calls of that section, which change a run only where the worst hold slack
+after a repair is below 40 ps. The commit of each run is given in the
+following table and its command in section 7. The figures are those printed
+by ``syn/pnr_report.py``. Slacks are in ps at 425 MHz, the minutes are the
+sum of the flow's step times, and the memory is the peak of any step. No run
+has a transition or capacitance limit violation.
 
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  =======  ===========
-Run                      Synthesis   Cells  Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Hold     Minutes  Memory (GB)
-                         cells              (um2)                                              buffers
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  =======  ===========
-trv_obreq_decode_read    2,353       5,323  1,925.0    0         0    39.42 WC     15.96 BC    1,922    23.5     3.3
-trv_obreq_decode_write   2,195       5,183  1,826.8    0         0    37.54 WC     21.79 BC    1,923    21.6     2.2
-trv_obreq_bresp          284         778    223.7      0         0    20.03 WC     -17.09 BC   291      4.8      1.1
-trv_fc                   2,495       4,180  1,693.2    0         0    20.34 WC     -37.69 BC   1,179    28.9     2.5
-=======================  ==========  =====  =========  ========  ===  ===========  ==========  =======  =======  ===========
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
+Run                      Commit    Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Hold     Minutes  Memory (GB)
+                                   cells               (um2)                                              buffers
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
+trv_ctn                  7a16a9b   78          312     130.4      0         0    100.07 WC    30.59 BC    116      3.3      1.1
+trv_fc                   7a16a9b   2,495       3,846   1,688.7    0         0    18.87 WC     16.06 BC    853      14.4     1.9
+trv_obreq_decode_read    7a16a9b   2,353       4,087   1,917.9    0         0    53.02 WC     18.94 BC    690      16.6     2.1
+trv_obreq_decode_write   7a16a9b   2,195       3,957   1,808.4    0         0    31.47 WC     18.56 BC    703      17.1     2.0
+trv_obreq_bresp          7a16a9b   284         665     223.7      0         0    22.87 WC     22.37 BC    176      5.6      1.1
+trv_obreq_rresp          8466a22   5,121       13,732  7,996.6    0         0    -5.34 WC     -21.19 BC   4,896    42.7     6.1
+trv_dmar_issue           7a16a9b   12,526      18,042  8,407.4    0         0    32.59 WC     7.57 BC     4,004    57.3     6.7
+trv_ord_peer             7a16a9b   15,023      20,719  4,534.4    0         0    12.90 WC     10.51 BC    4,678    57.5     6.2
+trv_dmaw_master          8466a22   27,016      44,691  14,650.9   0         0    14.96 WC     -3.09 BC    13,581   99.0     13.1
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
 
-The two decoders pass. trv_obreq_bresp misses hold on the path from
-``u_arb.priority_reg`` to the output ``posted_pop``, and trv_fc on the path
-from ``g_class[1].data_limit_reg`` to the output ``tx_ok_np``. trv_fc's
-outputs ``tx_ok_np``, ``tx_ok_cpl`` and ``tx_stop`` are driven both by its
-registers and, through logic, by its inputs. A register path to such an
-output needs about 100 ps of hold delay, while the input path to the same
-output leaves little setup slack, so the repair cannot add the delay on the
-shared part.
+trv_ctn, trv_fc, trv_obreq_decode_read, trv_obreq_decode_write,
+trv_obreq_bresp, trv_dmar_issue and trv_ord_peer pass, with every net
+routed, no router DRC violation and no negative slack at either corner.
 
-The other runs stopped before the final report, as the following table
-shows. The figures after clock tree synthesis are those that
-``syn/pnr_report.py`` gives for a stopped run.
+trv_obreq_rresp misses setup from ``pool_rd_data[998]`` to
+``s_axi_rdata[486]`` and hold from ``pool_rd_data[1563]`` to
+``s_axi_rdata[91]``. Both paths run from an input to an output through the
+read data multiplexer alone, so they carry both port delays and the whole
+spread of the port clock. Such a path has 625 ps at WC for its logic and
+must take at least about 190 ps at BC, with the 40 ps aim of the repair.
+Each of its 2,048 pool data inputs reaches ``s_axi_rdata`` in this way, and
+the repair put 4,896 hold buffers in a run of 5,121 synthesized cells. The
+metrics of its global routing step give 0.65 ps of setup and -10.91 ps of
+hold there. The run was made at commit 8466a22, without the repeated hold
+calls of section 2, and has not been laid out with them.
 
-=======================  ==========================================  ===========================================
-Run                      Stopped in                                  After clock tree synthesis
-=======================  ==========================================  ===========================================
-trv_ctn                  clock tree synthesis, buffer limit          not reached, -54.50 ps of hold left at the
-                         (RSZ-0060)                                  limit of 206 hold buffers
-trv_obreq_rresp          global routing, congestion (GRT-0116)       17,820 cells, setup 1.76 ps, hold 38.31 ps
-trv_dmaw_master          global routing, congestion (GRT-0116)       66,562 cells, setup 2.13 ps, hold 40.01 ps
-=======================  ==========================================  ===========================================
+trv_dmaw_master misses hold by 3.09 ps from the write beat queue
+(``u_beatq/mem[2][495]``) to ``m_axi_wdata[495]``. The metrics of its
+global routing step give a worst hold slack of 38.59 ps over the run, and
+after detailed routing the worst is -3.09 ps, 41.68 ps lower. The run was
+made at commit 8466a22, so the repeated hold calls of section 2, which
+would have acted on the 38.59 ps, were not applied. Clock tree synthesis
+and its hold repair raised the run from 30,513 cells after placement to
+43,928, tap cells included. With the hold buffer cells, its global routing
+ends with no overflow at the settings of section 3.
+
+The repeated hold calls cost setup slack where they act. trv_obreq_bresp
+has 22.87 ps of setup slack at WC, where its run at commit 8466a22 had
+38.10 ps with -53.02 ps of hold, and trv_fc 18.87 ps, where that run had
+22.21 ps with -47.12 ps of hold.
+
+trv_obreq_tags was stopped in detailed routing, with no final figures. The
+metrics of its global routing step give 28,407 cells, -159.01 ps of setup
+slack and 40.02 ps of hold slack, and its setup repair ends with the output
+trig_cto as the worst endpoint. After clock tree synthesis the same
+endpoint had -136.58 ps.
 
 Every output of a run is captured by the port clock as late as 228.82 ps
 after the edge at BC, so a path from a register to an output needs about
-200 ps of hold delay, and the hold repair adds it in buffers at each output
-bit. With the output load, the repair needs far more buffers for it. A copy
-of the constraint file without the output load, run on trv_ctn (commit
-24d6d3d), passes with 536 cells, 340 hold buffers, 57.34 ps of setup slack
-and 29.51 ps of hold slack. A copy without the input driving cell stops
-like the present file, after 199 hold buffers. The runs of trv_obreq_rresp
-and trv_dmaw_master grew from 5,120 and 27,017 synthesized cells to 17,820
-and 66,562 in the hold repair of clock tree synthesis (18,849 hold buffers
-in trv_dmaw_master), and their global routing then overflowed. The runs of
-the table that this section does not name have not been made with the
-present constraint file.
+200 ps of hold delay, which the hold repair adds at each output bit, and
+every input of a run whose clock tree is longer than the early figure
+needs its own delay as well. The hold buffers are therefore a large part
+of every run that has many port bits, 13,581 of the 44,691 cells of
+trv_dmaw_master. The runs of the run table that this section does not name
+have not been laid out with the present constraint file (section 7).
 
 6.1 Hierarchical build of trv_dmaw
 ----------------------------------
 
-The trv_dmaw parent has not been run on the present RTL, because its macro
-run stopped in global routing. A write master no longer gates its handshake
-outputs with ``rst_n`` (Torrevieja-RC Microarchitecture, section 2.3), so
-the path from ``rst_n`` through both masters to ``pick_cancel``, which
-failed setup by about 670 ps in the earlier parent runs, is gone. The block
+The trv_dmaw parent has no figures on the present RTL. Its run over the
+views of the trv_dmaw_master run of section 6 was stopped in global
+placement (section 7). A write master
+does not gate its handshake outputs with ``rst_n`` (Torrevieja-RC
+Microarchitecture, section 2.3), so the path from ``rst_n`` through both
+masters to ``pick_cancel``, which failed setup by about 670 ps in the
+earlier parent runs, is not in the RTL. The block
 timing of ``make synth`` gives 773.4 ps as the worst setup slack of any
 path from ``rst_n`` (Torrevieja-RC Synthesis, section 5).
 
@@ -612,7 +672,7 @@ path from ``rst_n`` (Torrevieja-RC Synthesis, section 5).
 ----------------
 
 The runs of section 7 that were made before the constraint file had port
-drives and loads were made on earlier RTL, and their figures no longer
+drives and loads were made on earlier RTL, and their figures do not
 stand for the block. Three of their findings bear on the runs still to be
 made. trv_regs stopped in its hold repair twice, with thousands of
 endpoints, because its clock tree is longer than the early port clock
@@ -620,35 +680,65 @@ figure at its inputs and shorter than the late one at its outputs, and
 each of its 1,240 configuration output bits needs its own delay.
 trv_obreq_pool overflowed global routing around its eight register file
 macros at 40 % utilization, and at 30 % its hold repair put 10,641 buffers
-at the macros' data inputs, whose hold time is 50 ps. trv_tlrx_port0 and
-trv_obreq_rresp routed with no DRC violation but missed setup on paths
-from an input to an output through logic alone (``pb_peer_rd_line`` to
-``pb_peer_rd_next``, -64.84 ps, and ``pool_rd_data`` to ``s_axi_rdata``,
--25.92 ps), which carry both port delays and the whole port clock spread.
+at the macros' data inputs, whose hold time is 50 ps. trv_tlrx_port0
+routed with no DRC violation but missed setup by 64.84 ps on a path from
+an input to an output through logic alone (``pb_peer_rd_line`` to
+``pb_peer_rd_next``), which carries both port delays and the whole port
+clock spread, as the paths that trv_obreq_rresp misses in section 6 do.
 
 7 What was run
 ==============
 
 The runs of the present constraint file were made by the commands of the
-following table, each in a copy of the repository at its commit, two or
-three at a time. trv_ctn was also run once on commit 24d6d3d with a copy of
-the constraint file that leaves out the output load, and once with one
-that leaves out the input driving cell (section 6).
+following table, each in a copy of the repository at the commit given,
+two to four at a time. The runs at commits ab6061c to 3674270 had neither the hold
+buffer cells nor the repeated repairs of section 2. Their figures are
+given in the table and no longer stand for the flow. The copy that ran the
+third command of commit 8466a22 was moved to commit 7a16a9b while
+trv_obreq_rresp was in detailed routing, after its last hold repair, so
+the runs after it in that command were made at 7a16a9b. trv_ctn was also
+run once on commit 24d6d3d with a copy of the constraint file that leaves
+out the output load, where it passed with 340 hold buffers, 57.34 ps of
+setup slack and 29.51 ps of hold slack, and once with one that leaves out
+the input driving cell, where it stopped like the present file, after 199
+hold buffers.
 
-===========================================================================================  ========  ==========================================
-Make target                                                                                  Commit    Result
-===========================================================================================  ========  ==========================================
-``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=4``                                                ab6061c   trv_ctn stopped in clock tree synthesis,
-                                                                                                       trv_fc routed, hold -37.69 ps
-``make pnr PNR_RUNS="trv_ctn trv_dmaw" JOBS=4``                                              24d6d3d   trv_ctn stopped in clock tree synthesis,
-                                                                                                       trv_dmaw_master stopped in global routing,
-                                                                                                       the parent not started
-``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_read trv_obreq_decode_write" JOBS=2``  1fc8b79   bresp routed, hold -17.09 ps, decode_read
-                                                                                                       passes, decode_write passes
-``make pnr PNR_RUNS="trv_obreq_rresp trv_obreq_tags" JOBS=3``                                3674270   rresp stopped in global routing, tags
-                                                                                                       stopped by hand in its floorplan to leave
-                                                                                                       memory to the gate-level runs, no figures
-===========================================================================================  ========  ==========================================
+======================================================================================================================================================  =======  ============================================
+Make target                                                                                                                                             Commit   Result
+======================================================================================================================================================  =======  ============================================
+``make pnr PNR_RUNS="trv_ctn trv_fc" JOBS=4``                                                                                                           ab6061c  trv_ctn stopped in clock tree synthesis at
+                                                                                                                                                                 its buffer limit, trv_fc routed, hold -37.69
+                                                                                                                                                                 ps
+``make pnr PNR_RUNS="trv_ctn trv_dmaw" JOBS=4``                                                                                                         24d6d3d  trv_ctn stopped in clock tree synthesis,
+                                                                                                                                                                 trv_dmaw_master stopped in global routing at
+                                                                                                                                                                 66,562 cells, the parent not started
+``make pnr PNR_RUNS="trv_obreq_bresp trv_obreq_decode_read trv_obreq_decode_write" JOBS=2``                                                             1fc8b79  bresp routed, hold -17.09 ps, decode_read
+                                                                                                                                                                 passes, decode_write passes
+``make pnr PNR_RUNS="trv_obreq_rresp trv_obreq_tags" JOBS=3``                                                                                           3674270  rresp stopped in global routing at 17,820
+                                                                                                                                                                 cells, tags stopped in its floorplan to
+                                                                                                                                                                 leave memory to the gate-level runs, no
+                                                                                                                                                                 figures
+``make pnr PNR_RUNS=trv_dmaw_master JOBS=4``                                                                                                            8466a22  routed, hold -3.09 ps
+``make pnr PNR_RUNS=trv_ctn JOBS=2``                                                                                                                    8466a22  passes, hold 6.28 ps
+``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc trv_obreq_decode_read trv_obreq_decode_write trv_obreq_rresp trv_dmar_issue trv_ord_peer" JOBS=3``  8466a22  trv_ctn up to date, bresp routed, hold
+                                                                                                                                                                 -53.02 ps, fc routed, hold -47.12 ps,
+                                                                                                                                                                 decode_read and decode_write pass, rresp
+                                                                                                                                                                 routed, setup -5.34 ps and hold -21.19 ps,
+                                                                                                                                                                 then at 7a16a9b dmar_issue passes, and the
+                                                                                                                                                                 command was stopped at the start of
+                                                                                                                                                                 trv_ord_peer, which its own command below
+                                                                                                                                                                 ran
+``make pnr PNR_RUNS="trv_obreq_bresp trv_fc trv_ctn trv_obreq_decode_read trv_obreq_decode_write" JOBS=2``                                              7a16a9b  bresp passes, fc passes, ctn passes,
+                                                                                                                                                                 decode_read and decode_write pass with the
+                                                                                                                                                                 cells and slacks of their runs at 8466a22
+``make pnr PNR_RUNS=trv_dmaw JOBS=4``                                                                                                                   8466a22  macro run up to date, its views written, the
+                                                                                                                                                                 parent stopped in global placement after 20
+                                                                                                                                                                 minutes to leave the machine to shorter
+                                                                                                                                                                 runs, no figures
+``make pnr PNR_RUNS=trv_ord_peer JOBS=4``                                                                                                               7a16a9b  passes
+``make pnr PNR_RUNS=trv_obreq_tags JOBS=3``                                                                                                             7a16a9b  stopped in detailed routing, setup -159.01
+                                                                                                                                                                 ps and hold 40.02 ps after global routing
+======================================================================================================================================================  =======  ============================================
 
 The earlier runs of the following table were made in a copy of the
 repository on earlier RTL, with the earlier constraint file, which had no

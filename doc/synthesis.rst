@@ -47,8 +47,16 @@ Hierarchy              kept in a unit, sub-modules below 1,000 NAND2
 Top                    units as black boxes (``SYNTH_BLACKBOXES``)
 Liberty corners        WC (SS) for setup, BC (FF) for hold
 Macros                 ``fakeregfile_128x64`` LEF and Liberty
+Cells left out         the platform's list less the hold buffer cells
+                       HB1xp67 to HB4xp67 (Torrevieja-RC Layout, section 2)
 Temporary files        ``TMPDIR=/tmp``
 =====================  ======================================================
+
+With the hold buffer cells allowed, ABC maps some buffers to HB1xp67, the
+smallest buffer of the library (488 of the 5,121 cells of the
+trv_obreq_rresp run of the layout). The figures of this document were
+made on main commit 3674270, whose configuration left all four cells out,
+and ``make synth`` has not been run with the present list.
 
 In the link, each unit netlist is flattened into one module, the four
 receive unit netlists are renamed after their port, and the parameters that

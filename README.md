@@ -66,7 +66,7 @@ the following table. The Required column states each target, and the Stated
 in column names the Torrevieja-RC document and section that also states it
 or its ceiling (none where only this table states it). The figures of
 `make test`, `make formal`, `make mutants-ci`, `make coverage` and the CI
-time come from one `.ci/run` of main commit 790b179, and the test figures
+time come from one `.ci/run` of main commit 8466a22, and the test figures
 are the FIGURE lines that the named tests printed. In that run `make test`
 passed the four unit testbenches and 109 of the 117 top-level runs, the other
 eight being the known failures of section 4. The other figures come from the
@@ -95,14 +95,14 @@ prints the R demand of its mix.
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 105.5 ps of setup slack at WC before placement, with every path from `rst_n` timed and no timing exception (the worst from `rst_n` 773.4 ps), 994,173 cells, 188,430 um2 with 228 macros, on main commit 3674270 | met | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
 | Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -48.6 ps at BC, from a register of trv_tlrx straight to a completion pool macro of trv_obreq, and -42.1 ps from `s_axi_wdata` to the write buffer macro, with ideal clocks, on main commit 3674270 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
-| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the port drives and loads of the present constraint file, trv_obreq_decode_read and trv_obreq_decode_write pass. trv_obreq_bresp misses hold by 17.09 ps and trv_fc by 37.69 ps, trv_ctn stopped in clock tree synthesis at its hold buffer limit, trv_obreq_rresp and trv_dmaw_master stopped in global routing with congestion after their hold repair, and the other runs of the table have not been laid out with this constraint file | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the port drives and loads of the present constraint file, trv_ctn, trv_fc, trv_obreq_decode_read, trv_obreq_decode_write, trv_obreq_bresp, trv_dmar_issue and trv_ord_peer pass. trv_dmaw_master routes and misses hold by 3.09 ps, and trv_obreq_rresp misses setup by 5.34 ps and hold by 21.19 ps on paths from an input to an output. trv_obreq_tags was stopped in detailed routing at -159.01 ps of setup after global routing. 19 of the 29 runs of the table have not been laid out with this constraint file | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of main commit 3674270 (994,173 cells, every unit in gates), 46 min 42 s from an empty build folder on a shared machine, 5.27 GB peak | met | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | All 25 control outputs at their reset values over 8 cycles in reset and known for 200 after, on the whole netlist of main commit 3674270 (994,173 cells, every unit in gates), 2 min 31 s to compile at 9.22 GB and 3 min 17 s to run | met | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
 | Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.3 % of lines, 98.8 % of branches, 36 of 36 cover points, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
 | Formal proofs | Torrevieja-RC Formal Proofs, section 1 | Pass at 2 ports, 4 tags and 4 AXI transactions outstanding, bounded depth stated | 9 of 9 pass with their 4 cover runs, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` (Torrevieja-RC Formal Proofs, section 2) |
 | Mutants | Torrevieja-RC Mutants, section 1 | 30 one-line faults, half in control logic, each killed, at most two waived as equivalent | 28 killed, M15 and M32 waived, each proved equivalent by eqy on the present RTL | met | `make mutants-ci` and `make mutants-eqy` (Torrevieja-RC Mutants, sections 2 and 3) |
 | Murphi models of inbound ordering | Torrevieja-RC Ordering Engine, section 6 | Each model finishes within 5 minutes | 128 s and 180 s | met | `make model` |
-| CI time | none | `make ci` within half an hour | 31 min 30 s on a fresh clone with an empty HOME, with `JOBS=2`, `MUTANT_JOBS=2` and `TEST_JOBS=3`, on 8 cores shared with gate-level and layout runs | miss | `.ci/run` |
+| CI time | none | `make ci` within half an hour | 33 min 30 s on a fresh clone with an empty HOME, with `JOBS=2`, `MUTANT_JOBS=2` and `TEST_JOBS=3`, on 8 cores shared with layout runs of up to 9 threads | miss | `.ci/run` |
 
 The top-level tests were also run on second seeds, and the tests of the
 sweep list on further seeds, outside CI. Their results, the commits they
@@ -172,9 +172,9 @@ also listed in `dv/tests/known_failures.txt`.
 | `probe_multi_contain`: no read of the healthy ports answered 1,579 cycles after issue beside a hung drive | The test gives a hung drive 8 reads more than its 32 tags. A read that finds no room at its port is parked, but the read side queue holds 4, so the fifth read waiting for a tag holds the read address channel, and reads of the other ports wait for one completion timeout and one reuse hold, several milliseconds at the reset timeout. The same holds on the write side for a fifth configuration write waiting for a tag. No data is lost (Interface Specification, section 9.3, and Torrevieja-RC Design Review Record, section 7, R15). |
 | A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag (found by review, no test). |
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
-| CI time 31 min 30 s | The run of `.ci/run` on main commit 790b179 shared the 8 cores with a gate-level build and a layout run, and the run of main commit 1d6f47c with synthesis and two layout runs took 32 min 16 s. It has not been timed on a machine of its own since the twelve tests of this release joined the list. |
+| CI time 33 min 30 s | The run of `.ci/run` on main commit 8466a22 shared the 8 cores with layout runs of up to 9 threads, and CI has not been timed on a machine of its own with the present test list. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | Hold at BC before layout, -48.6 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
-| Layout runs not passed | With the port drives and loads of the present constraint file, two runs of the 29 (trv_obreq_decode_read and trv_obreq_decode_write) pass, and seven have been made. Every output is captured by the port clock as late as 228.82 ps after the edge at BC, so a path from a register to an output needs about 200 ps of hold delay, and with the 4.0 fF output load the hold repair needs several times the buffers. trv_ctn stops at the flow's buffer limit, where a copy of the constraints without the output load passes, and trv_obreq_rresp and trv_dmaw_master grew to 17,820 and 66,562 cells in the repair and then failed global routing. trv_fc and trv_obreq_bresp route but miss hold. The runs made with the earlier constraint file also left trv_regs and trv_obreq_pool stopped in hold repair and placement, and trv_tlrx_port0 and trv_obreq_rresp missing setup on input-to-output paths (Torrevieja-RC Layout, sections 6 and 7). |
-| The trv_dmaw parent has not been laid out on the present RTL | Its macro run stopped in global routing (above). The path from `rst_n` through both write masters that failed setup in the earlier parent runs is gone from the RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1). |
+| Layout runs not passed | With the port drives and loads of the present constraint file, seven of the 29 runs pass and two more route with misses. trv_obreq_tags was stopped in detailed routing with -159.01 ps of setup slack after global routing, the output `trig_cto` its worst endpoint. Every output is captured by the port clock as late as 228.82 ps after the edge at BC and every input launched as early as 31.99 ps, so a path from a register to an output needs about 200 ps of hold delay, and a path from an input to an output needs about 190 ps of it within 625 ps of setup budget. The hold repair adds the delay in buffers at every port bit, 13,581 of the 44,691 cells of trv_dmaw_master. trv_dmaw_master misses hold by 3.09 ps at `m_axi_wdata[495]`, where detailed routing took 41.68 ps off the 38.59 ps that the repair of global routing left, and trv_obreq_rresp misses setup by 5.34 ps and hold by 21.19 ps from `pool_rd_data` to `s_axi_rdata` through its read data multiplexer alone. Their earlier runs with this constraint file stopped in global routing (Torrevieja-RC Layout, section 7). trv_obreq_pool, trv_obreq_rdissue, trv_obreq_wr, trv_dmar_rob, the four trv_dmar_cpl runs, trv_regs, the four trv_tlrx runs, trv_ord_tx, trv_ord_rx and the four parent runs have not been laid out with it, because a run of 20,000 to 43,000 cells takes one to two hours on the 8-core build machine and these runs need more than a day of it. The runs of the earlier constraint file left trv_regs and trv_obreq_pool stopped in hold repair and placement, and trv_tlrx_port0 missing setup on an input-to-output path (Torrevieja-RC Layout, sections 6 and 7) |
+| The trv_dmaw parent has not been laid out on the present RTL | Its macro run routes and misses hold by 3.09 ps (above). The parent run over its views was stopped in global placement to leave the machine to shorter runs, with no figures. The path from `rst_n` through both write masters that failed setup in the earlier parent runs is not in the present RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1) |
 | Port clock figures below the measured tree of trv_tlrx_port0 | The clock tree of trv_tlrx_port0 with its present floorplan reaches 430.68 ps at WC and 308.37 ps at BC, above the late figures of the constraint file (340.84 ps and 228.82 ps). The constraint file must take these, and every run must then be laid out again (Torrevieja-RC Layout, section 2). |
