@@ -636,16 +636,37 @@ Posted write to a running port                       TLPs sent at once, only its
                                                      the write side queue
 ==================================================== ==========================================
 
-Each side queue holds 4 requests. Consecutive held posted writes of one ID
-share one entry, up to 63 B responses. Requests of other IDs pass the
-parked ones, and a parked write does not hold the W channel. Only a request
-that must wait while its side queue is full holds its address channel. Two
-further reads are taken into the decoder behind a full read side queue, so
-the read address channel is held from the seventh read that must wait. A
-write that must wait while the write side queue is full is taken on AW,
-with one more write behind it, and ``s_axi_wready`` stays low until that
-write can park, so the write channels are held from that write on. A held
-posted write that can join no entry of its ID waits in the same way.
+Each side queue holds 16 requests, and each request in it counts against
+one wait class. There are five classes, one for each port and one for the
+other destinations (the local answers and, on the write channel, the posted
+B responses). The class of a request is decided when it parks, as the first
+of the following that applies:
+
+1. The class of the earlier parked request of its ID.
+2. The destination of the responses its ID still owes, when that differs
+   from its own destination (the class of other destinations unless it is
+   a port).
+3. Its own port, for a read that waits for room and a configuration write
+   that waits for a tag.
+
+Each class keeps 2 entries of its own, and the other 6 are open to every
+class. A request parks while its class has fewer than 2 entries or fewer
+than 6 entries are taken beyond the own entries of all classes, so up to 8
+requests can wait on one port while every other class keeps its own 2.
+Consecutive held posted writes of one ID share one entry, up to 63 B
+responses. Requests of other IDs pass the parked ones, and a parked write
+does not hold the W channel.
+
+A request that must wait while its class has no room holds its address
+channel until a request of that class leaves its side queue. Two further
+reads are taken into the decoder behind such a read. Such a write is taken
+on AW, with one more write behind it, and ``s_axi_wready`` stays low until
+it can park, so the write channels are held from that write on. A held
+posted write that can join no entry of its ID waits in the same way. A
+drive that hangs with its link up therefore holds an address channel for
+the other ports only from the ninth request on that channel that waits on
+it, and then until its completion timeout or the containment flush lets a
+parked request of its class leave.
 
 At most 32 posted writes can wait for their TLPs to be queued. A posted
 write that is not held also keeps its place among the 32 until its B is
@@ -668,8 +689,8 @@ only when it leaves the side queue. Parked requests of one ID leave in
 request order. A port that holds requests unanswered, such as a drive that
 has hung with its link up, therefore delays only the IDs that have responses
 owed by that port and the requests sent to it, until the completion
-timeout or the containment flush answers, as long as the side queues have
-room for the requests that wait.
+timeout or the containment flush answers, within the 8 requests per side
+queue that can wait on one port.
 
 9.4 Transmit order
 ------------------
@@ -785,7 +806,7 @@ completion has been received and waits for earlier writes. The B of a
 configuration write whose W beat has not yet been taken waits for its W
 handshake, as AXI requires. Requests queued toward the port are dropped and
 answered the same way. A request parked in a side queue, or held in the
-decoder behind a full side queue, is not covered by the bound. It is
+decoder while its wait class has no room, is not covered by the bound. It is
 answered when it leaves them (section 9.3).
 
 Reads of the port already issued on m_axi finish there and their

@@ -711,11 +711,12 @@ trv_obreq_decode   Two-stage decode of AR and AW against ECAM and the windows,
                    followed in trv_obreq by a decoded request queue (2 entries)
 trv_obreq_rdissue  Read admission, tag request, MRd and CfgRd headers, local
                    answers
-trv_obreq_rdpark   Read side queue (4 decoded requests)
+trv_obreq_rdpark   Read side queue (16 decoded requests)
 trv_obreq_wr       Write admission, posted B queue (32), CfgWr, local answers
-trv_obreq_wrpark   Write side queue (4 entries: configuration and root port
+trv_obreq_wrpark   Write side queue (16 entries: configuration and root port
                    header writes with their data, writes answered locally with
                    their response, or runs of held posted B responses)
+trv_obreq_parkroom Room of each wait class in a side queue
 trv_obreq_wscan    Strobe scan of posted bursts into TLP segments
 trv_obreq_wemit    Write buffer (16 beats), MWr emitter and the output
                    register of ``txr``, which also takes the read headers
@@ -784,6 +785,18 @@ before the side queue's turn, and without this rule a stream of new reads
 would take every freed tag while the parked read waits. An entry parked
 only for its ID that finds room holds back no decoded read, so it does not
 draw the reads behind it to its port through the side queue.
+
+Each side queue entry keeps its wait class (Torrevieja-RC Interface
+Specification, section 9.3), decided at the push from the same lookup and
+checks that decide the push: the class of the ID's parked entries
+(``check_parked`` returns it with the hit, and all parked entries of one ID
+share one class), else the owed destination when it differs from the
+request's own, else the request's port. trv_obreq_parkroom counts the
+entries of each class and registers, for every class, whether it may take
+one more (``room``), so the push's readiness is a five-way selection of a
+flop. A pop returns the entry's own class. A request whose class has no room
+stays at the head of the decoded request queue and holds it, so a hung port
+can fill only its own entries and the shared ones.
 
 The count table of a channel (trv_obreq_idord) is looked up once a cycle,
 for the decoded request. Each side queue entry keeps its own copy of its

@@ -60,10 +60,14 @@
 `define TRV_OB_BUCKETS          256
 `define TRV_OB_BUCKET_W         8
 
-// Side queue of each address channel, and the posted B runs it holds
-`define TRV_OB_PARK_DEPTH       4
-`define TRV_OB_PARK_INDEX_W     2
-`define TRV_OB_PARK_COUNT_W     3
+// Side queue of each address channel, and the posted B runs it holds. The
+// entries are shared by wait class (each port, then the other destinations):
+// every class keeps PARK_OWN entries and the rest are open to all.
+`define TRV_OB_PARK_DEPTH       16
+`define TRV_OB_PARK_INDEX_W     4
+`define TRV_OB_PARK_COUNT_W     5
+`define TRV_OB_PARK_OWN         2
+`define TRV_OB_PARK_SHARED      6
 `define TRV_OB_RUN_W            6
 `define TRV_OB_POSTED_DEPTH     32
 `define TRV_OB_POSTED_ADDR_W    5

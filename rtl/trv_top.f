@@ -36,6 +36,7 @@ ${TRV_RTL}/trv_obreq_pool.v
 ${TRV_RTL}/trv_obreq_rresp.v
 ${TRV_RTL}/trv_obreq_bresp.v
 ${TRV_RTL}/trv_obreq_idord.v
+${TRV_RTL}/trv_obreq_parkroom.v
 ${TRV_RTL}/trv_obreq_rdpark.v
 ${TRV_RTL}/trv_obreq_wrpark.v
 ${TRV_RTL}/trv_obreq.v
