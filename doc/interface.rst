@@ -636,42 +636,47 @@ Posted write to a running port                       TLPs sent at once, only its
                                                      the write side queue
 ==================================================== ==========================================
 
-Each side queue holds 16 requests, and each request in it counts against
-one wait class. There are five classes, one for each port and one for the
-other destinations (the local answers and, on the write channel, the posted
-B responses). The class of a request is decided when it parks, as the first
-of the following that applies:
+Each side queue holds 16 requests. Its room is divided among five wait
+classes, one for each port and one for the other destinations (the local
+answers and, on the write channel, the posted B responses). A request that
+parks counts against every class that it can wait on:
 
-1. The class of the earlier parked request of its ID.
-2. The destination of the responses its ID still owes, when that differs
-   from its own destination (the class of other destinations unless it is
-   a port).
-3. Its own port, for a read that waits for room and a configuration write
-   that waits for a tag.
+1. The classes of the earlier parked requests of its ID.
+2. The class of the destination of the responses that its ID still owes,
+   when that differs from its own destination.
+3. The class of its own port, for a read or a configuration write to a
+   running port.
 
-Each class keeps 2 entries of its own, and the other 6 are open to every
-class. A request parks while its class has fewer than 2 entries or fewer
-than 6 entries are taken beyond the own entries of all classes, so up to 8
-requests can wait on one port while every other class keeps its own 2.
-Consecutive held posted writes of one ID share one entry, up to 63 B
-responses. Requests of other IDs pass the parked ones, and a parked write
-does not hold the W channel.
+Each class keeps 2 entries of its own, and the other 6 are shared. A
+request that parks takes, for each of its classes, an own entry of that
+class while the class counts fewer than 2, and a shared one otherwise. It
+parks only while the shared entries that it needs are free. Up to 8
+requests can therefore wait on one port alone, while every other class
+keeps its own 2. A parked request frees what it took when it leaves the
+side queue. A held posted write joins the youngest entry of its ID when
+that entry holds held posted writes and fewer than 63 of them, and then
+takes no room. Requests of other IDs pass the parked ones, and a parked
+write does not hold the W channel.
 
-A request that must wait while its class has no room holds its address
-channel until a request of that class leaves its side queue. Two further
-reads are taken into the decoder behind such a read. Such a write is taken
-on AW, with one more write behind it, and ``s_axi_wready`` stays low until
-it can park, so the write channels are held from that write on. A held
-posted write that can join no entry of its ID waits in the same way. A
-drive that hangs with its link up therefore holds an address channel for
-the other ports only from the ninth request on that channel that waits on
-it, and then until its completion timeout or the containment flush lets a
-parked request of its class leave.
+A request that must wait without the room to park holds its address
+channel until it can park or no longer has to wait. One more read is taken
+into the decoder behind such a read. Such a write is taken on AW, with one
+more write behind it, and ``s_axi_wready`` stays low until it can park or
+be issued, so the write channels are held from that write on. A held
+posted write that can join no entry and has no room to park waits in the
+same way. One drive that hangs with its link up therefore holds an address
+channel for the other ports only from the ninth request on that channel
+that waits on it. A second hung drive has its own 2 entries once the first
+takes the shared ones. The channel is then held until a parked request of
+the hung port leaves, which is when the containment flush or the completion
+timeout answers a request of the port. Without containment on a timeout,
+a timed-out tag is not reused for one further period (section 10), so a
+read that waits for room can wait up to two periods.
 
 At most 32 posted writes can wait for their TLPs to be queued. A posted
 write that is not held also keeps its place among the 32 until its B is
 given. A held posted write leaves them once its TLPs are queued and waits
-for its B in its side queue entry, so up to 252 held posted writes (4
+for its B in its side queue entry, so up to 1,008 held posted writes (16
 entries of 63) can wait for their B. A further posted write beyond the 32
 waits in the decoder and holds the W channel in the same way.
 
@@ -686,7 +691,10 @@ header accesses included. It is then issued as if it had just arrived, so a
 request to a port that has stopped running by then sends no TLP and is
 answered locally (section 9.1). A root port header write reaches the header
 only when it leaves the side queue. Parked requests of one ID leave in
-request order. A port that holds requests unanswered, such as a drive that
+request order. A parked read to a running port also waits while an earlier
+parked read to the same port, free to leave by its ID, waits for room, so
+the reads that wait for room at one port leave in request order. A port
+that holds requests unanswered, such as a drive that
 has hung with its link up, therefore delays only the IDs that have responses
 owed by that port and the requests sent to it, until the completion
 timeout or the containment flush answers, within the 8 requests per side

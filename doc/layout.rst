@@ -33,8 +33,8 @@ Platform                ASAP7, RVT cells
 Clock                   ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
 Port delays             maximum 700 ps and minimum 50 ps on every port but
                         ``clk``, from the port clock ``clk_port``
-Port clock latency      62.92 ps to 340.84 ps for setup (WC), 31.99 ps to
-                        228.82 ps for hold (BC), section 2
+Port clock latency      62.92 ps to 430.68 ps for setup (WC), 31.99 ps to
+                        308.37 ps for hold (BC), section 2
 Port drive and load     inputs driven by a BUFx2, 4.0 fF on every output,
                         320 ps transition limit, 92.16 fF on an input
 Corners                 WC (SS) and BC (FF), both loaded in every step
@@ -196,7 +196,7 @@ which OpenSTA drops once the flow propagates all clocks after clock tree
 synthesis, so the constraint file gives source latency only. That the
 latencies apply as intended was checked with ``report_checks`` on the clock
 tree (``4_cts.odb`` with ``4_cts.sdc``, propagated clocks and placement
-parasitics) of the trv_ctn run of commit f7957d3, loaded by the flow's own
+parasitics) of the trv_ctn run of commit 15bcfef, loaded by the flow's own
 load step so that the analysis type is set as in every step. The worst path
 from an input to a register and from a register to an output was reported
 for setup and for hold at both corners. The launch and capture latencies of
@@ -205,18 +205,19 @@ these paths are given in the following table.
 ======  =====  ==================  ===========  ============  ==========
 Corner  Check  Path                Launch (ps)  Capture (ps)  Slack (ps)
 ======  =====  ==================  ===========  ============  ==========
-WC      Setup  Input to register   340.84       75.95         1016.52
-WC      Setup  Register to output  76.70        62.92         997.83
-WC      Hold   Input to register   31.99        72.44         26.29
-WC      Hold   Register to output  73.24        228.82        92.47
-BC      Setup  Input to register   340.84       39.67         1151.53
-BC      Setup  Register to output  39.89        62.92         1347.58
-BC      Hold   Input to register   31.99        38.22         24.77
-BC      Hold   Register to output  38.47        228.82        -71.96
+WC      Setup  Input to register   430.68       78.51         695.72
+WC      Setup  Register to output  76.11        62.92         662.45
+WC      Hold   Input to register   31.99        74.42         65.56
+WC      Hold   Register to output  74.32        308.37        299.70
+BC      Setup  Input to register   430.68       40.81         961.30
+BC      Setup  Register to output  39.79        62.92         1206.88
+BC      Hold   Input to register   31.99        39.01         45.25
+BC      Hold   Register to output  38.88        308.37        -18.23
 ======  =====  ==================  ===========  ============  ==========
 
-The negative hold slack at the outputs is left to the hold repairs of
-clock tree synthesis and global routing, which come after this report.
+The database already holds the hold buffers of the repair after clock tree
+synthesis, and the negative hold slack at the outputs is left to the repair
+after global routing.
 The constraint files that the flow writes after synthesis and after clock
 tree synthesis (``1_synth.sdc``, ``4_cts.sdc``) keep all four latencies.
 

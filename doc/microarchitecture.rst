@@ -786,17 +786,26 @@ would take every freed tag while the parked read waits. An entry parked
 only for its ID that finds room holds back no decoded read, so it does not
 draw the reads behind it to its port through the side queue.
 
-Each side queue entry keeps its wait class (Torrevieja-RC Interface
-Specification, section 9.3), decided at the push from the same lookup and
-checks that decide the push: the class of the ID's parked entries
-(``check_parked`` returns it with the hit, and all parked entries of one ID
-share one class), else the owed destination when it differs from the
-request's own, else the request's port. trv_obreq_parkroom counts the
-entries of each class and registers, for every class, whether it may take
-one more (``room``), so the push's readiness is a five-way selection of a
-flop. A pop returns the entry's own class. A request whose class has no room
-stays at the head of the decoded request queue and holds it, so a hung port
-can fill only its own entries and the shared ones.
+Each side queue entry keeps the set of wait classes that it counts against
+(Torrevieja-RC Interface Specification, section 9.3) as a mask of five
+bits, decided at the push from the same lookup and checks that decide the
+push: the classes of the ID's parked entries (``check_parked`` returns the
+OR of their masks with the hit), the owed destination's class when it
+differs from the request's own destination, and the request's port for a
+read or configuration write to a running port. trv_obreq_parkroom counts
+the entries of each class and keeps in flops, for every class, whether its
+own entries are used up, and how many shared entries are still free. A
+push is ready when the classes of its mask whose own entries are used up
+number no more than the free shared entries, which is a population count
+of five bits against a flop. A pop returns the entry's own mask. Every
+entry counts against at least one class, so the 10 own and 6 shared
+entries bound the queue at 16. A request without the room to park stays at
+the head of the decoded request queue and holds it, so a hung port can
+fill only its own entries and the shared ones.
+
+Among the reads that wait for room, the side queue picks a read to a port
+only while no older entry to the same port that is free by its ID lacks
+room, so a large read is not passed over by smaller reads behind it.
 
 The count table of a channel (trv_obreq_idord) is looked up once a cycle,
 for the decoded request. Each side queue entry keeps its own copy of its
@@ -850,7 +859,8 @@ parked.
 A held posted write is admitted into the emitter like any other, but its
 entry in the posted B queue is marked. When the marked entry reaches the
 head with its burst finished, it moves one count to the oldest run of its
-ID in the write side queue instead of answering. A run answers on B once
+ID in the write side queue that still waits for the TLPs of a joined write,
+instead of answering. A run answers on B once
 nothing older of its ID is owed, and its B beats are not counted for the
 ID. Bursts finish in write order (``posted_done``, at most one per
 cycle), which lets one counter serve the whole posted B queue.

@@ -1,5 +1,5 @@
 // ============================================================================
-// trv_obreq_parkroom.v : side queue room per wait wait_class
+// trv_obreq_parkroom.v : side queue room per wait class
 // ============================================================================
 
 `include "trv_defs.vh"
@@ -11,14 +11,15 @@ module trv_obreq_parkroom #(
     input wire clk,
     input wire rst_n,
 
-    // Entries taken and freed, each with its wait wait_class
-    input wire                      push,
-    input wire [`TRV_OB_DEST_W-1:0] push_class,
-    input wire                      pop,
-    input wire [`TRV_OB_DEST_W-1:0] pop_class,
+    // Entries taken and freed, each with its classes
+    input wire               push,
+    input wire [NUM_PORTS:0] push_mask,
+    input wire               pop,
+    input wire [NUM_PORTS:0] pop_mask,
 
-    // Class may take one more entry
-    output reg [NUM_PORTS:0] room
+    // Room for an entry with these classes
+    input  wire [NUM_PORTS:0] ask_mask,
+    output wire               ask_room
 );
 
   localparam CLASSES = NUM_PORTS + 1;
@@ -26,39 +27,57 @@ module trv_obreq_parkroom #(
   localparam [COUNT_W-1:0] OWN = `TRV_OB_PARK_OWN;
   localparam [COUNT_W-1:0] SHARED = `TRV_OB_PARK_SHARED;
 
-  reg     [COUNT_W-1:0] count_reg  [0:CLASSES-1];
-  reg     [COUNT_W-1:0] count_next [0:CLASSES-1];
+  reg     [COUNT_W-1:0] count_reg       [0:CLASSES-1];
+  reg     [COUNT_W-1:0] count_next      [0:CLASSES-1];
+  reg     [CLASSES-1:0] own_full_reg;
+  reg     [COUNT_W-1:0] shared_free_reg;
   reg     [COUNT_W-1:0] shared_next;
+  reg     [COUNT_W-1:0] ask_shared;
   integer               wait_class;
 
   // ==========================================================================
-  // Entries per wait_class
+  // Entries per class
   // ==========================================================================
   always @* begin
     shared_next = {COUNT_W{1'b0}};
     for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
       count_next[wait_class] = count_reg[wait_class] +
-          {{(COUNT_W - 1) {1'b0}}, push && (push_class == wait_class[`TRV_OB_DEST_W-1:0])} -
-          {{(COUNT_W - 1) {1'b0}}, pop && (pop_class == wait_class[`TRV_OB_DEST_W-1:0])};
+          {{(COUNT_W - 1) {1'b0}}, push && push_mask[wait_class]} -
+          {{(COUNT_W - 1) {1'b0}}, pop && pop_mask[wait_class]};
       if (count_next[wait_class] > OWN) begin
         shared_next = shared_next + count_next[wait_class] - OWN;
       end
     end
   end
 
-  // Room is kept in flops, so the admission that reads it starts from them
+  // The state that an admission reads is kept in flops
   always @(posedge clk) begin
     if (!rst_n) begin
-      room <= {CLASSES{1'b1}};
+      own_full_reg    <= {CLASSES{1'b0}};
+      shared_free_reg <= SHARED;
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
         count_reg[wait_class] <= {COUNT_W{1'b0}};
       end
     end else begin
+      shared_free_reg <= SHARED - shared_next;
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
-        count_reg[wait_class] <= count_next[wait_class];
-        room[wait_class]      <= (count_next[wait_class] < OWN) || (shared_next < SHARED);
+        count_reg[wait_class]    <= count_next[wait_class];
+        own_full_reg[wait_class] <= (count_next[wait_class] >= OWN);
       end
     end
   end
+
+  // ==========================================================================
+  // Room
+  // ==========================================================================
+  // Each class of the entry whose own entries are used up takes a shared one
+  always @* begin
+    ask_shared = {COUNT_W{1'b0}};
+    for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
+      ask_shared = ask_shared + {{(COUNT_W - 1) {1'b0}}, ask_mask[wait_class] && own_full_reg[wait_class]};
+    end
+  end
+
+  assign ask_room = (ask_shared <= shared_free_reg);
 
 endmodule
