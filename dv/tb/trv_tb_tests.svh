@@ -503,14 +503,16 @@ class trv_tests;
   endtask
 
   // Unaligned reads at MPS 512, 512, 512 and 256, above what the two R
-  // channels carry, measured against the read target all the same
-  task r13_unaligned_mix(string name = "r13_unaligned_mix", bit alternate_pages = 0);
+  // channels carry, measured against the read target all the same. The
+  // spread stream runs at RCB 64 on every port.
+  task r13_unaligned_mix(string name = "r13_unaligned_mix", int kind = trv_tests_rd::SPLIT);
     int mps[PORTS];
     bit rcb[PORTS];
     mps = '{2, 2, 2, 1};
     rcb = '{0, 1, 0, 1};
+    if (kind == trv_tests_rd::PAGE_SPREAD) rcb = '{0, 0, 0, 0};
     env.bring_up(4'b1111, mps, rcb);
-    measure_read_rate(name, mps, rcb, 1, alternate_pages);
+    measure_read_rate(name, mps, rcb, 1, kind);
   endtask
 
   // The slow port test is kept with the design review tests, and its mix
@@ -527,8 +529,9 @@ class trv_tests;
   // them, with a fixed 400-cycle read latency on both masters. Each port's
   // completion beats are counted between its 60th and 240th read answered,
   // so ramp-up and tail are left out, and compared with its link beat slots.
+  // A spread stream is counted over the cycle window of trv_tests_rd instead.
   task measure_read_rate(string name, int mps[PORTS], bit rcb[PORTS], bit unaligned,
-                         bit alternate_pages = 0);
+                         int kind = trv_tests_rd::SPLIT);
     localparam int READS = 300;
     localparam int FIRST = 60;
     localparam int LAST  = 240;
@@ -541,6 +544,9 @@ class trv_tests;
     bit [PORTS-1:0] sampled;
     int jitter;
     int waited;
+    int reads;
+    bit by_cycles;
+    longint traffic_start;
     trv_read_demand mix;
 
     if (!$value$plusargs("READ_JITTER=%d", jitter)) jitter = 0;
@@ -553,16 +559,19 @@ class trv_tests;
       env.mem[m].max_reads_out = 0;
     end
 
-    // Sequential 512-byte reads, or reads alternating pages at random
-    // offsets, ports 0 and 2 starting on master 0, 1 and 3 on master 1
+    // Sequential 512-byte reads, or reads alternating pages at random or
+    // spread offsets, ports 0 and 2 starting on master 0, 1 and 3 on master 1
+    by_cycles = kind == trv_tests_rd::PAGE_SPREAD;
+    reads = by_cycles ? trv_tests_rd::SPREAD_READS : READS;
+    traffic_start = cycle;
     for (int p = 0; p < PORTS; p++) reads_base[p] = env.sb.reads_done[p];
-    for (int n = 0; n < READS; n++) begin
+    for (int n = 0; n < reads; n++) begin
       for (int p = 0; p < PORTS; p++) begin
         bit [63:0] addr;
         trv_tlp tlp;
         addr = DMA_BASE + (64'(p) << 24) + 64'h50_0000 + 64'(n) * 64'h200 + (64'(p % 2) << 12);
-        if (alternate_pages) begin
-          addr = DMA_BASE + (64'(p) << 24) + 64'h50_0000 + trv_tests_rd::page_read(p, n);
+        if (kind == trv_tests_rd::PAGE_ALTERNATE || by_cycles) begin
+          addr = DMA_BASE + (64'(p) << 24) + 64'h50_0000 + trv_tests_rd::page_read(p, n, by_cycles);
         end else if (unaligned) begin
           addr += 64'(4 * rand_range(1, 15));
           if (addr[11:0] > 12'hE00) addr = {addr[63:12], 12'hE00} - 64'(4 * rand_range(1, 15));
@@ -579,16 +588,28 @@ class trv_tests;
       waited++;
       for (int p = 0; p < PORTS; p++) begin
         int done;
+        bit opening;
+        bit closing;
         done = env.sb.reads_done[p] - reads_base[p];
-        if (done >= FIRST && !started[p]) begin
+        if (by_cycles) begin
+          opening = cycle >= traffic_start + trv_tests_rd::WARM_UP;
+          closing = cycle >= traffic_start + trv_tests_rd::WARM_UP + trv_tests_rd::SPAN;
+        end else begin
+          opening = done >= FIRST;
+          closing = done >= LAST;
+        end
+        if (opening && !started[p]) begin
           started[p] = 1;
           window_start[p] = cycle;
           beats_start[p] = env.dll[p].tx_beats_total;
         end
-        if (done >= LAST && !sampled[p]) begin
+        if (closing && !sampled[p]) begin
           sampled[p] = 1;
           window_end[p] = cycle;
           beats_end[p] = env.dll[p].tx_beats_total;
+          if (by_cycles)
+            tb_check(!env.dll[p].rx_idle(), $sformatf("%s: port %0d had no read left to send when its window closed",
+                                                      name, p));
         end
       end
     end

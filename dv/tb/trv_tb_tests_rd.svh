@@ -129,9 +129,18 @@ class trv_tests_rd;
   localparam int  ALTERNATE       = 2;
   localparam int  ONE_MASTER      = 3;
   localparam int  PAGE_ALTERNATE  = 4;
+  localparam int  PAGE_SPREAD     = 5;
 
   // Last DW offset a 512-byte read can start at inside its 4 KB page
   localparam int  PAGE_LAST_DW    = 896;
+
+  // Spread streams start in one of the first seven 512-byte blocks of a
+  // page, 4 to 60 bytes in, and are measured over a window of cycles. A
+  // port at full link rate answers at most 739 reads by the window's end.
+  localparam int  SPREAD_BLOCKS   = 7;
+  localparam int  SPREAD_READS    = 800;
+  localparam int  WARM_UP         = 2500;
+  localparam int  SPAN            = 9000;
 
   // Reads of each port outstanding at the memory models, by ARID in issue order
   int     ar_port[MASTERS][64][$];
@@ -563,9 +572,10 @@ class trv_tests_rd;
     start_monitor();
     memory_timing(400, 0);
     foreach (reads_base[p]) reads_base[p] = env.sb.reads_done[p];
-    for (int p = 0; p < PORTS; p++) queue_reads(p, 300, 64'h50_0000, 1, kind);
-    measure(name, 4'b1111, reads_base, 80000, rate, window_end);
-    if (kind == SPLIT) target = $sformatf("(ceiling %0.1f, target at least 90)", R_CEILING);
+    for (int p = 0; p < PORTS; p++)
+      queue_reads(p, (kind == PAGE_SPREAD) ? SPREAD_READS : 300, 64'h50_0000, 1, kind);
+    measure(name, 4'b1111, reads_base, 80000, rate, window_end, kind == PAGE_SPREAD);
+    if (kind == SPLIT || kind == PAGE_SPREAD) target = $sformatf("(ceiling %0.1f, target at least 90)", R_CEILING);
     else target = "(target at least 90)";
     report_rates(name, 4'b1111, mps, 1, rate, target);
     foreach (r_busy[m])
@@ -886,18 +896,19 @@ class trv_tests_rd;
   // changes master after eight reads at the same read number. Split, ports 1
   // and 3 start on the other master. Alternating, each read changes master.
   // One master keeps every read on m_axi0. Page alternating changes master
-  // every read, each at a random DW offset in its page.
+  // every read, each at a random DW offset in its page. Page spread changes
+  // master every read too, at the evenly spread block offsets.
   function void queue_reads(int port, int count, bit [63:0] region, bit unaligned, int kind);
     for (int n = 0; n < count; n++) begin
       bit [63:0] addr;
       trv_tlp tlp;
       addr = DMA_BASE + (64'(port) << 24) + region;
-      if (kind == PAGE_ALTERNATE) addr += page_read(port, n);
+      if (kind == PAGE_ALTERNATE || kind == PAGE_SPREAD) addr += page_read(port, n, kind == PAGE_SPREAD);
       else if (kind == ALTERNATE) addr += 64'(n) * 64'h1000 + 64'(n / 2 % 8) * 64'h200;
       else if (kind == ONE_MASTER) addr += 64'(n / 8) * 64'h2000 + 64'(n % 8) * 64'h200;
       else addr += 64'(n) * 64'h200;
       if (kind == SPLIT) addr += 64'(port % 2) << 12;
-      if (unaligned && kind != PAGE_ALTERNATE) begin
+      if (unaligned && kind != PAGE_ALTERNATE && kind != PAGE_SPREAD) begin
         addr += 64'(4 * rand_range(1, 15));
         if (addr[11:0] > 12'hE00) addr = {addr[63:12], 12'hE00} - 64'(4 * rand_range(1, 15));
       end
@@ -909,16 +920,22 @@ class trv_tests_rd;
     end
   endfunction
 
-  // Offset of read n of a page alternating stream, ports 1 and 3 starting
-  // on m_axi1
-  static function bit [63:0] page_read(int port, int n);
-    return 64'(n) * 64'h1000 + (64'(port % 2) << 12) + 64'(4 * rand_range(0, PAGE_LAST_DW));
+  // Offset of read n of a page alternating or spread stream, ports 1 and 3
+  // starting on m_axi1
+  static function bit [63:0] page_read(int port, int n, bit spread = 0);
+    bit [63:0] offset;
+    if (spread) begin
+      offset = 64'(rand_range(0, SPREAD_BLOCKS - 1)) * 64'h200;
+      offset += 64'(4 * rand_range(1, 15));
+    end else offset = 64'(4 * rand_range(0, PAGE_LAST_DW));
+    return 64'(n) * 64'h1000 + (64'(port % 2) << 12) + offset;
   endfunction
 
   // Completion beats of each port between its FIRST and LAST read answered,
-  // against its link beat slots
+  // or over SPAN cycles after WARM_UP from the call, against its link beat
+  // slots. The reads must be queued in the cycle of the call.
   task measure(string name, bit [PORTS-1:0] ports, int reads_base[PORTS], int limit,
-               output real rate[PORTS], output longint window_end);
+               output real rate[PORTS], output longint window_end, input bit by_cycles = 0);
     longint beats_start[PORTS];
     longint beats_end[PORTS];
     longint window_start[PORTS];
@@ -928,8 +945,10 @@ class trv_tests_rd;
     longint common_start;
     longint common_stop;
     longint r_start[MASTERS];
+    longint traffic_start;
     int waited;
 
+    traffic_start = cycle;
     waited = 0;
     common_start = 0;
     common_stop = 0;
@@ -939,16 +958,30 @@ class trv_tests_rd;
       waited++;
       for (int p = 0; p < PORTS; p++) begin
         int done;
+        bit opening;
+        bit closing;
         done = env.sb.reads_done[p] - reads_base[p];
-        if (done >= FIRST && !started[p]) begin
+        if (by_cycles) begin
+          opening = cycle >= traffic_start + WARM_UP;
+          closing = cycle >= traffic_start + WARM_UP + SPAN;
+        end else begin
+          opening = done >= FIRST;
+          closing = done >= LAST;
+        end
+        if (opening && !started[p]) begin
           started[p] = 1;
           window_start[p] = cycle;
           beats_start[p] = env.dll[p].tx_beats_total;
         end
-        if (done >= LAST && !sampled[p]) begin
+        if (closing && !sampled[p]) begin
           sampled[p] = 1;
           window_stop[p] = cycle;
           beats_end[p] = env.dll[p].tx_beats_total;
+
+          // A drive that ran out of reads inside the window would lower its rate
+          if (by_cycles && ports[p])
+            tb_check(!env.dll[p].rx_idle(), $sformatf("%s: port %0d had no read left to send when its window closed",
+                                                      name, p));
         end
       end
 
