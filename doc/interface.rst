@@ -420,6 +420,24 @@ ports at 88.9 to 90.1 %. On two seeds this mix asks no more than the two
 channels carry (2.000 and 1.997 beats a cycle), and ports still miss the
 target, at 89.1 to 89.7 % and at 89.7 and 89.9 %.
 
+Unaligned 512-byte reads at the evenly spread offsets above, each in one
+of the first seven 512-byte blocks of a new 4 KB page on the other master
+than the read before it, were measured over 20 seeds at RCB 64, with read
+data 400 cycles after AR in the AR order of each master, over 9,000 cycles
+after 2,500 cycles of warm-up. Every read of this traffic needs 9 R beats.
+The rates of the lowest and the highest port over the 20 seeds are given in
+the following table.
+
+=========================== ============== ================ ================
+MPS of the four ports       R demand       Ceiling          Measured
+=========================== ============== ================ ================
+512, 512, 512, 512          2.081          86.5 %           86.31 to 86.83 %
+512, 512, 512, 256          2.016 to 2.018 89.22 to 89.29 % 88.63 to 90.59 %
+=========================== ============== ================ ================
+
+In the second mix the MPS 512 ports run at 88.63 to 89.08 % and the MPS 256
+port at 90.34 to 90.59 %.
+
 An RRESP of SLVERR ends the request with a completion with status CA for the
 remaining bytes, and DECERR with status UR. Data already sent stays valid.
 Both are logged (RRESP_ERR). A UR completion for an unsupported request has
