@@ -17,7 +17,7 @@ stopped and fails. A failing run listed in ``dv/tests/known_failures.txt``
 is reported as known, and a listed run that passes fails the target, so
 that the list is taken down when a failure is fixed.
 
-The list holds 117 runs of 89 tests. The tests are given by area in the
+The list holds 122 runs of 94 tests. The tests are given by area in the
 following table.
 
 =================================  ======================================================================
@@ -45,7 +45,9 @@ Outbound requests and completions  ``ob_write``, ``ob_read``, ``ob_cfgwr_b_after
                                    ``cpl_late_after_reuse``, ``cpl_repeat_unexpected``,
                                    ``cpl_arrival_ring_full``, ``dr09_timeouts_trigger_off``,
                                    ``r2_narrow_read``, ``r3_hung_port_ids``, ``r3_side_queue_full``,
-                                   ``r3_parked_local``
+                                   ``r3_parked_local``, ``probe_hung_reads``,
+                                   ``probe_hung_config_writes``, ``probe_hung_read_limit``,
+                                   ``probe_two_hung_ports``, ``probe_hung_random``
 Receive checks and credits         ``rx_reserved_fmt_credit``, ``rx_check_priority``,
                                    ``np_malformed_credits``, ``dr03_long_credit_run``
 Containment                        ``ctn_linkdown_split_read``, ``ctn_target``, ``ctn_each_trigger``,
