@@ -25,8 +25,9 @@ class trv_tests_dr;
   localparam int EV_UNSUP_REQ   = 1;
   localparam int EV_P2P_DROP    = 5;
 
-  // Entries of the read side queue
-  localparam int SIDE_QUEUE     = 4;
+  // Reads that can wait on one port in the read side queue, and those
+  // taken into the decoder behind them
+  localparam int CLASS_LIMIT    = 8;
   localparam int DECODE_STAGES  = 2;
 
   // Seen at the pins
@@ -416,10 +417,10 @@ class trv_tests_dr;
         entries++;
       end
     end
-    figure("r3_side_queue.entries", real'(entries), "reads", "(side queue of 4 and 2 decode stages)");
-    tb_check(held != null && entries == SIDE_QUEUE + DECODE_STAGES,
+    figure("r3_side_queue.entries", real'(entries), "reads", "(8 parked for port 0 and 2 decode stages)");
+    tb_check(held != null && entries == CLASS_LIMIT + DECODE_STAGES,
              $sformatf("%0d reads taken before AR was held, expected %0d", entries,
-                       SIDE_QUEUE + DECODE_STAGES));
+                       CLASS_LIMIT + DECODE_STAGES));
     env.cycles(200);
     foreach (parked[i])
       tb_check(tlp_cycle(1 + i % 3, parked[i]) < 0, $sformatf("parked read %0d sent while ID 5 was owed", i));
@@ -450,7 +451,7 @@ class trv_tests_dr;
     parked.delete();
     hang_read(hung, 2);
     if (hung == null) return;
-    for (int n = 0; n < SIDE_QUEUE - 1; n++) begin
+    for (int n = 0; n < CLASS_LIMIT - 1; n++) begin
       parked.push_back(trv_cpu_req::make_read(8'h05, 48'(mem_window(1 + n % 3)) + 48'h4_0000 +
                                               48'h1000 * 48'(n), 64));
       env.cpu_issue(parked[$]);
