@@ -657,13 +657,15 @@ Posted write to a running port                       TLPs sent at once, only its
 Each side queue holds 16 requests. Its room is divided among five wait
 classes, one for each port and one for the other destinations (the local
 answers and, on the write channel, the posted B responses). A request that
-parks counts against every class that it can wait on:
+parks counts against the classes that it can wait on, decided by the first
+of the following that applies:
 
-1. The classes of the earlier parked requests of its ID.
-2. The class of the destination of the responses that its ID still owes,
-   when that differs from its own destination.
-3. The class of its own port, for a read or a configuration write to a
+1. When its ID already has parked requests, the classes of those requests.
+2. When it can wait on a port, the class of each such port: the port of
+   the responses that its ID still owes, when that differs from its own
+   destination, and its own port for a read or a configuration write to a
    running port.
+3. Otherwise, the class of the other destinations.
 
 Each class keeps 2 entries of its own, and the other 6 are shared. A
 request that parks takes, for each of its classes, an own entry of that
@@ -684,12 +686,15 @@ be issued, so the write channels are held from that write on. A held
 posted write that can join no entry and has no room to park waits in the
 same way. One drive that hangs with its link up therefore holds an address
 channel for the other ports only from the ninth request on that channel
-that waits on it. A second hung drive has its own 2 entries once the first
-takes the shared ones. The channel is then held until a parked request of
-the hung port leaves, which is when the containment flush or the completion
-timeout answers a request of the port. Without containment on a timeout,
-a timed-out tag is not reused for one further period (section 10), so a
-read that waits for room can wait up to two periods.
+that waits on it, and then until a parked request of the hung port leaves,
+which is when the containment flush or the completion timeout answers a
+request of the port. Without containment on a timeout, a timed-out tag is
+not reused for one further period (section 10), so a read that waits for
+room can wait up to two periods. A request whose ID owes responses to one
+port and that is sent to another counts against both ports, so such
+requests take the room of a healthy port as well while they wait on a hung
+one. A second hung drive has its own 2 entries once the first takes the
+shared ones.
 
 At most 32 posted writes can wait for their TLPs to be queued. A posted
 write that is not held also keeps its place among the 32 until its B is

@@ -789,10 +789,11 @@ draw the reads behind it to its port through the side queue.
 Each side queue entry keeps the set of wait classes that it counts against
 (Torrevieja-RC Interface Specification, section 9.3) as a mask of five
 bits, decided at the push from the same lookup and checks that decide the
-push: the classes of the ID's parked entries (``check_parked`` returns the
-OR of their masks with the hit), the owed destination's class when it
-differs from the request's own destination, and the request's port for a
-read or configuration write to a running port. trv_obreq_parkroom counts
+push. An ID with parked entries gives their mask (``check_parked`` returns
+the OR of their masks with the hit). Otherwise the mask holds the owed
+port when it differs from the request's destination and the request's own
+port for a read or configuration write to a running port, or the class of
+the other destinations when it holds no port. trv_obreq_parkroom counts
 the entries of each class and keeps in flops, for every class, whether its
 own entries are used up, and how many shared entries are still free. A
 push is ready when the classes of its mask whose own entries are used up
