@@ -74,21 +74,43 @@ module trv_obreq_rresp #(
   reg  [               2:0] current_size_reg;
   reg  [               5:0] current_offset_reg;
 
-  // Output beat
+  // Beat at the pool output
+  reg                       read_valid_reg;
+  reg  [   `TRV_S_ID_W-1:0] read_id_reg;
+  reg  [               1:0] read_resp_reg;
+  reg                       read_last_reg;
+  reg  [`TRV_OB_MODE_W-1:0] read_mode_reg;
+  reg  [               1:0] read_port_reg;
+  reg  [              31:0] read_fill_reg;
+
+  // Output queue, head on the pins
   reg                       out_valid_reg;
   reg  [   `TRV_S_ID_W-1:0] out_id_reg;
   reg  [               1:0] out_resp_reg;
   reg                       out_last_reg;
-  reg  [`TRV_OB_MODE_W-1:0] out_mode_reg;
-  reg  [               1:0] out_port_reg;
-  reg  [              31:0] out_fill_reg;
+  reg  [   `TRV_DATA_W-1:0] out_data_reg;
+  reg                       skid_valid_reg;
+  reg  [   `TRV_S_ID_W-1:0] skid_id_reg;
+  reg  [               1:0] skid_resp_reg;
+  reg                       skid_last_reg;
+  reg  [   `TRV_DATA_W-1:0] skid_data_reg;
 
+  wire [               1:0] held_beats;
   wire                      issue;
   wire                      finishing;
   wire                      load;
+  wire                      take;
+  wire                      advance;
 
-  assign issue     = current_valid_reg && (!out_valid_reg || s_axi_rready);
-  assign finishing = issue && (current_beats_reg == 9'd1);
+  // Room for a beat is counted from flops, never from RREADY, so that no
+  // output of the unit depends on an input. A beat that finds the output
+  // queue full waits at the pool output, which holds its data until the
+  // next read of the port.
+  assign held_beats = {1'b0, read_valid_reg} + {1'b0, out_valid_reg} + {1'b0, skid_valid_reg};
+  assign issue      = current_valid_reg && (held_beats != 2'd3);
+  assign finishing  = issue && (current_beats_reg == 9'd1);
+  assign take       = out_valid_reg && s_axi_rready;
+  assign advance    = read_valid_reg && (!skid_valid_reg || take);
 
   // ==========================================================================
   // Source selection
@@ -222,38 +244,85 @@ module trv_obreq_rresp #(
   end
 
   // ==========================================================================
-  // Output register
+  // Beat at the pool output
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg <= 1'b0;
+      read_valid_reg <= 1'b0;
     end else if (issue) begin
-      out_valid_reg <= 1'b1;
-    end else if (s_axi_rready) begin
-      out_valid_reg <= 1'b0;
+      read_valid_reg <= 1'b1;
+    end else if (advance) begin
+      read_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (issue) begin
-      out_id_reg   <= current_id_reg;
-      out_resp_reg <= current_resp_reg;
-      out_last_reg <= (current_beats_reg == 9'd1);
-      out_mode_reg <= current_mode_reg;
-      out_port_reg <= current_source_reg[1:0];
-      out_fill_reg <= current_fill_reg;
+      read_id_reg   <= current_id_reg;
+      read_resp_reg <= current_resp_reg;
+      read_last_reg <= (current_beats_reg == 9'd1);
+      read_mode_reg <= current_mode_reg;
+      read_port_reg <= current_source_reg[1:0];
+      read_fill_reg <= current_fill_reg;
     end
   end
 
   wire [`TRV_DATA_W-1:0] line_data;
+  wire [`TRV_DATA_W-1:0] read_data;
 
-  assign line_data = pool_rd_data[out_port_reg*`TRV_DATA_W+:`TRV_DATA_W];
-  assign s_axi_rdata  = (out_mode_reg == `TRV_OB_MODE_POOL) ? line_data :
-      (out_mode_reg == `TRV_OB_MODE_POOL_DW0) ? {`TRV_DW_PER_BEAT{line_data[31:0]}} :
-      {`TRV_DW_PER_BEAT{out_fill_reg}};
-  assign s_axi_rid = out_id_reg;
-  assign s_axi_rresp = out_resp_reg;
-  assign s_axi_rlast = out_last_reg;
+  assign line_data = pool_rd_data[read_port_reg*`TRV_DATA_W+:`TRV_DATA_W];
+  assign read_data = (read_mode_reg == `TRV_OB_MODE_POOL) ? line_data :
+      (read_mode_reg == `TRV_OB_MODE_POOL_DW0) ? {`TRV_DW_PER_BEAT{line_data[31:0]}} :
+      {`TRV_DW_PER_BEAT{read_fill_reg}};
+
+  // ==========================================================================
+  // Output queue
+  // ==========================================================================
+  wire out_from_skid;
+  wire out_from_read;
+  wire skid_from_read;
+
+  assign out_from_skid  = take && skid_valid_reg;
+  assign out_from_read  = advance && (!out_valid_reg || (take && !skid_valid_reg));
+  assign skid_from_read = advance && out_valid_reg && (skid_valid_reg || !take);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg  <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg  <= out_from_skid || out_from_read || (out_valid_reg && !take);
+      skid_valid_reg <= skid_from_read || (skid_valid_reg && !take);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_from_skid) begin
+      out_id_reg   <= skid_id_reg;
+      out_resp_reg <= skid_resp_reg;
+      out_last_reg <= skid_last_reg;
+      out_data_reg <= skid_data_reg;
+    end else if (out_from_read) begin
+      out_id_reg   <= read_id_reg;
+      out_resp_reg <= read_resp_reg;
+      out_last_reg <= read_last_reg;
+      out_data_reg <= read_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (skid_from_read) begin
+      skid_id_reg   <= read_id_reg;
+      skid_resp_reg <= read_resp_reg;
+      skid_last_reg <= read_last_reg;
+      skid_data_reg <= read_data;
+    end
+  end
+
+  assign s_axi_rid    = out_id_reg;
+  assign s_axi_rdata  = out_data_reg;
+  assign s_axi_rresp  = out_resp_reg;
+  assign s_axi_rlast  = out_last_reg;
   assign s_axi_rvalid = out_valid_reg;
 
 endmodule

@@ -339,6 +339,100 @@ module trv_obreq_chk #(
                    s_axi_bvalid |-> b_count_reg[s_axi_bid] < w_last_count_reg[s_axi_bid]);
 
   // ==========================================================================
+  // R stage
+  // ==========================================================================
+  // Each beat that u_rresp issues is recorded with the data of its pool read,
+  // taken from the pool in the cycle after the read, and must leave on R once
+  // and in issue order with that data.
+  localparam STAGE_SLOTS = 4;
+
+  reg  [   `TRV_S_ID_W-1:0] expect_id_reg    [0:STAGE_SLOTS-1];
+  reg  [               1:0] expect_resp_reg  [0:STAGE_SLOTS-1];
+  reg                       expect_last_reg  [0:STAGE_SLOTS-1];
+  reg  [   `TRV_DATA_W-1:0] expect_data_reg  [0:STAGE_SLOTS-1];
+  reg  [               2:0] expect_head_reg;
+  reg  [               2:0] expect_tail_reg;
+  reg                       sample_valid_reg;
+  reg  [               1:0] sample_slot_reg;
+  reg  [               1:0] sample_port_reg;
+  reg  [`TRV_OB_MODE_W-1:0] sample_mode_reg;
+  reg  [              31:0] sample_fill_reg;
+  wire [               2:0] expect_count;
+  wire [               1:0] expect_head;
+  wire [   `TRV_DATA_W-1:0] sample_line;
+  wire [   `TRV_DATA_W-1:0] sample_data;
+  wire [               2:0] stage_beats;
+  wire                      r_take;
+
+  assign expect_count = expect_tail_reg - expect_head_reg;
+  assign expect_head = expect_head_reg[1:0];
+  assign sample_line = u_rresp.pool_rd_data[sample_port_reg*`TRV_DATA_W+:`TRV_DATA_W];
+  assign sample_data  = (sample_mode_reg == `TRV_OB_MODE_POOL) ? sample_line :
+      (sample_mode_reg == `TRV_OB_MODE_POOL_DW0) ? {`TRV_DW_PER_BEAT{sample_line[31:0]}} :
+      {`TRV_DW_PER_BEAT{sample_fill_reg}};
+  assign stage_beats  = {2'd0, u_rresp.read_valid_reg} + {2'd0, u_rresp.out_valid_reg} +
+      {2'd0, u_rresp.skid_valid_reg};
+  assign r_take = s_axi_rvalid && s_axi_rready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expect_head_reg  <= 3'd0;
+      expect_tail_reg  <= 3'd0;
+      sample_valid_reg <= 1'b0;
+    end else begin
+      sample_valid_reg <= u_rresp.issue;
+      if (u_rresp.issue) begin
+        expect_id_reg[expect_tail_reg[1:0]]   <= u_rresp.current_id_reg;
+        expect_resp_reg[expect_tail_reg[1:0]] <= u_rresp.current_resp_reg;
+        expect_last_reg[expect_tail_reg[1:0]] <= (u_rresp.current_beats_reg == 9'd1);
+        expect_tail_reg                       <= expect_tail_reg + 3'd1;
+        sample_slot_reg                       <= expect_tail_reg[1:0];
+        sample_port_reg                       <= u_rresp.current_source_reg[1:0];
+        sample_mode_reg                       <= u_rresp.current_mode_reg;
+        sample_fill_reg                       <= u_rresp.current_fill_reg;
+      end
+      if (sample_valid_reg) begin
+        expect_data_reg[sample_slot_reg] <= sample_data;
+      end
+      if (r_take) begin
+        expect_head_reg <= expect_head_reg + 3'd1;
+      end
+    end
+  end
+
+  a_r_stage_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_take |-> (expect_count != 3'd0) && (s_axi_rid == expect_id_reg[expect_head]) &&
+                   (s_axi_rresp == expect_resp_reg[expect_head]) &&
+                   (s_axi_rlast == expect_last_reg[expect_head]) &&
+                   (s_axi_rdata == expect_data_reg[expect_head]));
+
+  a_r_stage_count :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_count == stage_beats);
+
+  // A beat waiting at the pool output is not overwritten by a later read
+  a_r_pool_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rresp.read_valid_reg && (u_rresp.read_mode_reg != `TRV_OB_MODE_FILL) &&
+                   !u_rresp.advance |-> !u_rresp.pool_rd_en[u_rresp.read_port_reg]);
+
+  a_r_skid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rresp.skid_valid_reg && !s_axi_rready |=> u_rresp.skid_valid_reg && $stable(
+      u_rresp.skid_id_reg
+  ) && $stable(
+      u_rresp.skid_resp_reg
+  ) && $stable(
+      u_rresp.skid_last_reg
+  ) && $stable(
+      u_rresp.skid_data_reg
+  ));
+
+  // The beats of one answer leave back to back while RREADY is high
+  a_r_beat_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take && !s_axi_rlast |=> s_axi_rvalid);
+
+  // ==========================================================================
   // Per-port invariants
   // ==========================================================================
   genvar port;

@@ -680,6 +680,13 @@ module trv_obreq_tb;
   // ==========================================================================
   // Checks of one transaction
   // ==========================================================================
+  // Beats of one read in consecutive cycles while RREADY stays high
+  task automatic check_beat_rate(input read_result_t r, input int len, input string what);
+    if (rready_pct == 100)
+      check(r.last_cycle - r.first_cycle == longint'(len), $sformatf(
+            "%s: %0d R beats over %0d cycles", what, len + 1, r.last_cycle - r.first_cycle + 1));
+  endtask
+
   // Expected R data bytes for a memory read, checked only inside the range
   task automatic check_mem_read(input read_result_t r, input logic [47:0] addr, input int size,
                                 input int len, input string what);
@@ -850,6 +857,7 @@ module trv_obreq_tb;
     ar_at = ar_cycle;
     wait_read(id, r);
     check_mem_read(r, addr, size, len, what);
+    check_beat_rate(r, len, what);
     if (report)
       $display(
           "  %s: AR to R last %0d cycles, last release to first R %0d cycles",
@@ -892,6 +900,7 @@ module trv_obreq_tb;
     send_ar(8'h11, addr, size, len, burst);
     wait_read(8'h11, r);
     check_fill(r, len + 1, resp, word, what);
+    check_beat_rate(r, len, what);
   endtask
 
   task automatic local_write_case(input string what, input logic [47:0] addr, input int len,
