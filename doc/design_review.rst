@@ -136,7 +136,7 @@ The findings of the first review are given in the following table.
      - high
      - 64 R beats and 64 pool lines per port reserved at issue, flush
        answers first on R and B, held IDs wait for other ports.
-     - ``ctn_target`` (32 reads with shared IDs answered in 96 cycles),
+     - ``ctn_target`` (32 reads with shared IDs answered in 97 cycles),
        ``ctn_window_loss`` (the ``ctn_target`` traffic run twice from reset,
        without and with the trigger, and the beats of ports 0, 2 and 3
        compared per window of 1,000 cycles from the trigger to 6,000 cycles

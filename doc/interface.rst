@@ -743,6 +743,11 @@ completion must carry the byte count still owed and the lower address
 (bits 6:0) of the next byte owed, which for a configuration request are 4
 and 0.
 
+When nothing else is in flight, the first R beat of a read is valid 8
+cycles after the eop beat of its last completion is accepted on ``s_rx``.
+The beats of one read are given in consecutive cycles while
+``s_axi_rready`` is high, and no beat of another read comes between them.
+
 A completion arrives in the cycle in which its eop beat is accepted on
 ``s_rx``. Its tag is checked then, and a completion whose tag is not
 expected at that point is unexpected. Each port has room for every

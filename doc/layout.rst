@@ -623,6 +623,9 @@ the repair put 4,896 hold buffers in a run of 5,121 synthesized cells. The
 metrics of its global routing step give 0.65 ps of setup and -10.91 ps of
 hold there. The run was made at commit 8466a22, without the repeated hold
 calls of section 2, and has not been laid out with them.
+The present RTL of trv_obreq_rresp takes every output from a flop
+(Torrevieja-RC Microarchitecture, section 5.1), so ``make unit-sta`` finds
+no path from an input to an output in it. It has not been laid out.
 
 trv_dmaw_master misses hold by 3.09 ps from the write beat queue
 (``u_beatq/mem[2][495]``) to ``m_axi_wdata[495]``. The metrics of its

@@ -907,6 +907,33 @@ has arrived and waits in trv_ord for earlier writes. Its completions are
 still counted as expected and are freed at their release without an
 answer.
 
+trv_obreq_rresp takes one answer at a time from the heads of the port
+answer queues and the local answer queue, flush answers first, and sends
+all its beats before it takes the next. The beats pass the stages given in
+the following table.
+
+=============  ===================================================================
+Stage          Contents
+=============  ===================================================================
+Answer         The answer being sent, loaded from the granted queue head. It
+               issues one beat a cycle and reads that beat's line from the port's
+               pool in the same cycle.
+Pool output    The issued beat, whose data the pool holds until its next read
+Output queue   Two entries of whole beats, data included. The head drives R.
+=============  ===================================================================
+
+Every output of the unit comes from a flop. The unit is laid out alone
+with port delays on both sides (Torrevieja-RC Layout, section 2), and a
+path from an input to an output there has too little setup budget for its
+logic and the hold delay that the port clock spread asks of it. A beat is
+therefore issued only while the pool output and the output queue together
+hold fewer than three beats, counted from flops, so the pool read, the
+queue pops and the line frees never depend on ``s_axi_rready``. A beat that
+finds the queue full waits at the pool output, and no read of the unit is
+issued until it moves. While ``s_axi_rready`` is high a beat is issued,
+moved into the queue and taken in every cycle. The first beat of an answer
+is on R three cycles after the answer reaches the head of its queue.
+
 5.2 Transmit queues and trv_fc
 ------------------------------
 

@@ -69,8 +69,10 @@ or its ceiling (none where only this table states it). The figures of
 time come from one `.ci/run` of main commit 8466a22, and the test figures
 are the FIGURE lines that the named tests printed. In that run `make test`
 passed the four unit testbenches and 109 of the 117 top-level runs, the other
-eight being the known failures of section 4. The other figures come from the
-runs that the cited sections describe. Read rates are completion beats in
+eight being the known failures of section 4. The figures of the MMIO
+latency from the last completion beat to R and of the containment answers
+come from `make test` on commit 2e15a82, which passed the same tests. The
+other figures come from the runs that the cited sections describe. Read rates are completion beats in
 percent of the link beat slots of each port, and every read-rate test also
 prints the R demand of its mix.
 
@@ -88,9 +90,9 @@ prints the R demand of its mix.
 | Read throughput beside a port contained with reads queued, held by ARREADY or split | Interface Specification, section 11 | At least 90 % of each healthy link | 97.3 to 100.0 % | met | `make test`: `rd_contain_held_lines:1`, `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
 | Reads of a contained port that present their first AR after cycle 3 | Interface Specification, section 11 | At most 5 | 0 to 1 | met | `make test`: `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
 | MMIO latency, 4-byte read, AR to first TLP beat | none | At most 10 cycles | 7 cycles | met | `make test`: `ob_read:1` |
-| MMIO latency, 4-byte read, last completion beat to R | none | At most 8 cycles | 7 cycles | met | `make test`: `ob_read:1` |
+| MMIO latency, 4-byte read, last completion beat to R | Interface Specification, section 10 | At most 8 cycles | 8 cycles | met | `make test`: `ob_read:1` |
 | Containment, transmit stop | Interface Specification, section 11 | No TLP beat after cycle 3 of the trigger but the nullified eop | Last beat in cycle 1, and every trigger kind with and without a TLP in progress passes | met | `make test`: `ctn_target:1`, `ctn_trigger_cycles:1` |
-| Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger | 96 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
+| Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger | 97 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
 | Re-enable after containment with a late link-down | Interface Specification, section 11 | CONTAINED only once `link_up` is low, full transmit credit windows after recovery | No CONTAINED read with the link up, posted and non-posted windows 4 of 4 | met | `make test`: `ctn_reenable_link_late:1` |
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 105.5 ps of setup slack at WC before placement, with every path from `rst_n` timed and no timing exception (the worst from `rst_n` 773.4 ps), 994,173 cells, 188,430 um2 with 228 macros, on main commit 3674270 | met | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
@@ -175,6 +177,6 @@ also listed in `dv/tests/known_failures.txt`.
 | CI time 33 min 30 s | The run of `.ci/run` on main commit 8466a22 shared the 8 cores with layout runs of up to 9 threads, and CI has not been timed on a machine of its own with the present test list. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | Hold at BC before layout, -48.6 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
-| Layout runs not passed | With the port drives and loads of the present constraint file, seven of the 29 runs pass and two more route with misses. trv_obreq_tags was stopped in detailed routing with -159.01 ps of setup slack after global routing, the output `trig_cto` its worst endpoint. Every output is captured by the port clock as late as 228.82 ps after the edge at BC and every input launched as early as 31.99 ps, so a path from a register to an output needs about 200 ps of hold delay, and a path from an input to an output needs about 190 ps of it within 625 ps of setup budget. The hold repair adds the delay in buffers at every port bit, 13,581 of the 44,691 cells of trv_dmaw_master. trv_dmaw_master misses hold by 3.09 ps at `m_axi_wdata[495]`, where detailed routing took 41.68 ps off the 38.59 ps that the repair of global routing left, and trv_obreq_rresp misses setup by 5.34 ps and hold by 21.19 ps from `pool_rd_data` to `s_axi_rdata` through its read data multiplexer alone. Their earlier runs with this constraint file stopped in global routing (Torrevieja-RC Layout, section 7). trv_obreq_pool, trv_obreq_rdissue, trv_obreq_wr, trv_dmar_rob, the four trv_dmar_cpl runs, trv_regs, the four trv_tlrx runs, trv_ord_tx, trv_ord_rx and the four parent runs have not been laid out with it, because a run of 20,000 to 43,000 cells takes one to two hours on the 8-core build machine and these runs need more than a day of it. The runs of the earlier constraint file left trv_regs and trv_obreq_pool stopped in hold repair and placement, and trv_tlrx_port0 missing setup on an input-to-output path (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout runs not passed | With the port drives and loads of the present constraint file, seven of the 29 runs pass and two more route with misses. trv_obreq_tags was stopped in detailed routing with -159.01 ps of setup slack after global routing, the output `trig_cto` its worst endpoint. Every output is captured by the port clock as late as 228.82 ps after the edge at BC and every input launched as early as 31.99 ps, so a path from a register to an output needs about 200 ps of hold delay, and a path from an input to an output needs about 190 ps of it within 625 ps of setup budget. The hold repair adds the delay in buffers at every port bit, 13,581 of the 44,691 cells of trv_dmaw_master. trv_dmaw_master misses hold by 3.09 ps at `m_axi_wdata[495]`, where detailed routing took 41.68 ps off the 38.59 ps that the repair of global routing left, and trv_obreq_rresp misses setup by 5.34 ps and hold by 21.19 ps from `pool_rd_data` to `s_axi_rdata` through its read data multiplexer alone. The present RTL of trv_obreq_rresp has no path from an input to an output and has not been laid out. Their earlier runs with this constraint file stopped in global routing (Torrevieja-RC Layout, section 7). trv_obreq_pool, trv_obreq_rdissue, trv_obreq_wr, trv_dmar_rob, the four trv_dmar_cpl runs, trv_regs, the four trv_tlrx runs, trv_ord_tx, trv_ord_rx and the four parent runs have not been laid out with it, because a run of 20,000 to 43,000 cells takes one to two hours on the 8-core build machine and these runs need more than a day of it. The runs of the earlier constraint file left trv_regs and trv_obreq_pool stopped in hold repair and placement, and trv_tlrx_port0 missing setup on an input-to-output path (Torrevieja-RC Layout, sections 6 and 7) |
 | The trv_dmaw parent has not been laid out on the present RTL | Its macro run routes and misses hold by 3.09 ps (above). The parent run over its views was stopped in global placement to leave the machine to shorter runs, with no figures. The path from `rst_n` through both write masters that failed setup in the earlier parent runs is not in the present RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1) |
 | Port clock figures below the measured tree of trv_tlrx_port0 | The clock tree of trv_tlrx_port0 with its present floorplan reaches 430.68 ps at WC and 308.37 ps at BC, above the late figures of the constraint file (340.84 ps and 228.82 ps). The constraint file must take these, and every run must then be laid out again (Torrevieja-RC Layout, section 2). |
