@@ -597,13 +597,11 @@ corrupts data, and each ends when a timeout or a B response ends the wait.
      - high
      - A read to a port with no free tag, pool lines or R beats for it is
        parked in the read side queue, as a read that waits for its ID is,
-       and issues when the port has room again. Up to 4 such reads wait
-       without holding the read address channel. The probe gives the hung
-       drive 8 reads over its tags, more than the side queue holds, so its
-       fifth waiting read still holds the channel (Interface Specification,
-       section 9.3).
+       and issues when the port has room again. Up to 8 reads wait on one
+       port there without holding the read address channel (Interface
+       Specification, section 9.3, and R26 of section 9).
      - ``trv_obreq_tb`` (36 small and 12 large reads to a hung port),
-       ``probe_multi_contain`` (known failure)
+       ``probe_multi_contain
    * - R16
      - 32 reads of 512 bytes are each answered in eight completions of 64
        bytes while a write of the same port waits 500 cycles for its B.
@@ -717,9 +715,8 @@ in the reset gating inside the units, which the layout timing found.
      - high
      - A read to a running port with no free tag, or too few pool lines or
        R beats, is parked in the read side queue and leaves only while the
-       port has room. Up to 4 reads wait there, and a fifth that must wait
-       holds the read address channel (Interface Specification, section
-       9.3). A configuration write to a running port with no free tag is
+       port has room. Up to 8 requests wait on one port in each side queue
+       (Interface Specification, section 9.3, and R26 of section 9). A configuration write to a running port with no free tag is
        taken with its W beat and parked in the write side queue in the same
        way, and its completion timer starts only when its CfgWr is queued,
        so a late W beat cannot time it out.
@@ -727,8 +724,8 @@ in the reset gating inside the units, which the layout timing found.
        port header read answered at their usual latency),
        ``trv_obreq_tb`` (reads and configuration writes beside a port out
        of tags, a configuration write with a late W beat), and
-       ``probe_multi_contain``, a known failure that gives the hung drive 8
-       reads over its tags
+       ``probe_multi_contain``, which gives the hung drive 8 reads over its
+       tags
    * - R24
      - Reads answered in completions of 64 bytes, each behind a slow write
        of the same port, filled the inbound completion queue of 32 entries
