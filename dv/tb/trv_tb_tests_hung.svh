@@ -61,6 +61,7 @@ class trv_tests_hung;
       "probe_hung_read_limit":    return 40000;
       "probe_two_hung_ports":     return 50000;
       "probe_hung_random":        return 40000;
+      "probe_hung_local_ids":     return 40000;
       default:                    return 0;
     endcase
   endfunction
@@ -80,6 +81,7 @@ class trv_tests_hung;
       "probe_hung_read_limit":    hung_read_limit();
       "probe_two_hung_ports":     two_hung_ports();
       "probe_hung_random":        hung_random();
+      "probe_hung_local_ids":     hung_local_ids();
       default:                    handled = 0;
     endcase
   endtask
@@ -321,6 +323,80 @@ class trv_tests_hung;
   endtask
 
   // ==========================================================================
+  // probe_hung_local_ids
+  // ==========================================================================
+  // Port 1 hangs with its 32 tags taken. IDs 40 to 47 each read an absent
+  // device, answered locally, and then port 1 at once. Such a read waits on
+  // port 1 alone, because the local answers are no port, so the eight fit in
+  // the class of port 1. ID 48 does the same toward healthy port 3, and IDs
+  // 50 to 52 read ports 0, 2 and 3. These owe nothing to port 1 and must be
+  // taken at once and answered at their normal latency.
+  task hung_local_ids();
+    localparam int       PORT      = 1;
+    localparam int       OTHER     = 3;
+    localparam bit [7:0] OTHER_ID  = 8'd48;
+    trv_cpu_req locals[$];
+    trv_cpu_req other_read;
+    longint earliest;
+    int owed;
+
+    start();
+    hang(PORT, 0);
+    for (int i = 0; i < TAGS; i++)
+      holders[PORT].push_back(hung_read(PORT, 8'(i), i * 64, 4 << (i % 5)));
+    wait_tags(PORT);
+
+    // Local answer owed, then the hung port
+    for (int i = 0; i < CLASS_LIMIT; i++) begin
+      locals.push_back(absent_read(8'(40 + i), i));
+      waiting[PORT].push_back(hung_read(PORT, 8'(40 + i), 'h1000 + i * 64, 4));
+      env.cycles(WAIT_GAP);
+    end
+    env.cycles(HEALTHY_DELAY);
+
+    // Local answer owed, then a healthy port, and fresh IDs
+    healthy.push_back(absent_read(OTHER_ID, CLASS_LIMIT));
+    if (chance(50)) begin
+      other_read = trv_cpu_req::make_read(OTHER_ID, ECAM_ADDR + (48'(sec_bus(OTHER)) << 20) + 48'h10, 4);
+      env.cpu_issue(other_read);
+      healthy.push_back(other_read);
+    end else begin
+      healthy_read(OTHER, OTHER_ID, 'h40, 4);
+      other_read = healthy[$];
+    end
+    healthy_read(0, 8'd50, 'h100, 64);
+    healthy_read(2, 8'd51, 'h200, 16);
+    healthy_read(OTHER, 8'd52, 'h1000, 64);
+    $display("%s: ID %02x owes a local answer and then sends a %s of port %0d", test_name, OTHER_ID,
+             other_read.note, OTHER);
+
+    check_not_held();
+    foreach (locals[i]) check_prompt(locals[i], $sformatf("absent device read %0d", i));
+    check_healthy(healthy.size());
+
+    // The case arose: reads taken while their ID still owed its local answer
+    owed = 0;
+    foreach (locals[i]) owed += still_owed(locals[i], waiting[PORT][i]);
+    figure($sformatf("%s.reads_behind_local", test_name), real'(owed), "reads",
+           $sformatf("(of %0d to port %0d taken before the R of their local answer)", CLASS_LIMIT, PORT));
+    tb_check(owed > 0,
+             $sformatf("every read of port %0d was taken after the local answer of its ID, so none owed it", PORT));
+    tb_check(still_owed(healthy[0], other_read),
+             $sformatf("%s id %02x of port %0d taken at %0d, after the R of its local answer at %0d", other_read.kind(),
+                       OTHER_ID, OTHER, other_read.addr_cycle, healthy[0].first_resp_cycle));
+
+    // Local answers of the IDs that wait on port 1
+    earliest = earliest_expiry(PORT);
+    foreach (locals[i])
+      tb_check(locals[i].done && locals[i].resp_cycle < earliest,
+               $sformatf("absent device read id %02x at %h %s, first timeout of port %0d possible at %0d",
+                         locals[i].id, locals[i].addr,
+                         locals[i].done ? $sformatf("answered at %0d", locals[i].resp_cycle) : "not answered",
+                         PORT, earliest));
+    finish_hung();
+  endtask
+
+  // ==========================================================================
   // Requests
   // ==========================================================================
   task start();
@@ -391,6 +467,28 @@ class trv_tests_hung;
     req = trv_cpu_req::make_read(id, ECAM_ADDR + (48'(device) << 15) + 48'(offset), 4);
     env.cpu_issue(req);
     healthy.push_back(req);
+  endfunction
+
+  // Configuration read of a device that is not there, answered all-ones
+  function trv_cpu_req absent_read(bit [7:0] id, int index);
+    trv_cpu_req req;
+    bit [47:0] device;
+    case (index % 4)
+      0:       device = (48'(sec_bus(index % PORTS)) << 20) + (48'(1 + index % 7) << 15);
+      1:       device = 48'(PORTS + index) << 15;
+      2:       device = (48'h08 << 20) + (48'(index % 32) << 15);
+      default: device = (48'(sec_bus(index % PORTS)) << 20) + (48'd3 << 15) + (48'd5 << 12);
+    endcase
+    req = trv_cpu_req::make_read(id, ECAM_ADDR + device + 48'(4 * (index % 64)), 4);
+    env.cpu_issue(req);
+    tb_check(req.exp_all_ones && req.note == "local configuration",
+             $sformatf("%h is not an absent device in the model", req.addr));
+    return req;
+  endfunction
+
+  // The read was taken before the R of the local answer ahead of it
+  function bit still_owed(trv_cpu_req local_read, trv_cpu_req later);
+    return later.addr_cycle != 0 && (local_read.first_resp_cycle == 0 || later.addr_cycle < local_read.first_resp_cycle);
   endfunction
 
   // Requests taken by the hung drives, each retired from the tag table once
