@@ -195,7 +195,8 @@ Point                           Hit when
 ``c_poison_among_several``      A poisoned completion is released for a read that has
                                 another completion before or after it
 ``c_epoch_ring_full``           The epoch ring of a port is full
-``c_side_queue_full``           The read side queue of trv_obreq is full
+``c_read_class_no_room``        A read that must park waits in the decoder because its
+                                wait class in the read side queue has no room
 ``c_rob_both_banks``            Both banks of one master's reorder buffer pass a line to
                                 the completion walkers in the same cycle
 ``c_share_above``               A port holds more than its share of one master
@@ -216,12 +217,16 @@ Point                           Hits
 ``c_zero_length_flush``         1789
 ``c_poison_among_several``      78
 ``c_epoch_ring_full``           30303
-``c_side_queue_full``           776536
+``c_read_class_no_room``        685838
 ``c_rob_both_banks``            75271
 ``c_share_above``               20329
 ``c_share_slow_full``           67772
 ``c_every_tag_outstanding``     34141
 ==============================  ======
+
+The run of section 3 has no ``c_read_class_no_room``. Its hits are from a
+run of the same test list on the present RTL, in which
+``r3_side_queue_full`` fails and leaves no data.
 
 The hits of ``cg_trigger`` are given in the following table by trigger and
 state. The excluded bins are those of section 5.

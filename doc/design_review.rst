@@ -194,8 +194,8 @@ following table.
      - ``r3_hung_port_ids`` (doorbells of the hung ID and of others leave
        with the latency of the same traffic without the hung port, and only
        the B of the hung ID waits for its timeout), ``r3_side_queue_full``
-       (the read address channel is held only once the side queue and the
-       two decode stages are full, and with one entry free a read of
+       (the read address channel is held only once the hung port's class
+       and the two decode stages are full, and with one entry free a read of
        another ID passes the parked ones), ``r3_parked_local`` (with a
        configuration write and a read of one ID hung at port 0, a root port
        header read and write, a read of an absent device and a two-beat
@@ -570,10 +570,10 @@ containment, and a port's own commit within 16 cycles of its trigger) and
 ``probe_link_flap`` (six surprise link-downs of one port under random
 traffic). ``probe_commit_contain`` and ``probe_link_flap`` pass on seeds 1,
 2, 3 and 1001. The two cases that ``probe_multi_contain`` found are given in the
-following table. The test fails on R15 on every seed run and stays in the
-test list as a known failure. In both cases the scoreboard finds every
-transaction answered once with the right data, so neither loses or
-corrupts data, and each ends when a timeout or a B response ends the wait.
+following table. The test passes on seeds 1 and 1001. In both cases the
+scoreboard finds every transaction answered once with the right data, so
+neither loses or corrupts data, and each ends when a timeout or a B
+response ends the wait.
 
 .. list-table::
    :header-rows: 1
@@ -600,8 +600,9 @@ corrupts data, and each ends when a timeout or a B response ends the wait.
        and issues when the port has room again. Up to 8 reads wait on one
        port there without holding the read address channel (Interface
        Specification, section 9.3, and R26 of section 9).
-     - ``trv_obreq_tb`` (36 small and 12 large reads to a hung port),
-       ``probe_multi_contain
+     - ``trv_obreq_tb`` (40 small and 16 large reads to a hung port, and
+       reads in the own entries of another class beside a class without
+       room), ``probe_multi_contain``
    * - R16
      - 32 reads of 512 bytes are each answered in eight completions of 64
        bytes while a write of the same port waits 500 cycles for its B.
@@ -748,3 +749,106 @@ in the reset gating inside the units, which the layout timing found.
        ``rst_n`` with no exception.
      - ``reset_mid_traffic``, ``reset_first_cycle``, the reset checker of
        trv_top, and the timing of ``make synth``
+
+9 Review of the Side Queue Wait Classes
+=======================================
+
+A drive that hangs with its link up was given more requests than its tags
+at the top-level ports, and the side queues of 4 entries, shared by every
+port, filled (R26). The side queues were then divided by wait class, and
+that plan was reviewed by working cases through the Interface
+Specification, section 9.3, and the Microarchitecture, section 5.1, without
+the RTL. The findings are given in the following table. Severity is that
+of the failing case under the plan as it was reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R26
+     - A drive hangs with its link up and 32 reads take all its tags. Eight
+       more 4-byte reads to it follow, then reads of a healthy port and a
+       root port header read. Reads 5 and 6 of the eight were held in the
+       decoder behind the full read side queue, and the seventh held the
+       read address channel until the timeout and reuse hold of the hung
+       port, so the other reads were answered about 14,500 cycles late.
+       Configuration writes held the write channels in the same way.
+     - high
+     - Each side queue holds 16 entries, divided among five wait classes
+       (one per port and one for the other destinations) with 2 own
+       entries each and 6 shared, so up to 8 requests wait on one port
+       while every other class keeps its own 2 (Interface Specification,
+       section 9.3).
+     - ``probe_hung_reads``, ``probe_hung_config_writes``,
+       ``probe_hung_read_limit`` (the ninth read holds the channel),
+       ``probe_two_hung_ports``, ``probe_hung_random``,
+       ``r3_side_queue_full``, ``probe_multi_contain``, ``trv_obreq_tb``
+   * - R27
+     - With one class per entry, decided at the push, a read whose ID owed
+       a local answer counted against the class of the other destinations
+       and then waited for room at a hung port. Eight IDs that each sent a
+       local configuration read and then a read to the hung port filled
+       that class and the shared entries, and the next request of the
+       other destinations held the read address channel until the
+       timeout.
+     - high
+     - An entry counts against every port that it can wait on: the port
+       that its ID owes, when that is not its own destination, and its own
+       port for a read or configuration write to a running port. It counts
+       against the other destinations only when it can wait on no port,
+       and an entry behind a parked entry of its ID takes that entry's
+       classes. A request whose ID owes one port and that is sent to
+       another counts against both, so such requests behind a hung port
+       also take the room of the healthy one. That remains, and section
+       9.3 states it.
+     - FILL_R27, ``trv_obreq_tb`` (reads that count against two classes),
+       the class assertions of the trv_obreq checker
+   * - R28
+     - One AWID sends a configuration write, two held posted writes, a
+       root port header write and one more held posted write. If the
+       count of every held posted write went to the oldest run of its ID,
+       as section 5.1 of the Microarchitecture said, the first run would
+       answer three B responses and the second none.
+     - low
+     - The count goes to the oldest run of the ID that still waits for
+       the TLPs of a joined write, as the RTL already did, and both
+       documents now say so.
+     - FILL_R28
+   * - R29
+     - Small reads with other IDs keep every tag and pool line of a
+       healthy port busy, and an aligned 512-byte read parks for lack of
+       lines. The side queue picked the younger small reads that fit each
+       time two lines were freed, so the large read waited as long as the
+       small ones came.
+     - medium
+     - Reads that wait for room at one port leave in request order. The
+       side queue picks a read to a port only while no older entry to it,
+       free by its ID, lacks room.
+     - FILL_R29, ``a_read_room_order``
+   * - R30
+     - A stream of reads keeps every tag of a busy port taken, and a
+       configuration write to it parks for a tag. A read can take each
+       freed tag in the cycle before the write's claim, so the write can
+       wait as long as the stream runs.
+     - medium
+     - No fix. A write sent into such a stream has been answered, and its
+       wait is measured and listed in the README known issues.
+     - FILL_R30
+   * - R31
+     - Section 9.3 said that two further reads are taken into the decoder
+       behind a read that cannot park. The decoder stages and the decoded
+       request queue hold two requests, the held read among them.
+     - low
+     - One more read is taken behind it.
+     - ``r3_side_queue_full``, ``probe_hung_read_limit``
+   * - R32
+     - Section 9.3 gave 252 held posted writes (4 entries of 63), which
+       the 16 entries no longer bound.
+     - low
+     - Up to 1,008 held posted writes (16 entries of 63).
+     - None, a figure of the text

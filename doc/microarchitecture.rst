@@ -782,7 +782,9 @@ marked (``starved_reg``) until it leaves. While a marked entry, or one
 without room, is free to leave by its ID, decoded reads to its port are
 parked as well (``port_waiting``). The decoder sees a freed tag one cycle
 before the side queue's turn, and without this rule a stream of new reads
-would take every freed tag while the parked read waits. An entry parked
+would take every freed tag while the parked read waits. Each port's room is
+compared with the entries of that port alone for this rule, so the room
+inputs reach the admission without the port select of each entry. An entry parked
 only for its ID that finds room holds back no decoded read, so it does not
 draw the reads behind it to its port through the side queue.
 
@@ -795,14 +797,18 @@ port when it differs from the request's destination and the request's own
 port for a read or configuration write to a running port, or the class of
 the other destinations when it holds no port. trv_obreq_parkroom counts
 the entries of each class and keeps in flops, for every class, whether its
-own entries are used up, and how many shared entries are still free. A
-push is ready when the classes of its mask whose own entries are used up
-number no more than the free shared entries, which is a population count
-of five bits against a flop. A pop returns the entry's own mask. Every
-entry counts against at least one class, so the 10 own and 6 shared
-entries bound the queue at 16. A request without the room to park stays at
-the head of the decoded request queue and holds it, so a hung port can
-fill only its own entries and the shared ones.
+own entries are used up, and for every number of classes, whether that
+many shared entries are still free. A push is ready when the classes of
+its mask whose own entries are used up find that many shared entries free,
+a population count of five bits that selects a flop. The counts of the
+next cycle are made from per-class tests of the flops, which the late push
+mask only selects. A read offered without room is still written into the
+free slot, which stays invalid, so only the valid bits and the counts wait
+for the ready. A pop returns the entry's own mask. Every entry counts
+against at least one class, so the 10 own and 6 shared entries bound the
+queue at 16. A request without the room to park stays at the head of the
+decoded request queue and holds it, so a hung port can fill only its own
+entries and the shared ones.
 
 Among the reads that wait for room, the side queue picks a read to a port
 only while no older entry to the same port that is free by its ID lacks

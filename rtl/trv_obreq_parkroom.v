@@ -19,50 +19,77 @@ module trv_obreq_parkroom #(
 
     // Room for an entry with these classes
     input  wire [NUM_PORTS:0] ask_mask,
-    output wire               ask_room
+    output reg                ask_room
 );
 
   localparam CLASSES = NUM_PORTS + 1;
   localparam COUNT_W = `TRV_OB_PARK_COUNT_W;
   localparam [COUNT_W-1:0] OWN = `TRV_OB_PARK_OWN;
   localparam [COUNT_W-1:0] SHARED = `TRV_OB_PARK_SHARED;
+  localparam [COUNT_W-1:0] ONE = 1;
 
-  reg     [COUNT_W-1:0] count_reg       [0:CLASSES-1];
-  reg     [COUNT_W-1:0] count_next      [0:CLASSES-1];
+  reg     [COUNT_W-1:0] count_reg    [0:CLASSES-1];
   reg     [CLASSES-1:0] own_full_reg;
-  reg     [COUNT_W-1:0] shared_free_reg;
+  reg     [CLASSES-1:0] over_own_reg;
+  reg     [COUNT_W-1:0] shared_reg;
+  reg     [  CLASSES:0] shared_fits_reg;
+  reg     [COUNT_W-1:0] count_next   [0:CLASSES-1];
+  reg     [CLASSES-1:0] push_hit;
+  reg     [CLASSES-1:0] pop_hit;
+  reg     [CLASSES-1:0] take;
+  reg     [CLASSES-1:0] give;
+  reg     [COUNT_W-1:0] take_count;
+  reg     [COUNT_W-1:0] give_count;
   reg     [COUNT_W-1:0] shared_next;
-  reg     [COUNT_W-1:0] ask_shared;
+  reg     [COUNT_W-1:0] ask_count;
   integer               wait_class;
+  integer               need;
 
   // ==========================================================================
   // Entries per class
   // ==========================================================================
+  // A push into a class whose own entries are used up takes a shared entry,
+  // and a pop from a class above its own entries gives one back. Both tests
+  // read flops, so the late push mask only selects.
   always @* begin
-    shared_next = {COUNT_W{1'b0}};
+    take_count = {COUNT_W{1'b0}};
+    give_count = {COUNT_W{1'b0}};
     for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
-      count_next[wait_class] = count_reg[wait_class] +
-          {{(COUNT_W - 1) {1'b0}}, push && push_mask[wait_class]} -
-          {{(COUNT_W - 1) {1'b0}}, pop && pop_mask[wait_class]};
-      if (count_next[wait_class] > OWN) begin
-        shared_next = shared_next + count_next[wait_class] - OWN;
+      push_hit[wait_class] = push && push_mask[wait_class];
+      pop_hit[wait_class] = pop && pop_mask[wait_class];
+      take[wait_class] = push_hit[wait_class] && !pop_hit[wait_class] && own_full_reg[wait_class];
+      give[wait_class] = pop_hit[wait_class] && !push_hit[wait_class] && over_own_reg[wait_class];
+      take_count = take_count + {{(COUNT_W - 1) {1'b0}}, take[wait_class]};
+      give_count = give_count + {{(COUNT_W - 1) {1'b0}}, give[wait_class]};
+
+      count_next[wait_class] = count_reg[wait_class];
+      if (push_hit[wait_class] && !pop_hit[wait_class]) begin
+        count_next[wait_class] = count_reg[wait_class] + ONE;
+      end else if (pop_hit[wait_class] && !push_hit[wait_class]) begin
+        count_next[wait_class] = count_reg[wait_class] - ONE;
       end
     end
+    shared_next = shared_reg + take_count - give_count;
   end
 
-  // The state that an admission reads is kept in flops
   always @(posedge clk) begin
     if (!rst_n) begin
       own_full_reg    <= {CLASSES{1'b0}};
-      shared_free_reg <= SHARED;
+      over_own_reg    <= {CLASSES{1'b0}};
+      shared_reg      <= {COUNT_W{1'b0}};
+      shared_fits_reg <= {(CLASSES + 1) {1'b1}};
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
         count_reg[wait_class] <= {COUNT_W{1'b0}};
       end
     end else begin
-      shared_free_reg <= SHARED - shared_next;
+      shared_reg <= shared_next;
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
         count_reg[wait_class]    <= count_next[wait_class];
         own_full_reg[wait_class] <= (count_next[wait_class] >= OWN);
+        over_own_reg[wait_class] <= (count_next[wait_class] > OWN);
+      end
+      for (need = 0; need <= CLASSES; need = need + 1) begin
+        shared_fits_reg[need] <= (shared_next + need[COUNT_W-1:0] <= SHARED);
       end
     end
   end
@@ -70,14 +97,18 @@ module trv_obreq_parkroom #(
   // ==========================================================================
   // Room
   // ==========================================================================
-  // Each class of the entry whose own entries are used up takes a shared one
+  // Each class of the entry whose own entries are used up needs a shared one
   always @* begin
-    ask_shared = {COUNT_W{1'b0}};
+    ask_count = {COUNT_W{1'b0}};
     for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
-      ask_shared = ask_shared + {{(COUNT_W - 1) {1'b0}}, ask_mask[wait_class] && own_full_reg[wait_class]};
+      ask_count = ask_count + {{(COUNT_W - 1) {1'b0}}, ask_mask[wait_class] && own_full_reg[wait_class]};
+    end
+    ask_room = 1'b0;
+    for (need = 0; need <= CLASSES; need = need + 1) begin
+      if (ask_count == need[COUNT_W-1:0]) begin
+        ask_room = shared_fits_reg[need];
+      end
     end
   end
-
-  assign ask_room = (ask_shared <= shared_free_reg);
 
 endmodule

@@ -74,6 +74,7 @@ module trv_obreq_rdissue #(
   // Side queue
   // ==========================================================================
   localparam [`TRV_OB_DEST_W-1:0] DEST_LOCAL = NUM_PORTS[`TRV_OB_DEST_W-1:0];
+  localparam [NUM_PORTS:0] OTHER_MASK = {1'b1, {NUM_PORTS{1'b0}}};
 
   wire                                        check_busy;
   wire [                  `TRV_OB_DEST_W-1:0] check_dest;
@@ -84,6 +85,12 @@ module trv_obreq_rdissue #(
   wire                                        park_push;
   wire                                        park_ready;
   wire                                        bucket_parked;
+  wire [                         NUM_PORTS:0] parked_mask;
+  wire [                         NUM_PORTS:0] park_mask;
+  wire [                         NUM_PORTS:0] owed_port;
+  wire [                         NUM_PORTS:0] own_port;
+  wire [                         NUM_PORTS:0] park_ports;
+  wire                                        owed_other;
   wire [                       NUM_PORTS-1:0] port_waiting;
   wire                                        use_park;
   wire                                        fire;
@@ -165,6 +172,15 @@ module trv_obreq_rdissue #(
   assign park_push = cmd_valid && (!new_order_ok || new_starved);
   assign new_valid = cmd_valid && new_order_ok && !new_starved && !use_park;
 
+  // Wait classes of a read that parks: those of its ID's parked reads, else
+  // the ports it can wait on, else the other destinations
+  assign owed_other = check_busy && (check_dest != new_dest);
+  assign owed_port = {{NUM_PORTS{1'b0}}, owed_other && (check_dest < DEST_LOCAL)} << check_dest;
+  assign own_port = {{NUM_PORTS{1'b0}}, new_to_tag} << new_port;
+  assign park_ports = owed_port | own_port;
+  assign park_mask = bucket_parked ? parked_mask :
+      (park_ports != {(NUM_PORTS + 1) {1'b0}}) ? park_ports : OTHER_MASK;
+
   trv_obreq_idord u_order (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -195,13 +211,15 @@ module trv_obreq_rdissue #(
       .remove_last  (remove_last),
       .remove_bucket(r_done_bucket),
       .push_valid  (park_push),
-      .push_ready  (park_ready),
       .push_cmd    (cmd),
       .push_busy   (check_busy),
       .push_dest   (check_dest),
       .push_starved(new_no_room),
+      .push_ready  (park_ready),
+      .push_mask   (park_mask),
       .check_bucket(new_bucket),
       .check_parked(bucket_parked),
+      .check_mask  (parked_mask),
       .keep        (use_park && cfg_valid && !cfg_ready),
       .out_turn    (park_turn),
       .out_valid   (park_valid),

@@ -25,17 +25,19 @@ module trv_obreq_rdpark #(
     input wire                        remove_last,
     input wire [`TRV_OB_BUCKET_W-1:0] remove_bucket,
 
-    // Read that has to wait, with the state of its bucket
+    // Read that has to wait, with the state of its bucket and its classes
     input  wire                      push_valid,
     output wire                      push_ready,
     input  wire [ `TRV_OB_CMD_W-1:0] push_cmd,
     input  wire                      push_busy,
     input  wire [`TRV_OB_DEST_W-1:0] push_dest,
     input  wire                      push_starved,
+    input  wire [     NUM_PORTS:0] push_mask,
 
-    // Parked reads of one bucket
+    // Parked reads of one bucket, and their wait classes
     input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
     output reg                         check_parked,
+    output reg  [       NUM_PORTS:0] check_mask,
 
     // Oldest read free to go, kept while shown to trv_regs and not taken
     input  wire                     keep,
@@ -64,17 +66,21 @@ module trv_obreq_rdpark #(
   // Entry has found its port without room since it was parked
   reg     [        DEPTH-1:0] starved_reg;
 
+  // Wait classes of each entry
+  reg     [      NUM_PORTS:0] mask_reg        [0:DEPTH-1];
+
   // ==========================================================================
   // Entries free to go
   // ==========================================================================
   reg     [     BUCKET_W-1:0] entry_bucket   [0:DEPTH-1];
   reg     [       DEST_W-1:0] entry_dest     [0:DEPTH-1];
+  reg     [              3:0] entry_blocks   [0:DEPTH-1];
+  reg     [              8:0] entry_beats    [0:DEPTH-1];
   reg     [        DEPTH-1:0] entry_free;
   reg     [        DEPTH-1:0] older_same;
+  reg     [        DEPTH-1:0] older_short;
   reg     [        DEPTH-1:0] entry_room;
   reg     [        DEPTH-1:0] entry_go;
-  reg     [              3:0] need_blocks;
-  reg     [              8:0] need_beats;
   reg     [              6:0] have_blocks;
   reg     [              6:0] have_beats;
   reg     [    INDEX_W-1:0] free_pick;
@@ -86,8 +92,12 @@ module trv_obreq_rdpark #(
   wire                        pop;
   reg     [`TRV_OB_KIND_W-1:0] kind;
   reg     [              1:0] port;
+  reg                         waiting_marked;
+  reg                         waiting_free;
+  reg                         waiting_short;
   integer                     entry;
   integer                     other;
+  integer                     target;
 
   always @* begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
@@ -101,13 +111,13 @@ module trv_obreq_rdpark #(
         entry_dest[entry] = {1'b0, port};
       end
 
-      need_blocks = (kind == `TRV_OB_KIND_MEM) ? cmd_reg[entry][`TRV_OB_CMD_NBLOCKS] : 4'd1;
-      need_beats  = cmd_reg[entry][`TRV_OB_CMD_NBEATS];
+      entry_blocks[entry] = (kind == `TRV_OB_KIND_MEM) ? cmd_reg[entry][`TRV_OB_CMD_NBLOCKS] : 4'd1;
+      entry_beats[entry]  = cmd_reg[entry][`TRV_OB_CMD_NBEATS];
       have_blocks = port_blocks[port[PORT_W-1:0]*7+:7];
       have_beats  = port_beats[port[PORT_W-1:0]*7+:7];
       entry_room[entry] = (entry_dest[entry] == DEST_LOCAL) ||
-          (port_free[port[PORT_W-1:0]] && (have_blocks >= {3'd0, need_blocks}) &&
-           ({2'b00, have_beats} >= need_beats));
+          (port_free[port[PORT_W-1:0]] && (have_blocks >= {3'd0, entry_blocks[entry]}) &&
+           ({2'b00, have_beats} >= entry_beats[entry]));
     end
 
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
@@ -119,19 +129,46 @@ module trv_obreq_rdpark #(
       end
       entry_free[entry] = valid_reg[entry] && !older_same[entry] &&
           (!busy_reg[entry] || (bucket_dest_reg[entry] == entry_dest[entry]));
-      entry_go[entry] = entry_free[entry] && entry_room[entry];
+    end
+
+    // A read to a port goes only after every older read to that port that is
+    // free by its ID and still lacks room, so a large read is not passed
+    // over by the smaller reads behind it
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      older_short[entry] = 1'b0;
+      for (other = 0; other < entry; other = other + 1) begin
+        if (entry_free[other] && !entry_room[other] && (entry_dest[other] == entry_dest[entry])) begin
+          older_short[entry] = 1'b1;
+        end
+      end
+      entry_go[entry] = entry_free[entry] && entry_room[entry] && !older_short[entry];
     end
 
     // A read that waits for room at its port and is free to go sends the
     // decoder's reads to that port into the side queue as well. Otherwise
     // each freed tag would go to the newest read, because the decoder sees
-    // the room one cycle before the side queue's turn.
-    port_waiting = {NUM_PORTS{1'b0}};
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (entry_free[entry] && (entry_dest[entry] != DEST_LOCAL) &&
-          (starved_reg[entry] || !entry_room[entry])) begin
-        port_waiting[entry_dest[entry][PORT_W-1:0]] = 1'b1;
+    // the room one cycle before the side queue's turn. Each port's room is
+    // compared here with the entries of that port only, so that the room
+    // inputs reach the decoder's admission without the port select of every
+    // entry.
+    for (target = 0; target < NUM_PORTS; target = target + 1) begin
+      waiting_marked = 1'b0;
+      waiting_free   = 1'b0;
+      waiting_short  = 1'b0;
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if (entry_free[entry] && (entry_dest[entry] == target[DEST_W-1:0])) begin
+          waiting_free = 1'b1;
+          if (starved_reg[entry]) begin
+            waiting_marked = 1'b1;
+          end
+          if ((port_blocks[target*7+:7] < {3'd0, entry_blocks[entry]}) ||
+              ({2'b00, port_beats[target*7+:7]} < entry_beats[entry])) begin
+            waiting_short = 1'b1;
+          end
+        end
       end
+      port_waiting[target] = waiting_marked || waiting_short ||
+          (waiting_free && !port_free[target]);
     end
 
     pick_found = 1'b0;
@@ -143,10 +180,14 @@ module trv_obreq_rdpark #(
       end
     end
 
+    // Every parked entry of one bucket has the same classes, so the hits
+    // are simply ORed
     check_parked = 1'b0;
+    check_mask   = {(NUM_PORTS + 1) {1'b0}};
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       if (valid_reg[entry] && (entry_bucket[entry] == check_bucket)) begin
         check_parked = 1'b1;
+        check_mask   = check_mask | mask_reg[entry];
       end
     end
   end
@@ -169,7 +210,21 @@ module trv_obreq_rdpark #(
     end
   end
 
-  assign push_ready = (count_reg != DEPTH[COUNT_W-1:0]);
+  // ==========================================================================
+  // Room per wait class
+  // ==========================================================================
+  trv_obreq_parkroom #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_room (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push     (push),
+      .push_mask(push_mask),
+      .pop      (pop),
+      .pop_mask (mask_reg[pick_reg]),
+      .ask_mask (push_mask),
+      .ask_room (push_ready)
+  );
 
   // ==========================================================================
   // Bucket state updates
@@ -209,7 +264,10 @@ module trv_obreq_rdpark #(
   assign pop       = out_pop && out_valid;
   assign push_slot = count_reg - {{(COUNT_W - 1) {1'b0}}, pop};
 
-  // A pop closes the gap by moving every younger entry down one place
+  // A pop closes the gap by moving every younger entry down one place. A
+  // request offered without room is still written into the free slot, which
+  // stays invalid, so that only the valid bits and the counts wait for the
+  // room of its class.
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {DEPTH{1'b0}};
@@ -218,6 +276,7 @@ module trv_obreq_rdpark #(
       starved_reg <= {DEPTH{1'b0}};
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         bucket_dest_reg[entry] <= {DEST_W{1'b0}};
+        mask_reg[entry]        <= {(NUM_PORTS + 1) {1'b0}};
       end
     end else begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
@@ -229,12 +288,14 @@ module trv_obreq_rdpark #(
           busy_reg[entry]        <= busy_next[(entry+1)%DEPTH];
           bucket_dest_reg[entry] <= dest_next[(entry+1)%DEPTH];
           starved_reg[entry]     <= starved_next[(entry+1)%DEPTH];
+          mask_reg[entry]        <= mask_reg[(entry+1)%DEPTH];
         end
-        if (push && (entry[COUNT_W-1:0] == push_slot)) begin
-          valid_reg[entry]       <= 1'b1;
+        if (push_valid && (entry[COUNT_W-1:0] == push_slot)) begin
+          valid_reg[entry]       <= push_ready;
           busy_reg[entry]        <= push_busy_next;
           bucket_dest_reg[entry] <= push_dest_next;
           starved_reg[entry]     <= push_starved;
+          mask_reg[entry]        <= push_mask;
         end
       end
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
@@ -246,7 +307,7 @@ module trv_obreq_rdpark #(
       if (pop && (entry >= pick) && (entry + 1 < DEPTH)) begin
         cmd_reg[entry] <= cmd_reg[(entry+1)%DEPTH];
       end
-      if (push && (entry[COUNT_W-1:0] == push_slot)) begin
+      if (push_valid && (entry[COUNT_W-1:0] == push_slot)) begin
         cmd_reg[entry] <= push_cmd;
       end
     end

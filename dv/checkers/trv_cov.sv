@@ -31,16 +31,17 @@ module trv_cov #(
   // ==========================================================================
   // Block-wide points
   // ==========================================================================
-  wire side_queue_full;
+  wire read_class_no_room;
   wire rob_both_banks;
 
-  assign side_queue_full = !u_obreq.u_rdissue.u_park.push_ready;
+  // A read that must park stays in the decoder because its class has no room
+  assign read_class_no_room = u_obreq.u_rdissue.park_push && !u_obreq.u_rdissue.park_ready;
 
   // Both banks of one master hand a line to the walkers in the same cycle
-  assign rob_both_banks  = (&u_dmar.u_rob0.out_valid) || (&u_dmar.u_rob1.out_valid);
+  assign rob_both_banks = (&u_dmar.u_rob0.out_valid) || (&u_dmar.u_rob1.out_valid);
 
-  c_side_queue_full :
-  cover property (@(posedge clk) rst_n && side_queue_full);
+  c_read_class_no_room :
+  cover property (@(posedge clk) rst_n && read_class_no_room);
 
   c_rob_both_banks :
   cover property (@(posedge clk) rst_n && rob_both_banks);

@@ -598,12 +598,9 @@ module trv_obreq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_wr.u_park.cfg_push |-> u_wr.u_park.space);
 
-  a_read_park_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   u_rdissue.u_park.push |-> u_rdissue.u_park.push_ready);
-
-  // A read that finds no room at its port leaves the decoder while the side
-  // queue has space, so it never holds the read address channel
+  // A read that finds no room at its port leaves the decoder while its wait
+  // class has room, so only a class without room holds the read address
+  // channel
   a_read_no_room_parks :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rdissue.cmd_valid && u_rdissue.new_starved && u_rdissue.park_ready |->
@@ -623,6 +620,150 @@ module trv_obreq_chk #(
                    !$past(u_rdissue.u_park.keep) && u_rdissue.u_park.turn_reg |->
                    (($past(u_rdissue.u_park.entry_room) >> u_rdissue.u_park.pick_reg) &
                     `TRV_OB_PARK_DEPTH'd1) != `TRV_OB_PARK_DEPTH'd0);
+
+  // ==========================================================================
+  // Read side queue wait classes
+  // ==========================================================================
+  localparam READ_CLASSES = NUM_PORTS + 1;
+  localparam PARK_COUNT_W = `TRV_OB_PARK_COUNT_W;
+  localparam [PARK_COUNT_W-1:0] PARK_OWN = `TRV_OB_PARK_OWN;
+  localparam [PARK_COUNT_W-1:0] PARK_SHARED = `TRV_OB_PARK_SHARED;
+
+  reg [PARK_COUNT_W-1:0] read_class_count[0:READ_CLASSES-1];
+  reg [PARK_COUNT_W-1:0] read_shared;
+  reg [  READ_CLASSES-1:0] read_own_full;
+  reg                      read_mask_mixed;
+  reg [  READ_CLASSES-1:0] read_check_mask;
+  reg [  READ_CLASSES-1:0] read_rule_mask;
+  reg [  READ_CLASSES-1:0] read_rule_ports;
+  reg [`TRV_OB_PARK_DEPTH-1:0] read_older_short;
+  integer                  read_class;
+  integer                  read_entry;
+  integer                  read_other;
+
+  // Room for an entry with the given classes, from the entries themselves
+  function automatic bit read_room_for(input [READ_CLASSES-1:0] mask);
+    integer                class_index;
+    reg [PARK_COUNT_W-1:0] need;
+    begin
+      need = {PARK_COUNT_W{1'b0}};
+      for (class_index = 0; class_index < READ_CLASSES; class_index = class_index + 1) begin
+        if (mask[class_index] && read_own_full[class_index]) need = need + 1'b1;
+      end
+      read_room_for = (read_shared + need) <= PARK_SHARED;
+    end
+  endfunction
+
+  // Entries and shared entries of each class
+  always @* begin
+    read_shared = {PARK_COUNT_W{1'b0}};
+    for (read_class = 0; read_class < READ_CLASSES; read_class = read_class + 1) begin
+      read_class_count[read_class] = {PARK_COUNT_W{1'b0}};
+      for (read_entry = 0; read_entry < `TRV_OB_PARK_DEPTH; read_entry = read_entry + 1) begin
+        if (u_rdissue.u_park.valid_reg[read_entry] &&
+            u_rdissue.u_park.mask_reg[read_entry][read_class]) begin
+          read_class_count[read_class] = read_class_count[read_class] + 1'b1;
+        end
+      end
+      read_own_full[read_class] = (read_class_count[read_class] >= PARK_OWN);
+      if (read_class_count[read_class] > PARK_OWN) begin
+        read_shared = read_shared + read_class_count[read_class] - PARK_OWN;
+      end
+    end
+  end
+
+  // Parked entries of one ID with different classes, the classes of the
+  // bucket looked up, and older reads to the same port still without room
+  always @* begin
+    read_mask_mixed = 1'b0;
+    read_check_mask = {READ_CLASSES{1'b0}};
+    for (read_entry = 0; read_entry < `TRV_OB_PARK_DEPTH; read_entry = read_entry + 1) begin
+      if (u_rdissue.u_park.valid_reg[read_entry] &&
+          (u_rdissue.u_park.entry_bucket[read_entry] == u_rdissue.u_park.check_bucket)) begin
+        read_check_mask = u_rdissue.u_park.mask_reg[read_entry];
+      end
+      read_older_short[read_entry] = 1'b0;
+      for (read_other = 0; read_other < read_entry; read_other = read_other + 1) begin
+        if (u_rdissue.u_park.valid_reg[read_entry] &&
+            u_rdissue.u_park.valid_reg[read_other] &&
+            (u_rdissue.u_park.entry_bucket[read_entry] ==
+             u_rdissue.u_park.entry_bucket[read_other]) &&
+            (u_rdissue.u_park.mask_reg[read_entry] != u_rdissue.u_park.mask_reg[read_other])) begin
+          read_mask_mixed = 1'b1;
+        end
+        if (u_rdissue.u_park.entry_free[read_other] && !u_rdissue.u_park.entry_room[read_other] &&
+            (u_rdissue.u_park.entry_dest[read_other] == u_rdissue.u_park.entry_dest[read_entry])) begin
+          read_older_short[read_entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Classes of the decoded read by the rules of the Interface Specification,
+  // section 9.3
+  always @* begin
+    read_rule_ports = {READ_CLASSES{1'b0}};
+    if (u_rdissue.check_busy && (u_rdissue.check_dest != u_rdissue.new_dest) &&
+        (u_rdissue.check_dest < NUM_PORTS)) begin
+      read_rule_ports[u_rdissue.check_dest] = 1'b1;
+    end
+    if (u_rdissue.new_to_tag) begin
+      read_rule_ports[u_rdissue.new_port] = 1'b1;
+    end
+    if (u_rdissue.bucket_parked) begin
+      read_rule_mask = read_check_mask;
+    end else if (read_rule_ports != {READ_CLASSES{1'b0}}) begin
+      read_rule_mask = read_rule_ports;
+    end else begin
+      read_rule_mask = {1'b1, {NUM_PORTS{1'b0}}};
+    end
+  end
+
+  // No read parks without room for its classes, and every entry has one
+  a_read_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_park.push |->
+                   read_room_for(u_rdissue.u_park.push_mask) &&
+                   (u_rdissue.u_park.push_mask != {READ_CLASSES{1'b0}}));
+
+  a_read_park_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.park_push |->
+                   u_rdissue.park_ready == read_room_for(u_rdissue.park_mask));
+
+  a_read_park_mask_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.park_push |-> u_rdissue.park_mask == read_rule_mask);
+
+  a_read_park_one_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_mask_mixed);
+
+  a_read_check_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_park.check_parked |->
+                   u_rdissue.u_park.check_mask == read_check_mask);
+
+  a_read_shared_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_park.u_room.shared_reg == read_shared);
+
+  // A read leaves only behind the older reads to its port that lack room
+  a_read_room_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_park.pop |->
+                   (($past(read_older_short) >> u_rdissue.u_park.pick_reg) &
+                    `TRV_OB_PARK_DEPTH'd1) == `TRV_OB_PARK_DEPTH'd0);
+
+  genvar count_class;
+  generate
+    for (count_class = 0; count_class < READ_CLASSES; count_class = count_class + 1)
+    begin : g_read_class
+      a_read_class_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_rdissue.u_park.u_room.count_reg[count_class] ==
+                       read_class_count[count_class]);
+    end
+  endgenerate
 
   a_write_local_push :
   assert property (@(posedge clk) disable iff (!rst_n)

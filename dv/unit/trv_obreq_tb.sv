@@ -1118,15 +1118,22 @@ module trv_obreq_tb;
     join
   endtask
 
-  // Port 1 hangs on a read of ID 5, and more reads of ID 5 to port 2 than
-  // the read side queue holds follow it
-  task automatic fill_read_side_queue();
+  // Reads that can wait on one port in a side queue: the 2 own entries of
+  // its wait class and the 6 shared ones. A read that counts against two
+  // classes takes a shared entry for each once their own ones are used.
+  localparam int CLASS_READS = 2 + 6;
+  localparam int TWO_CLASS_READS = 2 + 6 / 2;
+
+  // Port 1 hangs on a read of ID 5, and reads of ID 5 to ports 2 and 3
+  // follow it. They wait on port 1, which owes their ID's response, and the
+  // first of them also on its own port 2, so all count against ports 1 and 2.
+  task automatic park_behind_hung_port(input int count);
     hung_port = 1;
     cto_cycle[1] = 0;
     send_ar(8'h05, mem_base(1) + 48'h40, 6, 0);
-    for (int k = 0; k < `TRV_OB_PARK_DEPTH + 1; k++) begin
+    for (int k = 0; k < count; k++) begin
       read_expect_t e;
-      e.addr = mem_base(2) + 48'h200 + 48'(64 * k);
+      e.addr = mem_base(2 + k % 2) + 48'h200 + 48'(64 * k);
       e.size = 6;
       e.len  = 0;
       read_expect[8'h05].push_back(e);
@@ -1582,29 +1589,62 @@ module trv_obreq_tb;
       end
     end
 
-    $display("full read side queue");
+    $display("read behind a wait class without room");
     begin
       longint held_at;
-      fill_read_side_queue();
+      park_behind_hung_port(TWO_CLASS_READS + 1);
       send_ar(8'h06, mem_base(3) + 48'h40, 6, 0);
       wait_read(8'h06, r);
       held_at = r.last_cycle;
       check(cto_cycle[1] != 0 && held_at > cto_cycle[1], $sformatf(
-            "read behind a full side queue answered at %0d, timeout at %0d", held_at,
+            "read behind a class without room answered at %0d, timeout at %0d", held_at,
             cto_cycle[1]));
-      check_mem_read(r, mem_base(3) + 48'h40, 6, 0, "read behind a full side queue");
+      check_mem_read(r, mem_base(3) + 48'h40, 6, 0, "read behind a class without room");
       wait_read(8'h05, r);
       check(r.resp == `TRV_AXI_RESP_SLVERR, "first R of id 5 is the timed-out read");
       hung_port = -1;
       drain_concurrent(2000);
       repeat (600) @(posedge clk);
-      check(idle == '1, "idle after the full side queue");
+      check(idle == '1, "idle after the class without room");
+    end
+
+    // The reads behind the hung port take the own entries of ports 1 and 2
+    // and every shared entry. Reads that wait for their ID on port 3 and go
+    // to port 0 still park in the own entries of those two classes, so a
+    // read of another ID passes them.
+    $display("own entries beside a wait class without room");
+    begin
+      read_result_t probe;
+      logic [47:0] own_addr[3];
+      park_behind_hung_port(TWO_CLASS_READS);
+      extra_delay[3] = 100;
+      own_addr[0] = mem_base(3) + 48'h1000;
+      own_addr[1] = mem_base(0) + 48'h1000;
+      own_addr[2] = mem_base(0) + 48'h1040;
+      for (int k = 0; k < 3; k++) send_ar(8'h20, own_addr[k], 6, 0);
+      send_ar(8'h21, mem_base(0) + 48'h1080, 6, 0);
+      wait_read(8'h21, probe, 100);
+      check_mem_read(probe, mem_base(0) + 48'h1080, 6, 0, "read past reads in own entries");
+      check(read_results[8'h20].size() == 0, "id 0x20 answered before the read that passes it");
+      for (int k = 0; k < 3; k++) begin
+        read_result_t own;
+        wait_read(8'h20, own, 400);
+        check_mem_read(own, own_addr[k], 6, 0, "read of id 0x20 in own entries");
+      end
+      check(cto_cycle[1] == 0, "reads in own entries waited for the hung port");
+      extra_delay[3] = 0;
+      wait_read(8'h05, r);
+      check(r.resp == `TRV_AXI_RESP_SLVERR, "first R of id 5 is the timed-out read");
+      hung_port = -1;
+      drain_concurrent(2000);
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the own entries case");
     end
 
     $display("commit while a read waits at the issue side");
     begin
       int waited;
-      fill_read_side_queue();
+      park_behind_hung_port(TWO_CLASS_READS + 1);
       repeat (4) @(posedge clk);
       @(negedge clk);
       commit_pending = 1'b1;
@@ -1790,7 +1830,7 @@ module trv_obreq_tb;
             "id %0d answered more than once", id));
     end
 
-    // As many reads as the hung port has tags and the side queue has room
+    // As many reads as the hung port has tags and its wait class has room
     // for, then the same with 512-byte reads, which run out of pool lines and
     // R beats at the ninth
     $display("reads beside a port out of tags");
@@ -1799,7 +1839,7 @@ module trv_obreq_tb;
       int size;
       int len;
       longint latency_max;
-      count = (shape == 0) ? 32 + `TRV_OB_PARK_DEPTH : 8 + `TRV_OB_PARK_DEPTH;
+      count = (shape == 0) ? 32 + CLASS_READS : 8 + CLASS_READS;
       size = (shape == 0) ? 2 : 6;
       len = (shape == 0) ? 0 : 7;
       hung_port = 1;
@@ -1819,6 +1859,16 @@ module trv_obreq_tb;
         check_mem_read(other, addr, size, len, "read beside a port out of tags");
         if (other.last_cycle - ar_at > latency_max) latency_max = other.last_cycle - ar_at;
       end
+      begin
+        read_result_t header;
+        longint ar_at;
+        send_ar(8'h74, ecam_addr(8'd0, 5'd2, 3'd0, 10'd1), 2, 0);
+        ar_at = ar_cycle;
+        wait_read(8'h74, header, 200);
+        check_fill(header, 1, `TRV_AXI_RESP_OKAY, header_word(2'd2, 10'd1),
+                   "root port header read beside a port out of tags");
+        if (header.last_cycle - ar_at > latency_max) latency_max = header.last_cycle - ar_at;
+      end
       $display("  %0d reads to the hung port, other ports: AR to R last at most %0d cycles",
                count, latency_max);
       // A read held by the hung port would wait a timeout of thousands of
@@ -1834,7 +1884,7 @@ module trv_obreq_tb;
       hung_port = -1;
       repeat (600) @(posedge clk);
       check(idle == '1, "idle after the port out of tags");
-      for (int id = 8'h40; id < 8'h74; id++)
+      for (int id = 8'h40; id <= 8'h74; id++)
       check(read_results[id].size() == 0, $sformatf("id %0d answered more than once", id));
     end
 

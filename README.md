@@ -171,7 +171,6 @@ also listed in `dv/tests/known_failures.txt`.
 | `r13_unaligned_mix` at 88.4 to 89.9 % on seed 1 and 88.5 to 90.2 % on sweep seeds 2001 to 2004, `r13_unaligned_mix_spread` at 88.63 to 90.59 % over 20 seeds, and `r13_unaligned_mix_alt` at 88.9 to 91.6 % over 12 seeds | Unaligned reads at MPS 512, 512, 512 and 256 ask 2.017 R beats a cycle of two channels that carry 2.0, so the mix has a ceiling of 89.3 % (Interface Specification, section 6.4). With every read changing master at a random DW offset the mix asks 1.997 to 2.004 beats a cycle, and seeds 1001 and 3009 miss 90 % on some ports at a demand of 2.000 and 1.997, within the two channels. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 %, `r6_unaligned_mps512_spread` at 86.31 to 86.83 % over 20 seeds, and `r6_unaligned_mps512_alt` at 86.5 to 87.7 % over 12 seeds | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4), and at 87.1 to 87.3 % for reads at random DW offsets. Figures of 85.8 % (this case) and 87.7 % (the mix above) reported with alternating masters were not reproduced with DW offsets in these runs, nor were 86.0 % (this case) and 87.7 % (the mix above) reported for the evenly spread offsets, with read data 400 cycles after AR in the AR order of each master. A read latency spread over 400 to 600 cycles gives lower rates than the fixed 400 cycles of these tests. |
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
-| `probe_multi_contain`: no read of the healthy ports answered 1,579 cycles after issue beside a hung drive | The test gives a hung drive 8 reads more than its 32 tags. A read that finds no room at its port is parked, but the read side queue holds 4, so the fifth read waiting for a tag holds the read address channel, and reads of the other ports wait for one completion timeout and one reuse hold, several milliseconds at the reset timeout. The same holds on the write side for a fifth configuration write waiting for a tag. No data is lost (Interface Specification, section 9.3, and Torrevieja-RC Design Review Record, section 7, R15). |
 | A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag (found by review, no test). |
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
 | CI time 33 min 30 s | The run of `.ci/run` on main commit 8466a22 shared the 8 cores with layout runs of up to 9 threads, and CI has not been timed on a machine of its own with the present test list. |
