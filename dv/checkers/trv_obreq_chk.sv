@@ -708,7 +708,7 @@ module trv_obreq_chk #(
       read_rule_ports[u_rdissue.check_dest] = 1'b1;
     end
     if (u_rdissue.new_to_tag) begin
-      read_rule_ports[u_rdissue.new_port] = 1'b1;
+      read_rule_ports[{1'b0, u_rdissue.new_port}] = 1'b1;
     end
     if (u_rdissue.bucket_parked) begin
       read_rule_mask = read_check_mask;
