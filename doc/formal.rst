@@ -42,15 +42,17 @@ for one port (tag proof)
 =========
 
 The proofs and their results from ``make formal`` in the ``.ci/run`` of
-main commit 1d6f47c are given in the following table. A bounded proof checks
-every run from reset up to its depth, counted in clock cycles with the reset
-cycle as step 0, so a depth of D contains steps 0 to D - 1. An induction
-holds for every length of run, and a cover run searches up to its depth.
-The run time is wall-clock time from the start of SymbiYosys to its end,
-with model preparation included, and the engine time is the time that
-SymbiYosys records for the task in its status file. The thirteen tasks ran
-eight at a time, each within a limit of 600 s, on 8 cores shared with
-synthesis and two layout runs.
+main commit 1d6f47c are given in the following table, except the two tasks
+of trv_obreq, which were run again alone after T8 and L7 were added. A
+bounded proof checks every run from reset up to its depth, counted in clock
+cycles with the reset cycle as step 0, so a depth of D contains steps 0 to
+D - 1. An induction holds for every length of run, and a cover run
+searches up to its depth. The run time is wall-clock time from the start of
+SymbiYosys to its end, with model preparation included, and the engine time
+is the time that SymbiYosys records for the task in its status file. The
+thirteen tasks ran eight at a time, each within a limit of 600 s, on 8 cores
+shared with synthesis and two layout runs, and the two trv_obreq tasks ran
+one at a time on the same machine.
 
 ==========================  ========  ===============  ===========  ========  ======  ======
 Proof                       Property  Engine           Depth        Run time  Engine  Result
@@ -65,8 +67,8 @@ Proof                       Property  Engine           Depth        Run time  En
 ``trv_ord_progress``        P1        abc bmc3 -c      12           100 s     60 s    pass
 ``trv_ord_cover``           covers    smtbmc bitwuzla  cover to 10  70 s      43 s    pass
 ``trv_ord_cover_late``      cover     smtbmc bitwuzla  cover to 12  48 s      26 s    pass
-``trv_obreq_tags``          T1-T7     smtbmc yices     induction 8  11 s      9 s     pass
-``trv_obreq_cover``         covers    smtbmc yices     cover to 18  8 s       4 s     pass
+``trv_obreq_tags``          T1-T8     smtbmc yices     induction 8  7 s       6 s     pass
+``trv_obreq_cover``         covers    smtbmc yices     cover to 18  7 s       5 s     pass
 ``trv_regs_commit``         R1-R5     smtbmc yices     induction 4  10 s      5 s     pass
 ``trv_regs_cover``          covers    smtbmc yices     cover to 10  4 s       2 s     pass
 ==========================  ========  ===============  ===========  ========  ======  ======
@@ -127,7 +129,8 @@ Input                              Rule
 ``rst_n``                          Low in the first cycle, high afterwards.
 ``arrive_valid``                   Only for a pending tag of the current
                                    generation, with the tag bits above the
-                                   generation zero, as trv_tlrx checks it.
+                                   generation zero, as trv_tlrx checks it,
+                                   and with FINAL set as trv_tlrx sets it.
 Completion release                 In arrival order, at most 4 completions
                                    waiting in the ordering engine, each
                                    released when the solver chooses.
@@ -170,6 +173,9 @@ T6    A configuration write B is not popped       ``a_config_answer_after_w``
       until its CfgWr is queued.
 T7    A timeout never fires for a configuration   ``a_config_timer_at_queue``
       write whose CfgWr is not yet queued.
+T8    The tag table applies a timeout to exactly  ``a_timeout_agrees``
+      the tag picked, and only in the cycle in    (trv_obreq_chk)
+      which ``trig_cto`` fires.
 ====  ==========================================  ============================
 
 Together, T1 and T2 make every retired tag answered exactly once, and T3
@@ -180,7 +186,7 @@ freed once per allocation.
 3.3 Induction
 -------------
 
-T1 to T7 alone are not inductive, because an unreachable state can hold a
+T1 to T8 alone are not inductive, because an unreachable state can hold a
 tag twice in an answer order queue or a completion of a retired generation.
 The harness therefore also asserts the lemmas in the following table, which
 tie the tag table to its two order queues (trv_fifo) and to the completions
@@ -206,6 +212,10 @@ L5    For the watched allocation, the answers delivered equal
 L6    The harness copy of the write waiting for its CfgWr equals
       ``w_due_reg``, and a watched allocation that waits is that write.
       While it waits, the tag's age is zero and it is not cooling.
+L7    While a pick is registered, ``expired_pick_reg`` is the one-hot of
+      ``expired_index_reg`` and the copies of the bytes owed and the next
+      address equal the entry of the pick, and without a pick
+      ``expired_pick_reg`` is zero.
 ====  ========================================================================
 
 The cover run of the tag harness goes to depth 18, so that it also reaches

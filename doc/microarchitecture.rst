@@ -69,6 +69,8 @@ PD          Data credits of the TLP, ceil(LEN/4) for TLPs with data
 STATUS      Completion status
 BYTECNT     Completion byte count
 LOWADDR     Completion lower address
+FINAL       Completion whose BYTECNT is at most its payload bytes from
+            LOWADDR (4 LEN - LOWADDR[1:0]), so it carries the last bytes
 INTX        INTx message: {assert, pin}
 EPOCH       Epoch recorded by trv_ord (zero from trv_tlrx)
 DATA        The TLP carries a payload
@@ -877,19 +879,38 @@ arrival counts the completion in ``queued_reg`` until its release, and
 checks its byte count and lower address against the bytes still owed
 (``remain_reg``, ``next_addr_reg``). The completion ends the read when its
 status is not SC, when either field is wrong, or when it carries the last
-bytes. The tag then sets ``arrived_reg``, which stops its timer and clears
-it from ``tag_pending``, so a repeated completion is unexpected from the
-next cycle on. ``ended_error_reg`` keeps whether it ended with an error. No
-completion of the tag arrives after that one, and completions are released
-in arrival order, so the read is answered at the release that leaves
-``queued_reg`` at zero with ``arrived_reg`` set. A tag is retired only with
-``queued_reg`` at zero, so every release is for the generation that its
-completion arrived for.
+bytes, which trv_tlrx marks in FINAL from its header flops. The tag then sets
+``arrived_reg``, which stops its timer and clears it from ``tag_pending``, so
+a repeated completion is unexpected from the next cycle on.
+``ended_error_reg`` keeps whether it ended with an error. A completion that
+continues the read has the expected lower address, so the bytes owed and the
+next address move by its length alone and are computed from the entry. No
+completion of the tag arrives after the one that ended the read, and
+completions are released in arrival order, so the read is answered at the
+release that leaves ``queued_reg`` at zero with ``arrived_reg`` set. A tag is
+retired only with ``queued_reg`` at zero, so every release is for the
+generation that its completion arrived for.
 
 The read is answered with the error response, and CPL_ERR logged, when the
 completion that ended it had an error. A poisoned completion, or one whose
 data was lost from the pool, marks the read, which is answered with the
 error response at its last release.
+
+The arrival and the release read the entry of their tag through a decode of
+the tag index and an AND-OR over the tags, not through multiplexers on the
+index bits, so that the index inputs drive few gates. A release updates the
+state of its tag in the cycle it is taken. The link of its chain behind the
+tag's tail, the return of the chain of a released completion that is no
+longer expected (dead free) and ``ev_cpl_err`` leave the tag table from
+flops one cycle later, because the tag state that decides them is picked by
+the released tag. The pool therefore writes the next pointer of the link one
+cycle later than it receives the chain. The R channel reads the lines of a
+tag only after its answer, which comes a cycle after the last release at the
+earliest, and then takes one more cycle to register the head, so it never
+reads a pointer still to be written (``a_link_before_read``). A dead chain
+returns to the free list a cycle later, which the reserved pool lines
+already cover, so a contained port whose last holding is such a chain
+reaches CONTAINED a cycle later. CPL_ERR is logged a cycle later.
 
 The completion timer of each tag counts quarter periods of
 COMPLETION_TIMEOUT while the tag is allocated, unanswered and without
@@ -899,14 +920,24 @@ queued. The search for an expired tag is registered
 ``expired_pick_reg``). It takes in a tag that expires at the current tick
 and leaves out the tag being tried, so in the usual case the timeout fires
 in the cycle in which the tag's age reaches its limit, as an unregistered
-search would. The registered tag is checked again against its own state in
-the firing cycle, because an arrival or the flush may have reached it
-meanwhile, and a completion that ends the tag and arrives in the firing
-cycle still wins. An arrival comes one cycle after the eop beat is
-accepted, so the timeout at the pins is the cycle before ``trig_cto``
-rises (section 6). ``trig_cto`` depends on the arrival inputs through a
-5-bit compare and the end test of the arriving completion, whose operands
-come from flops in trv_tlrx and trv_obreq_tags.
+search would. The lowest expired tag is found both without and with the
+tick, and the tick only chooses between the two. The bytes owed and the next
+address of the pick are copied beside it (``expired_remain_reg``,
+``expired_next_addr_reg``) as they stand after the arrival of the search
+cycle, and ``a_expired_copy`` checks that they equal the entry. The pick is
+checked again against its own state in the firing cycle, because an arrival
+or the flush may have reached it meanwhile, and a completion that ends the
+tag and arrives in the firing cycle still wins. An arrival comes one cycle
+after the eop beat is accepted, so the timeout at the pins is the cycle
+before ``trig_cto`` rises (section 6). ``trig_cto`` depends on the arrival
+inputs through a 5-bit compare of the tag with the pick and equality
+compares of the byte count and lower address with the copies, besides the
+status and FINAL, and drives only the port. The tag table applies the same
+timeout through its own end test of the arrival (``tag_timeout``, checked
+against ``trig_cto`` by ``a_timeout_agrees``) to ``answered_reg`` and
+``cool_reg``. The age and the answer fields of an expired pick are written
+even when a completion wins, because the age of an arrived tag is not used
+and every answer writes its fields.
 
 The flush answers every unanswered tag, including one whose last completion
 has arrived and waits in trv_ord for earlier writes. Its completions are

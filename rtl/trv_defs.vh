@@ -203,6 +203,7 @@
 `define TRV_IBD_PD              168:163
 `define TRV_IBD_TAIL            175:169
 `define TRV_IBD_DATA            176
+`define TRV_IBD_FINAL           177
 
 // Class
 `define TRV_CLASS_P             2'd0

@@ -116,26 +116,26 @@ module trv_obreq_tags (
   reg  [          TAGS-1:0] issued_reg;
   reg  [          TAGS-1:0] cool_reg;
   reg  [          TAGS-1:0] error_reg;
-  reg  [               3:0] queued_reg       [0:TAGS-1];
-  reg  [         AGE_W-1:0] age_reg          [0:TAGS-1];
-  reg  [         GEN_W-1:0] gen_reg          [0:TAGS-1];
-  reg  [               6:0] nlines_reg       [0:TAGS-1];
+  reg  [               3:0] queued_reg      [0:TAGS-1];
+  reg  [         AGE_W-1:0] age_reg         [0:TAGS-1];
+  reg  [         GEN_W-1:0] gen_reg         [0:TAGS-1];
+  reg  [               6:0] nlines_reg      [0:TAGS-1];
 
   // Request and answer fields
-  reg  [   `TRV_S_ID_W-1:0] id_reg           [0:TAGS-1];
-  reg                       write_reg        [0:TAGS-1];
-  reg                       config_reg       [0:TAGS-1];
-  reg  [               3:0] nblocks_reg      [0:TAGS-1];
-  reg  [               6:0] nbeats_reg       [0:TAGS-1];
-  reg  [               2:0] size_reg         [0:TAGS-1];
-  reg  [               5:0] offset_reg       [0:TAGS-1];
-  reg  [               1:0] resp_reg         [0:TAGS-1];
-  reg  [`TRV_OB_MODE_W-1:0] mode_reg         [0:TAGS-1];
-  reg                       ones_reg         [0:TAGS-1];
-  reg  [        LINE_W-1:0] head_reg         [0:TAGS-1];
-  reg  [        LINE_W-1:0] tail_reg         [0:TAGS-1];
-  reg  [       BYTES_W-1:0] remain_reg       [0:TAGS-1];
-  reg  [               6:0] next_addr_reg    [0:TAGS-1];
+  reg  [   `TRV_S_ID_W-1:0] id_reg          [0:TAGS-1];
+  reg                       write_reg       [0:TAGS-1];
+  reg                       config_reg      [0:TAGS-1];
+  reg  [               3:0] nblocks_reg     [0:TAGS-1];
+  reg  [               6:0] nbeats_reg      [0:TAGS-1];
+  reg  [               2:0] size_reg        [0:TAGS-1];
+  reg  [               5:0] offset_reg      [0:TAGS-1];
+  reg  [               1:0] resp_reg        [0:TAGS-1];
+  reg  [`TRV_OB_MODE_W-1:0] mode_reg        [0:TAGS-1];
+  reg                       ones_reg        [0:TAGS-1];
+  reg  [        LINE_W-1:0] head_reg        [0:TAGS-1];
+  reg  [        LINE_W-1:0] tail_reg        [0:TAGS-1];
+  reg  [       BYTES_W-1:0] remain_reg      [0:TAGS-1];
+  reg  [               6:0] next_addr_reg   [0:TAGS-1];
 
   // Port resources
   reg  [               6:0] pool_avail_reg;
@@ -178,9 +178,9 @@ module trv_obreq_tags (
   assign alloc_fire = alloc_valid && alloc_ready;
   assign alloc_tag = {gen_reg[free_index] + 1'b1, free_index};
 
-  assign read_free   = free_found && rq_in_ready;
-  assign write_free  = free_found && bq_in_ready;
-  assign pool_avail  = pool_avail_reg;
+  assign read_free = free_found && rq_in_ready;
+  assign write_free = free_found && bq_in_ready;
+  assign pool_avail = pool_avail_reg;
   assign beat_budget = budget_reg;
 
   // ==========================================================================
@@ -191,99 +191,264 @@ module trv_obreq_tags (
   wire [     GEN_W-1:0] rel_gen;
   wire                  rel_data;
   wire                  rel_fire;
+  reg  [      TAGS-1:0] tag_last;
+  reg  [      TAGS-1:0] rel_hot;
+  reg  [      TAGS-1:0] rel_counted;
+  reg  [      TAGS-1:0] rel_update;
+  reg  [     GEN_W-1:0] rel_entry_gen;
+  reg                   rel_entry_alloc;
+  reg                   rel_entry_answered;
+  reg                   rel_entry_last;
+  reg                   rel_entry_ended_error;
+  reg                   rel_entry_error;
+  reg                   rel_entry_config;
+  reg                   rel_entry_write;
+  reg  [           3:0] rel_entry_nblocks;
+  reg  [           6:0] rel_entry_nlines;
+  reg  [    LINE_W-1:0] rel_entry_head;
+  reg  [    LINE_W-1:0] rel_entry_tail;
   wire                  rel_known;
   wire                  rel_live;
   wire                  rel_error;
   wire                  rel_last;
   wire [           6:0] rel_nlines;
   wire                  rel_short;
+  wire [    LINE_W-1:0] rel_head;
+  wire [    LINE_W-1:0] rel_tail;
 
-  assign rel_tag = rel_desc[`TRV_IBD_TAG];
+  assign rel_tag   = rel_desc[`TRV_IBD_TAG];
   assign rel_index = rel_tag[IDX_W-1:0];
-  assign rel_gen = rel_tag[`TRV_TAG_W-1:IDX_W];
-  assign rel_data = rel_desc[`TRV_IBD_DATA];
+  assign rel_gen   = rel_tag[`TRV_TAG_W-1:IDX_W];
+  assign rel_data  = rel_desc[`TRV_IBD_DATA];
   assign rel_ready = !rel_data || chain_valid;
-  assign rel_fire = rel_valid && rel_ready;
-  assign rel_known = alloc_reg[rel_index] && (gen_reg[rel_index] == rel_gen);
-  assign rel_live = rel_known && !answered_reg[rel_index];
+  assign rel_fire  = rel_valid && rel_ready;
+
+  // Entry of the released tag, through the index decode and an AND-OR
+  always @* begin
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      tag_last[tag] = arrived_reg[tag] && (queued_reg[tag] == 4'd1);
+    end
+    rel_entry_gen         = {GEN_W{1'b0}};
+    rel_entry_alloc       = 1'b0;
+    rel_entry_answered    = 1'b0;
+    rel_entry_last        = 1'b0;
+    rel_entry_ended_error = 1'b0;
+    rel_entry_error       = 1'b0;
+    rel_entry_config      = 1'b0;
+    rel_entry_write       = 1'b0;
+    rel_entry_nblocks     = 4'd0;
+    rel_entry_nlines      = 7'd0;
+    rel_entry_head        = {LINE_W{1'b0}};
+    rel_entry_tail        = {LINE_W{1'b0}};
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      rel_hot[tag]          = (rel_index == tag[IDX_W-1:0]);
+      rel_entry_gen         = rel_entry_gen | ({GEN_W{rel_hot[tag]}} & gen_reg[tag]);
+      rel_entry_alloc       = rel_entry_alloc | (rel_hot[tag] && alloc_reg[tag]);
+      rel_entry_answered    = rel_entry_answered | (rel_hot[tag] && answered_reg[tag]);
+      rel_entry_last        = rel_entry_last | (rel_hot[tag] && tag_last[tag]);
+      rel_entry_ended_error = rel_entry_ended_error | (rel_hot[tag] && ended_error_reg[tag]);
+      rel_entry_error       = rel_entry_error | (rel_hot[tag] && error_reg[tag]);
+      rel_entry_config      = rel_entry_config | (rel_hot[tag] && config_reg[tag]);
+      rel_entry_write       = rel_entry_write | (rel_hot[tag] && write_reg[tag]);
+      rel_entry_nblocks     = rel_entry_nblocks | ({4{rel_hot[tag]}} & nblocks_reg[tag]);
+      rel_entry_nlines      = rel_entry_nlines | ({7{rel_hot[tag]}} & nlines_reg[tag]);
+      rel_entry_head        = rel_entry_head | ({LINE_W{rel_hot[tag]}} & head_reg[tag]);
+      rel_entry_tail        = rel_entry_tail | ({LINE_W{rel_hot[tag]}} & tail_reg[tag]);
+    end
+  end
+
+  assign rel_known = rel_entry_alloc && (rel_entry_gen == rel_gen);
+  assign rel_live  = rel_known && !rel_entry_answered;
+
+  // Each tag also matches the generation itself, so that its update waits
+  // for the decode only, not for the picked fields
+  always @* begin
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      rel_counted[tag] = rel_fire && rel_hot[tag] && alloc_reg[tag] && (gen_reg[tag] == rel_gen);
+      rel_update[tag]  = rel_counted[tag] && !answered_reg[tag];
+    end
+  end
 
   // Completions leave in arrival order and none arrives after the one that
   // ended the read, so the last release of an ended tag is that completion.
   // Poisoned or lost data only marks the read for the answer.
-  assign rel_last = arrived_reg[rel_index] && (queued_reg[rel_index] == 4'd1);
-  assign rel_error = (rel_last && ended_error_reg[rel_index]) || rel_desc[`TRV_IBD_EP] ||
-      (rel_data && chain_bad) || error_reg[rel_index];
-  assign rel_nlines = nlines_reg[rel_index] + (rel_data ? chain_nlines : 7'd0);
-  assign rel_short = (rel_nlines != {3'd0, nblocks_reg[rel_index]});
+  assign rel_last = rel_entry_last;
+  assign rel_error = (rel_last && rel_entry_ended_error) || rel_desc[`TRV_IBD_EP] ||
+      (rel_data && chain_bad) || rel_entry_error;
+  assign rel_nlines = rel_entry_nlines + (rel_data ? chain_nlines : 7'd0);
+  assign rel_short = (rel_nlines != {3'd0, rel_entry_nblocks});
+
+  // The line list of the tag is written at every update, from values picked
+  // once, so that rel_data drives few gates on its way to chain_pop
+  assign rel_head = (rel_data && (rel_entry_nlines == 7'd0)) ? chain_head : rel_entry_head;
+  assign rel_tail = rel_data ? chain_tail : rel_entry_tail;
 
   assign chain_pop = rel_fire && rel_data;
-  assign link_valid = rel_fire && rel_live && rel_data && (nlines_reg[rel_index] != 7'd0);
-  assign link_from = tail_reg[rel_index];
-  assign link_to = chain_head;
-  assign dead_free_valid = rel_fire && !rel_live && rel_data && (chain_nlines != 7'd0);
-  assign dead_free_head = chain_head;
-  assign dead_free_tail = chain_tail;
-  assign dead_free_nlines = chain_nlines;
-  assign ev_cpl_err = rel_fire && rel_live && rel_last && ended_error_reg[rel_index];
+
+  // The pool link, the return of a dead chain and the error event leave one
+  // cycle after the release, from flops, because the tag state that decides
+  // them is picked by the release index. The R channel reads the lines of a
+  // tag two cycles after its last release at the earliest, so it never meets
+  // a next pointer still to be written.
+  reg              link_valid_reg;
+  reg [LINE_W-1:0] link_from_reg;
+  reg [LINE_W-1:0] link_to_reg;
+  reg              dead_free_valid_reg;
+  reg [LINE_W-1:0] dead_free_head_reg;
+  reg [LINE_W-1:0] dead_free_tail_reg;
+  reg [       6:0] dead_free_nlines_reg;
+  reg              ev_cpl_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid_reg      <= 1'b0;
+      dead_free_valid_reg <= 1'b0;
+      ev_cpl_err_reg      <= 1'b0;
+    end else begin
+      link_valid_reg      <= rel_fire && rel_live && rel_data && (rel_entry_nlines != 7'd0);
+      dead_free_valid_reg <= rel_fire && !rel_live && rel_data && (chain_nlines != 7'd0);
+      ev_cpl_err_reg      <= rel_fire && rel_live && rel_last && rel_entry_ended_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    link_from_reg        <= rel_entry_tail;
+    link_to_reg          <= chain_head;
+    dead_free_head_reg   <= chain_head;
+    dead_free_tail_reg   <= chain_tail;
+    dead_free_nlines_reg <= chain_nlines;
+  end
+
+  assign link_valid       = link_valid_reg;
+  assign link_from        = link_from_reg;
+  assign link_to          = link_to_reg;
+  assign dead_free_valid  = dead_free_valid_reg;
+  assign dead_free_head   = dead_free_head_reg;
+  assign dead_free_tail   = dead_free_tail_reg;
+  assign dead_free_nlines = dead_free_nlines_reg;
+  assign ev_cpl_err       = ev_cpl_err_reg;
 
   // ==========================================================================
   // Arrival
   // ==========================================================================
   // A completion arrives in the cycle after its eop beat is accepted, and only
   // for a tag that is still expected. A status other than SC, a byte count or
-  // lower address that does not continue the read, or the last bytes end the
-  // read there.
+  // lower address that does not continue the read, or the last bytes (FINAL,
+  // from trv_tlrx) end the read there.
   // verilator lint_off UNUSEDSIGNAL
-  // The receive unit has matched the generation
+  // The receive unit has matched the generation. The bytes owed and the next
+  // address wrap at their width, so only the low bits of the length reach them.
   wire [`TRV_TAG_W-1:0] arrive_tag;
+  wire [           9:0] arrive_length;
+  wire [           2:0] arrive_part;
   // verilator lint_on UNUSEDSIGNAL
   wire [     IDX_W-1:0] arrive_index;
+  reg  [      TAGS-1:0] arrive_hot;
+  reg  [   BYTES_W-1:0] arrive_entry_remain;
+  reg  [           6:0] arrive_entry_next_addr;
   wire                  arrive_status_error;
   wire                  arrive_mismatch;
-  wire [          12:0] arrive_carried;
   wire                  arrive_last;
+  wire [   BYTES_W-3:0] arrive_whole;
+  wire [   BYTES_W-1:0] arrive_remain;
+  wire [           6:0] arrive_next_addr;
 
-  assign arrive_tag = arrive_desc[`TRV_IBD_TAG];
+  assign arrive_tag   = arrive_desc[`TRV_IBD_TAG];
   assign arrive_index = arrive_tag[IDX_W-1:0];
+
+  // Entry of the arriving tag
+  // It is read through the index decode and an AND-OR, not a mux on the
+  // index bits, so that the index and arrive_valid drive few gates besides
+  // those of trig_cto.
+  always @* begin
+    arrive_entry_remain    = {BYTES_W{1'b0}};
+    arrive_entry_next_addr = 7'd0;
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      arrive_hot[tag] = arrive_valid && (arrive_index == tag[IDX_W-1:0]);
+      arrive_entry_remain = arrive_entry_remain | ({BYTES_W{arrive_hot[tag]}} & remain_reg[tag]);
+      arrive_entry_next_addr = arrive_entry_next_addr | ({7{arrive_hot[tag]}} & next_addr_reg[tag]);
+    end
+  end
+
   assign arrive_status_error = (arrive_desc[`TRV_IBD_STATUS] != `TRV_CPL_SC);
-  assign arrive_carried = {(arrive_desc[`TRV_IBD_LEN] == 10'd0), arrive_desc[`TRV_IBD_LEN], 2'b00} -
-      {6'd0, arrive_desc[`TRV_IBD_LOWADDR] & 7'h03};
   assign arrive_mismatch = !arrive_status_error &&
-      ((arrive_desc[`TRV_IBD_BYTECNT] != {3'd0, remain_reg[arrive_index]}) ||
-       (arrive_desc[`TRV_IBD_LOWADDR] != next_addr_reg[arrive_index]));
-  assign arrive_last = arrive_status_error || arrive_mismatch ||
-      (arrive_desc[`TRV_IBD_BYTECNT] <= arrive_carried);
+      ((arrive_desc[`TRV_IBD_BYTECNT] != {3'd0, arrive_entry_remain}) ||
+       (arrive_desc[`TRV_IBD_LOWADDR] != arrive_entry_next_addr));
+  assign arrive_last = arrive_status_error || arrive_mismatch || arrive_desc[`TRV_IBD_FINAL];
+
+  // Bytes owed and next address after a completion that continues the read.
+  // Its lower address is then the one expected, so the update is taken from
+  // the entry and the length, and the lower address and byte count inputs
+  // drive only the compares.
+  assign arrive_length = arrive_desc[`TRV_IBD_LEN];
+  assign arrive_part = {1'b0, arrive_entry_remain[1:0]} + {1'b0, arrive_entry_next_addr[1:0]};
+  assign arrive_whole = arrive_entry_remain[BYTES_W-1:2] - arrive_length[BYTES_W-3:0] +
+      {{(BYTES_W - 3) {1'b0}}, arrive_part[2]};
+  assign arrive_remain = {arrive_whole, arrive_part[1:0]};
+  assign arrive_next_addr = arrive_entry_next_addr + {arrive_length[4:0], 2'b00} -
+      {5'd0, arrive_entry_next_addr[1:0]};
 
   // ==========================================================================
   // Completion timer
   // ==========================================================================
-  reg  [ TAGS-1:0] tag_open;
-  reg  [ TAGS-1:0] tag_expired;
-  reg  [ TAGS-1:0] tag_candidate;
-  reg  [IDX_W-1:0] search_index;
-  reg              search_found;
-  reg  [ TAGS-1:0] expired_pick_reg;
-  reg  [IDX_W-1:0] expired_index_reg;
-  reg              expired_found_reg;
-  wire [IDX_W-1:0] expired_index;
-  wire             expired_still;
-  wire             timeout_fire;
+  reg  [   TAGS-1:0] tag_open;
+  reg  [   TAGS-1:0] tag_expired;
+  reg  [   TAGS-1:0] tag_waiting;
+  reg  [   TAGS-1:0] tag_due;
+  reg  [   TAGS-1:0] first_waiting;
+  reg  [   TAGS-1:0] first_due;
+  reg                waiting_seen;
+  reg                due_seen;
+  reg  [   TAGS-1:0] search_pick;
+  reg  [  IDX_W-1:0] search_index;
+  reg                search_found;
+  reg  [BYTES_W-1:0] search_remain;
+  reg  [        6:0] search_next_addr;
+  reg  [   TAGS-1:0] expired_pick_reg;
+  reg  [  IDX_W-1:0] expired_index_reg;
+  reg                expired_found_reg;
+  reg  [BYTES_W-1:0] expired_remain_reg;
+  reg  [        6:0] expired_next_addr_reg;
+  wire [  IDX_W-1:0] expired_index;
+  wire               expired_still;
+  wire               expired_ends;
+  wire               arrive_expired;
+  wire               timeout_fire;
+  reg  [   TAGS-1:0] tag_timeout;
 
+  // Search
   // The search looks one cycle ahead and is registered, so the timeout
   // trigger leaves the unit a few gates after the arrival input. A tag that
-  // expires at this tick is taken in, and the tag tried now is left out.
+  // expires at this tick is taken in, and the tag tried now is left out. The
+  // lowest tag is found both without the tick (waiting) and with it (due),
+  // so that the tick, which comes from the timeout register, only chooses
+  // between the two.
   always @* begin
-    search_found = 1'b0;
-    search_index = {IDX_W{1'b0}};
-    for (tag = TAGS - 1; tag >= 0; tag = tag - 1) begin
+    waiting_seen = 1'b0;
+    due_seen     = 1'b0;
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
       tag_open[tag] = alloc_reg[tag] && !answered_reg[tag] && !arrived_reg[tag];
       tag_expired[tag] = tag_open[tag] && (age_reg[tag] == AGE_EXPIRED);
-      tag_candidate[tag] = tag_open[tag] && !expired_pick_reg[tag] &&
-          ((age_reg[tag] == AGE_EXPIRED) || (tick && (age_reg[tag] == AGE_LAST_TICK)));
-      if (tag_candidate[tag]) begin
-        search_found = 1'b1;
-        search_index = tag[IDX_W-1:0];
-      end
+      tag_waiting[tag] = tag_expired[tag] && !expired_pick_reg[tag];
+      tag_due[tag]       = tag_open[tag] && !expired_pick_reg[tag] &&
+          ((age_reg[tag] == AGE_EXPIRED) || (age_reg[tag] == AGE_LAST_TICK));
+      first_waiting[tag] = tag_waiting[tag] && !waiting_seen;
+      first_due[tag] = tag_due[tag] && !due_seen;
+      waiting_seen = waiting_seen || tag_waiting[tag];
+      due_seen = due_seen || tag_due[tag];
+    end
+  end
+
+  always @* begin
+    search_pick      = tick ? first_due : first_waiting;
+    search_found     = tick ? due_seen : waiting_seen;
+    search_index     = {IDX_W{1'b0}};
+    search_remain    = {BYTES_W{1'b0}};
+    search_next_addr = 7'd0;
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      search_index     = search_index | ({IDX_W{search_pick[tag]}} & tag[IDX_W-1:0]);
+      search_remain    = search_remain | ({BYTES_W{search_pick[tag]}} & remain_reg[tag]);
+      search_next_addr = search_next_addr | ({7{search_pick[tag]}} & next_addr_reg[tag]);
     end
   end
 
@@ -296,27 +461,57 @@ module trv_obreq_tags (
     end else begin
       expired_found_reg <= search_found;
       expired_index_reg <= search_index;
-      for (tag = 0; tag < TAGS; tag = tag + 1) begin
-        expired_pick_reg[tag] <= search_found && (search_index == tag[IDX_W-1:0]);
-      end
+      expired_pick_reg  <= search_pick;
     end
   end
 
+  // Bytes owed by the pick, copied as they stand after this cycle's
+  // arrival, so that an arrival in the firing cycle is tested against flops
+  // only. No allocation can reach a picked tag.
+  always @(posedge clk) begin
+    if ((arrive_hot & search_pick) != {TAGS{1'b0}}) begin
+      expired_remain_reg    <= arrive_remain;
+      expired_next_addr_reg <= arrive_next_addr;
+    end else begin
+      expired_remain_reg    <= search_remain;
+      expired_next_addr_reg <= search_next_addr;
+    end
+  end
+
+  // Firing
   // The registered tag is checked again, because a completion or an answer
   // may have reached it in the cycle the search was registered
   assign expired_index = expired_index_reg;
   assign expired_still = ((expired_pick_reg & tag_expired) != {TAGS{1'b0}});
 
+  // End test of an arrival at the pick, the one of arrive_last on the copies
+  assign expired_ends = arrive_status_error || arrive_desc[`TRV_IBD_FINAL] ||
+      (arrive_desc[`TRV_IBD_BYTECNT] != {3'd0, expired_remain_reg}) ||
+      (arrive_desc[`TRV_IBD_LOWADDR] != expired_next_addr_reg);
+  assign arrive_expired = arrive_valid && (arrive_index == expired_index_reg);
+
   // The last completion arriving for the tag in this cycle wins
   assign timeout_fire = expired_found_reg && expired_still && !flush &&
-      !(arrive_valid && arrive_last && (arrive_index == expired_index));
+      !(arrive_expired && expired_ends);
   assign trig_cto = timeout_fire;
+
+  // The tag table takes the timeout from its own end test, not from the
+  // copies, so that trig_cto drives the port alone. Only answered_reg and
+  // cool_reg need the exact outcome. The age and the answer of the pick are
+  // written whenever it has expired, even when a completion wins, because
+  // the age of an arrived tag is never used and every answer writes resp_reg.
+  always @* begin
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      tag_timeout[tag] = expired_pick_reg[tag] && tag_expired[tag] && !flush &&
+          !(arrive_hot[tag] && arrive_last);
+    end
+  end
 
   // ==========================================================================
   // Answer queues
   // ==========================================================================
-  wire [IDX_W-1:0] rq_index;
-  wire             rq_has;
+  wire [  IDX_W-1:0] rq_index;
+  wire               rq_has;
   wire [COUNT_W-1:0] rq_count;
   wire               bq_has;
   wire [COUNT_W-1:0] bq_count;
@@ -363,17 +558,17 @@ module trv_obreq_tags (
       .count    (bq_count)
   );
 
-  assign rq_valid     = rq_has && answered_reg[rq_index];
-  assign rq_id        = id_reg[rq_index];
-  assign rq_resp      = resp_reg[rq_index];
-  assign rq_mode      = mode_reg[rq_index];
-  assign rq_ones      = ones_reg[rq_index];
-  assign rq_head      = head_reg[rq_index];
-  assign rq_tail      = tail_reg[rq_index];
-  assign rq_nlines    = nlines_reg[rq_index];
-  assign rq_nbeats    = nbeats_reg[rq_index];
-  assign rq_size      = size_reg[rq_index];
-  assign rq_offset    = offset_reg[rq_index];
+  assign rq_valid  = rq_has && answered_reg[rq_index];
+  assign rq_id     = id_reg[rq_index];
+  assign rq_resp   = resp_reg[rq_index];
+  assign rq_mode   = mode_reg[rq_index];
+  assign rq_ones   = ones_reg[rq_index];
+  assign rq_head   = head_reg[rq_index];
+  assign rq_tail   = tail_reg[rq_index];
+  assign rq_nlines = nlines_reg[rq_index];
+  assign rq_nbeats = nbeats_reg[rq_index];
+  assign rq_size   = size_reg[rq_index];
+  assign rq_offset = offset_reg[rq_index];
 
   // A configuration write takes its tag a cycle or more before its CfgWr
   // is queued, and before its W beat when it comes from the decoder. Until
@@ -398,8 +593,8 @@ module trv_obreq_tags (
 
   assign bq_valid     = bq_has && answered_reg[bq_index] &&
       !(w_due_reg && (w_due_index_reg == bq_index));
-  assign bq_id        = id_reg[bq_index];
-  assign bq_resp      = resp_reg[bq_index];
+  assign bq_id = id_reg[bq_index];
+  assign bq_resp = resp_reg[bq_index];
 
   // ==========================================================================
   // Tag retirement
@@ -440,28 +635,26 @@ module trv_obreq_tags (
   wire [4:0] timeout_answer;
 
   assign rel_answer = (rel_error || rel_short) ? error_answer(
-      config_reg[rel_index], err_mode
-  ) : {`TRV_AXI_RESP_OKAY, (config_reg[rel_index] ? `TRV_OB_MODE_POOL_DW0 :
-                            (write_reg[rel_index] ? `TRV_OB_MODE_FILL : `TRV_OB_MODE_POOL)), 1'b0};
-  assign timeout_answer = error_answer(
-      config_reg[expired_index], err_mode
-  );
+      rel_entry_config, err_mode
+  ) : {`TRV_AXI_RESP_OKAY, (rel_entry_config ? `TRV_OB_MODE_POOL_DW0 :
+                            (rel_entry_write ? `TRV_OB_MODE_FILL : `TRV_OB_MODE_POOL)), 1'b0};
+  assign timeout_answer = error_answer(config_reg[expired_index], err_mode);
 
   // ==========================================================================
   // Control state update
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      alloc_reg        <= {TAGS{1'b0}};
-      answered_reg     <= {TAGS{1'b0}};
-      arrived_reg      <= {TAGS{1'b0}};
-      ended_error_reg  <= {TAGS{1'b0}};
-      issued_reg       <= {TAGS{1'b0}};
-      cool_reg         <= {TAGS{1'b0}};
-      error_reg        <= {TAGS{1'b0}};
-      pool_avail_reg   <= POOL_LINES;
-      budget_reg       <= BEAT_BUDGET;
-      tick_count_reg   <= 32'd0;
+      alloc_reg       <= {TAGS{1'b0}};
+      answered_reg    <= {TAGS{1'b0}};
+      arrived_reg     <= {TAGS{1'b0}};
+      ended_error_reg <= {TAGS{1'b0}};
+      issued_reg      <= {TAGS{1'b0}};
+      cool_reg        <= {TAGS{1'b0}};
+      error_reg       <= {TAGS{1'b0}};
+      pool_avail_reg  <= POOL_LINES;
+      budget_reg      <= BEAT_BUDGET;
+      tick_count_reg  <= 32'd0;
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         queued_reg[tag] <= 4'd0;
         age_reg[tag]    <= {AGE_W{1'b0}};
@@ -492,34 +685,33 @@ module trv_obreq_tags (
       end
 
       // Timeout
-      if (timeout_fire) begin
-        answered_reg[expired_index] <= 1'b1;
-        cool_reg[expired_index]     <= 1'b1;
-        age_reg[expired_index]      <= {AGE_W{1'b0}};
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        if (expired_pick_reg[tag] && tag_expired[tag]) begin
+          age_reg[tag] <= {AGE_W{1'b0}};
+        end
+        if (tag_timeout[tag]) begin
+          answered_reg[tag] <= 1'b1;
+          cool_reg[tag]     <= 1'b1;
+        end
       end
 
-      // Arrival
-      if (arrive_valid) begin
-        queued_reg[arrive_index] <= queued_reg[arrive_index] + 1'b1;
-        if (arrive_last) begin
-          arrived_reg[arrive_index]     <= 1'b1;
-          ended_error_reg[arrive_index] <= arrive_status_error || arrive_mismatch;
+      // Arrival, and the release counted against it
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        queued_reg[tag] <= queued_reg[tag] + {3'd0, arrive_hot[tag]} - {3'd0, rel_counted[tag]};
+        if (arrive_hot[tag] && arrive_last) begin
+          arrived_reg[tag]     <= 1'b1;
+          ended_error_reg[tag] <= arrive_status_error || arrive_mismatch;
         end
       end
 
       // Release
-      if (rel_fire && rel_known) begin
-        if (arrive_valid && (arrive_index == rel_index)) begin
-          queued_reg[rel_index] <= queued_reg[rel_index];
-        end else begin
-          queued_reg[rel_index] <= queued_reg[rel_index] - 1'b1;
-        end
-      end
-      if (rel_fire && rel_live) begin
-        nlines_reg[rel_index] <= rel_nlines;
-        error_reg[rel_index]  <= rel_error;
-        if (rel_last) begin
-          answered_reg[rel_index] <= 1'b1;
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        if (rel_update[tag]) begin
+          nlines_reg[tag] <= rel_nlines;
+          error_reg[tag]  <= rel_error;
+          if (rel_last) begin
+            answered_reg[tag] <= 1'b1;
+          end
         end
       end
 
@@ -561,37 +753,38 @@ module trv_obreq_tags (
     if (flush) begin
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         if (alloc_reg[tag] && !answered_reg[tag]) begin
-          {resp_reg[tag], mode_reg[tag], ones_reg[tag]} <=
-              error_answer(config_reg[tag], err_mode);
+          {resp_reg[tag], mode_reg[tag], ones_reg[tag]} <= error_answer(config_reg[tag], err_mode);
         end
       end
     end
-    if (timeout_fire) begin
-      {resp_reg[expired_index], mode_reg[expired_index], ones_reg[expired_index]} <= timeout_answer;
-    end
-    if (arrive_valid) begin
-      remain_reg[arrive_index]    <= remain_reg[arrive_index] - arrive_carried[BYTES_W-1:0];
-      next_addr_reg[arrive_index] <= next_addr_reg[arrive_index] + arrive_carried[6:0];
-    end
-    if (rel_fire && rel_live) begin
-      if (rel_last) begin
-        {resp_reg[rel_index], mode_reg[rel_index], ones_reg[rel_index]} <= rel_answer;
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      if (expired_pick_reg[tag] && tag_expired[tag]) begin
+        {resp_reg[tag], mode_reg[tag], ones_reg[tag]} <= timeout_answer;
       end
-      if (rel_data) begin
-        tail_reg[rel_index] <= chain_tail;
-        if (nlines_reg[rel_index] == 7'd0) begin
-          head_reg[rel_index] <= chain_head;
+    end
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      if (arrive_hot[tag]) begin
+        remain_reg[tag]    <= arrive_remain;
+        next_addr_reg[tag] <= arrive_next_addr;
+      end
+    end
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      if (rel_update[tag]) begin
+        if (rel_last) begin
+          {resp_reg[tag], mode_reg[tag], ones_reg[tag]} <= rel_answer;
         end
+        head_reg[tag] <= rel_head;
+        tail_reg[tag] <= rel_tail;
       end
     end
     if (alloc_fire) begin
-      id_reg[free_index]      <= alloc_id;
-      write_reg[free_index]   <= alloc_write;
-      config_reg[free_index]  <= alloc_config;
-      nblocks_reg[free_index] <= alloc_nblocks;
-      nbeats_reg[free_index]  <= alloc_nbeats;
-      size_reg[free_index]    <= alloc_size;
-      offset_reg[free_index]  <= alloc_offset;
+      id_reg[free_index]        <= alloc_id;
+      write_reg[free_index]     <= alloc_write;
+      config_reg[free_index]    <= alloc_config;
+      nblocks_reg[free_index]   <= alloc_nblocks;
+      nbeats_reg[free_index]    <= alloc_nbeats;
+      size_reg[free_index]      <= alloc_size;
+      offset_reg[free_index]    <= alloc_offset;
       remain_reg[free_index]    <= alloc_bytes;
       next_addr_reg[free_index] <= alloc_lowaddr;
     end

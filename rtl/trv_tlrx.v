@@ -506,6 +506,15 @@ module trv_tlrx #(
   assign ibd_valid = out_valid_reg;
   assign ibd       = out_ibd_reg;
 
+  // Payload bytes from the lower address, against the byte count, taken here
+  // from the header flops so that the tag table of trv_obreq compares no
+  // length in the cycle of the arrival
+  wire [12:0] cpl_span;
+  wire        cpl_final;
+
+  assign cpl_span  = {(tlp_len_field == 10'd0), tlp_len_field, 2'b00} - {11'd0, tlp_lowaddr[1:0]};
+  assign cpl_final = (tlp_bytecnt <= cpl_span);
+
   always @(*) begin
     ibd_next                = {`TRV_IBD_W{1'b0}};
     ibd_next[`TRV_IBD_LEN]  = tlp_len_field;
@@ -523,6 +532,7 @@ module trv_tlrx #(
       ibd_next[`TRV_IBD_STATUS]  = tlp_status;
       ibd_next[`TRV_IBD_BYTECNT] = tlp_bytecnt;
       ibd_next[`TRV_IBD_LOWADDR] = tlp_lowaddr;
+      ibd_next[`TRV_IBD_FINAL]   = cpl_final;
     end else if (tlp_is_posted) begin
       ibd_next[`TRV_IBD_ADDR]  = tlp_addr;
       ibd_next[`TRV_IBD_FBE]   = tlp_fbe;

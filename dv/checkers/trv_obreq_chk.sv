@@ -563,6 +563,44 @@ module trv_obreq_chk #(
                        !g_port[port].u_tags.arrived_reg[g_port[port].u_tags.expired_index] &&
                        !(g_port[port].u_tags.arrive_valid && g_port[port].u_tags.arrive_last &&
                          (g_port[port].u_tags.arrive_index == g_port[port].u_tags.expired_index)));
+
+      // The copies of the pick equal the entry they copy, so trig_cto and the
+      // tag table, which tests an arrival on the entry, agree on the timeout
+      a_expired_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.expired_found_reg |->
+                       (g_port[port].u_tags.expired_remain_reg ==
+                        g_port[port].u_tags.remain_reg[g_port[port].u_tags.expired_index_reg]) &&
+                       (g_port[port].u_tags.expired_next_addr_reg ==
+                        g_port[port].u_tags.next_addr_reg[g_port[port].u_tags.expired_index_reg]));
+
+      a_timeout_agrees :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.tag_timeout ==
+                       (g_port[port].u_tags.timeout_fire ? g_port[port].u_tags.expired_pick_reg :
+                        {TAGS{1'b0}}));
+
+      // FINAL of an arriving completion is its byte count against the payload
+      // bytes from its lower address
+      wire [`TRV_IBD_W-1:0] arrive_fields = cpl_arrive_desc[port*`TRV_IBD_W+:`TRV_IBD_W];
+      wire [           9:0] arrive_length = arrive_fields[`TRV_IBD_LEN];
+      wire [           6:0] arrive_lowaddr = arrive_fields[`TRV_IBD_LOWADDR];
+      wire [          13:0] arrive_payload =
+          ((arrive_length == 10'd0) ? 14'd4096 : {2'b00, arrive_length, 2'b00}) -
+          {12'd0, arrive_lowaddr[1:0]};
+
+      a_arrive_final :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       cpl_arrive_valid[port] |->
+                       arrive_fields[`TRV_IBD_FINAL] ==
+                       ({1'b0, arrive_fields[`TRV_IBD_BYTECNT]} <= arrive_payload));
+
+      // A link leaves the tag table a cycle after its release, and the R
+      // channel reads no line that is still to be linked
+      a_link_before_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_pool.link_valid && g_port[port].u_pool.rd_en |->
+                       (g_port[port].u_pool.rd_line != g_port[port].u_pool.link_from));
     end
   endgenerate
 

@@ -158,14 +158,22 @@ module trv_obreq_fv #(
   wire [      TAGS-1:0] arrived_state = u_dut.arrived_reg;
 
   // The parser passes only completions for a pending tag of the right
-  // generation, and the ordering engine has room for every one of them
+  // generation, with FINAL set from the byte count and the payload bytes
+  // from the lower address, and the ordering engine has room for every one
   reg  [        2:0] cpl_count_reg;
+  wire [        9:0] arrival_length = arrive_fields[`TRV_IBD_LEN];
+  wire [        6:0] arrival_lowaddr = arrive_fields[`TRV_IBD_LOWADDR];
+  wire [       13:0] arrival_payload =
+      ((arrival_length == 10'd0) ? 14'd4096 : {2'b00, arrival_length, 2'b00}) -
+      {12'd0, arrival_lowaddr[1:0]};
 
   always @(*) begin
     if (arrival) begin
       assume (tag_pending[arrival_index]);
       assume (arrival_upper == tag_gen[arrival_index*GEN_W+:GEN_W]);
       assume (cpl_count_reg < CPL_DEPTH);
+      assume (arrive_fields[`TRV_IBD_FINAL] ==
+              ({1'b0, arrive_fields[`TRV_IBD_BYTECNT]} <= arrival_payload));
     end
   end
 
@@ -317,6 +325,13 @@ module trv_obreq_fv #(
     end
   end
 
+  // The timeout on trig_cto is the one the tag table applies
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (u_dut.tag_timeout == (timeout ? u_dut.expired_pick_reg : {TAGS{1'b0}}));
+    end
+  end
+
   // A configuration write never times out before its CfgWr is queued
   always @(posedge clk) begin
     if (rst_n && timeout) begin
@@ -346,6 +361,13 @@ module trv_obreq_fv #(
       assert (write_wr == write_rd + write_count[IDX_W-1:0]);
       assert (cpl_count_reg <= CPL_DEPTH);
       assert (w_due_reg == u_dut.w_due_reg);
+      if (u_dut.expired_found_reg) begin
+        assert (u_dut.expired_remain_reg == u_dut.remain_reg[u_dut.expired_index_reg]);
+        assert (u_dut.expired_next_addr_reg == u_dut.next_addr_reg[u_dut.expired_index_reg]);
+        assert (u_dut.expired_pick_reg == (1 << u_dut.expired_index_reg));
+      end else begin
+        assert (u_dut.expired_pick_reg == {TAGS{1'b0}});
+      end
       if (w_due_reg) begin
         assert (u_dut.age_reg[u_dut.w_due_index_reg] == 3'd0);
         assert (!u_dut.cool_reg[u_dut.w_due_index_reg]);

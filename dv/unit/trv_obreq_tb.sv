@@ -378,6 +378,14 @@ module trv_obreq_tb;
     return 3;
   endfunction
 
+  // FINAL of a completion descriptor: the byte count does not exceed the
+  // payload bytes from the lower address, a length of zero being 1024 DW
+  function automatic bit final_bytes(input logic [`TRV_IBD_W-1:0] d);
+    int dwords;
+    dwords = (d[`TRV_IBD_LEN] == 10'd0) ? 1024 : int'(d[`TRV_IBD_LEN]);
+    return int'(d[`TRV_IBD_BYTECNT]) <= 4 * dwords - int'(d[`TRV_IBD_LOWADDR] & 7'h03);
+  endfunction
+
   task automatic drive_completion(input int p, input logic [7:0] tag, input logic [2:0] status,
                                   input bit poisoned, input bit with_data, input bit ok,
                                   input logic [63:0] lo_addr, input int bytes, input int bytecnt,
@@ -433,6 +441,7 @@ module trv_obreq_tb;
     d[`TRV_IBD_BYTECNT] = 13'(bytecnt);
     d[`TRV_IBD_LOWADDR] = is_cfg ? 7'd0 : lo_addr[6:0];
     d[`TRV_IBD_DATA] = with_data;
+    d[`TRV_IBD_FINAL] = final_bytes(d);
 
     // Arrival at eop, with the tag checked again
     @(negedge clk);
