@@ -111,7 +111,10 @@ The runs of section 6 were measured in the same way by
 shows. The tree of trv_tlrx_port0 with its present floorplan (section 3),
 on a core of 18,029 um2, reaches 430.68 ps at WC and 308.37 ps at BC at
 commit 53d06f1, above every other figure, so the late figures of the
-constraint file are these two.
+constraint file are these two. In its run with these figures, at commit
+15bcfef, the same tree reached 459.37 ps at WC and 333.04 ps at BC
+(section 6). The figures were not raised to these, because the runs of
+section 6 were made with the present ones, and this is listed as a miss.
 
 =======================  ===========  ===========  ===========  ===========
 Run                      WC min (ps)  WC max (ps)  BC min (ps)  BC max (ps)
@@ -580,82 +583,60 @@ either.
 6 Results
 =========
 
-The runs of this section were made with the present constraint file, which
-drives every input of a run with a BUFx2 and loads every output with 4.0 fF
-(section 1), by ``make pnr`` in a copy of the repository, three or four runs
-at a time on the eight cores of the build machine. The RTL of every run is
-that of main commit 3674270. The flow settings are those of section 2 as of
-main commit 7a16a9b. The runs made at commit 8466a22 lack the repeated hold
-calls of that section, which change a run only where the worst hold slack
-after a repair is below 40 ps. The commit of each run is given in the
-following table and its command in section 7. The figures are those printed
-by ``syn/pnr_report.py``. Slacks are in ps at 425 MHz, the minutes are the
-sum of the flow's step times, and the memory is the peak of any step. No run
+The runs of this section were made with the present constraint file, whose
+port clock carries 62.92 ps to 430.68 ps at WC and 31.99 ps to 308.37 ps at
+BC (section 2), by ``make pnr`` in a copy of the repository, one to three
+runs at a time on the eight cores of the build machine. The flow settings
+are those of section 2. The commit of each run is given in the following
+table and its command in section 7. The figures are those printed by
+``syn/pnr_report.py``. Slacks are in ps at 425 MHz, the minutes are the sum
+of the flow's step times, and the memory is the peak of any step. No run
 has a transition or capacitance limit violation.
 
-=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
-Run                      Commit    Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Hold     Minutes  Memory (GB)
-                                   cells               (um2)                                              buffers
-=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
-trv_ctn                  7a16a9b   78          312     130.4      0         0    100.07 WC    30.59 BC    116      3.3      1.1
-trv_fc                   7a16a9b   2,495       3,846   1,688.7    0         0    18.87 WC     16.06 BC    853      14.4     1.9
-trv_obreq_decode_read    7a16a9b   2,353       4,087   1,917.9    0         0    53.02 WC     18.94 BC    690      16.6     2.1
-trv_obreq_decode_write   7a16a9b   2,195       3,957   1,808.4    0         0    31.47 WC     18.56 BC    703      17.1     2.0
-trv_obreq_bresp          7a16a9b   284         665     223.7      0         0    22.87 WC     22.37 BC    176      5.6      1.1
-trv_obreq_rresp          8466a22   5,121       13,732  7,996.6    0         0    -5.34 WC     -21.19 BC   4,896    42.7     6.1
-trv_dmar_issue           7a16a9b   12,526      18,042  8,407.4    0         0    32.59 WC     7.57 BC     4,004    57.3     6.7
-trv_ord_peer             7a16a9b   15,023      20,719  4,534.4    0         0    12.90 WC     10.51 BC    4,678    57.5     6.2
-trv_dmaw_master          8466a22   27,016      44,691  14,650.9   0         0    14.96 WC     -3.09 BC    13,581   99.0     13.1
-=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
+Run                      Commit    Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Hold     Minutes  Memory (GB)
+                                   cells               (um2)                                               buffers
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
+trv_ctn                  15bcfef   78          359     130.4      0         0    67.60 WC     -60.92 BC    163      3.5      1.1
+trv_obreq_bresp          15bcfef   284         608     223.7      0         0    20.09 WC     -135.22 BC   112      6.6      1.1
+trv_fc                   15bcfef   2,495       3,624   1,688.7    0         0    17.13 WC     -147.74 BC   569      21.0     2.0
+trv_obreq_decode_read    15bcfef   2,353       4,306   1,917.9    0         0    32.87 WC     -60.34 BC    909      34.1     2.8
+trv_obreq_decode_write   15bcfef   2,195       4,199   1,808.4    0         0    8.55 WC      -64.90 BC    935      33.2     2.1
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
 
-trv_ctn, trv_fc, trv_obreq_decode_read, trv_obreq_decode_write,
-trv_obreq_bresp, trv_dmar_issue and trv_ord_peer pass, with every net
-routed, no router DRC violation and no negative slack at either corner.
+Every run of the table routes with no DRC violation and misses hold on a
+path from an input to an output: ``trig_fatal`` to ``tx_stop`` in
+trv_ctn, ``bq_valid[0]`` to ``bq_pop[0]`` in trv_obreq_bresp, ``link_up``
+to ``tx_ok_cpl`` in trv_fc, and ``cfg_all`` to ``out_cmd[104]`` in both
+decoder runs. Such a path is launched by the port clock at its early
+figure and captured at its late one, so at BC it must take at least
+226.38 ps of the 308.37 ps spread less the two 50 ps port delays and the
+50 ps uncertainty (308.37 - 31.99 - 50), and the repair aims 40 ps above
+that. At WC the same path has 535.24 ps for all its logic and buffers
+(2353 - 50 - 700 - 700 - 430.68 + 62.92). The delay that a hold buffer adds
+at WC is about twice what it adds at BC, so the buffers that give a path
+its 266 ps at BC take nearly all of its WC budget, and each run ends with
+its setup slack spent and its hold unmet. With the earlier late figures
+(340.84 ps and 228.82 ps) the same runs passed (section 6.2). No flow
+setting closes such a path, because it needs a register stage in the RTL
+or a port clock model with a smaller spread.
 
-trv_obreq_rresp misses setup from ``pool_rd_data[998]`` to
-``s_axi_rdata[486]`` and hold from ``pool_rd_data[1563]`` to
-``s_axi_rdata[91]``. Both paths run from an input to an output through the
-read data multiplexer alone, so they carry both port delays and the whole
-spread of the port clock. Such a path has 625 ps at WC for its logic and
-must take at least about 190 ps at BC, with the 40 ps aim of the repair.
-Each of its 2,048 pool data inputs reaches ``s_axi_rdata`` in this way, and
-the repair put 4,896 hold buffers in a run of 5,121 synthesized cells. The
-metrics of its global routing step give 0.65 ps of setup and -10.91 ps of
-hold there. The run was made at commit 8466a22, without the repeated hold
-calls of section 2, and has not been laid out with them.
-The present RTL of trv_obreq_rresp takes every output from a flop
-(Torrevieja-RC Microarchitecture, section 5.1), so ``make unit-sta`` finds
-no path from an input to an output in it. It has not been laid out.
+The trv_tlrx_port0 run of commit 15bcfef was ended in detailed routing by
+the build machine's memory limit, after 2 h 0 min and with 1,900
+violations left in the router's second optimization pass. Its global
+routing step gives -185.12 ps of setup and -111.01 ps of hold. Its clock
+tree, measured by ``make pnr-insertion`` on its ``4_cts.odb``, reaches
+327.68 ps to 459.37 ps at WC and 217.76 ps to 333.04 ps at BC, above the
+late figures of the constraint file, which were taken from the run of
+commit 53d06f1 (section 2).
 
-trv_dmaw_master misses hold by 3.09 ps from the write beat queue
-(``u_beatq/mem[2][495]``) to ``m_axi_wdata[495]``. The metrics of its
-global routing step give a worst hold slack of 38.59 ps over the run, and
-after detailed routing the worst is -3.09 ps, 41.68 ps lower. The run was
-made at commit 8466a22, so the repeated hold calls of section 2, which
-would have acted on the 38.59 ps, were not applied. Clock tree synthesis
-and its hold repair raised the run from 30,513 cells after placement to
-43,928, tap cells included. With the hold buffer cells, its global routing
-ends with no overflow at the settings of section 3.
-
-The repeated hold calls cost setup slack where they act. trv_obreq_bresp
-has 22.87 ps of setup slack at WC, where its run at commit 8466a22 had
-38.10 ps with -53.02 ps of hold, and trv_fc 18.87 ps, where that run had
-22.21 ps with -47.12 ps of hold.
-
-trv_obreq_tags was stopped in detailed routing, with no final figures. The
-metrics of its global routing step give 28,407 cells, -159.01 ps of setup
-slack and 40.02 ps of hold slack, and its setup repair ends with the output
-trig_cto as the worst endpoint. After clock tree synthesis the same
-endpoint had -136.58 ps.
-
-Every output of a run is captured by the port clock as late as 228.82 ps
+Every output of a run is captured by the port clock as late as 308.37 ps
 after the edge at BC, so a path from a register to an output needs about
-200 ps of hold delay, which the hold repair adds at each output bit, and
+270 ps of hold delay, which the hold repair adds at each output bit, and
 every input of a run whose clock tree is longer than the early figure
-needs its own delay as well. The hold buffers are therefore a large part
-of every run that has many port bits, 13,581 of the 44,691 cells of
-trv_dmaw_master. The runs of the run table that this section does not name
-have not been laid out with the present constraint file (section 7).
+needs its own delay as well. The runs of the run table that this section
+does not name have not been laid out with the present constraint file
+(section 7).
 
 6.1 Hierarchical build of trv_dmaw
 ----------------------------------
@@ -673,6 +654,41 @@ path from ``rst_n`` (Torrevieja-RC Synthesis, section 5).
 6.2 Earlier runs
 ----------------
 
+The runs of the following table were made with the earlier late figures of
+the port clock, 340.84 ps at WC and 228.82 ps at BC, and the flow settings
+of section 2, on the RTL of main commit 3674270. They give a path from an
+input to an output 625 ps at WC and ask about 190 ps of it at BC. The
+runs at commit 8466a22 lack the repeated hold calls of section 2.
+
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
+Run                      Commit    Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)   Hold     Minutes  Memory (GB)
+                                   cells               (um2)                                              buffers
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
+trv_ctn                  7a16a9b   78          312     130.4      0         0    100.07 WC    30.59 BC    116      3.3      1.1
+trv_fc                   7a16a9b   2,495       3,846   1,688.7    0         0    18.87 WC     16.06 BC    853      14.4     1.9
+trv_obreq_decode_read    7a16a9b   2,353       4,087   1,917.9    0         0    53.02 WC     18.94 BC    690      16.6     2.1
+trv_obreq_decode_write   7a16a9b   2,195       3,957   1,808.4    0         0    31.47 WC     18.56 BC    703      17.1     2.0
+trv_obreq_bresp          7a16a9b   284         665     223.7      0         0    22.87 WC     22.37 BC    176      5.6      1.1
+trv_obreq_rresp          8466a22   5,121       13,732  7,996.6    0         0    -5.34 WC     -21.19 BC   4,896    42.7     6.1
+trv_dmar_issue           7a16a9b   12,526      18,042  8,407.4    0         0    32.59 WC     7.57 BC     4,004    57.3     6.7
+trv_ord_peer             7a16a9b   15,023      20,719  4,534.4    0         0    12.90 WC     10.51 BC    4,678    57.5     6.2
+trv_dmaw_master          8466a22   27,016      44,691  14,650.9   0         0    14.96 WC     -3.09 BC    13,581   99.0     13.1
+=======================  ========  ==========  ======  =========  ========  ===  ===========  ==========  =======  =======  ===========
+
+
+Of these, trv_ctn, trv_fc, trv_obreq_decode_read, trv_obreq_decode_write,
+trv_obreq_bresp, trv_dmar_issue and trv_ord_peer passed. trv_obreq_rresp
+missed setup by 5.34 ps and hold by 21.19 ps from ``pool_rd_data`` to
+``s_axi_rdata``, an input-to-output path through its read data
+multiplexer, which the present RTL has replaced by a register stage
+(Torrevieja-RC Microarchitecture, section 5.1). trv_dmaw_master missed hold
+by 3.09 ps at ``m_axi_wdata[495]``, where detailed routing took 41.68 ps off
+the 38.59 ps that the repair of global routing left. trv_obreq_tags was
+stopped in detailed routing with -159.01 ps of setup slack after global
+routing, at the output ``trig_cto``, whose path from ``arrive_desc`` the
+present RTL has shortened (Torrevieja-RC Microarchitecture, section 5.1).
+
+
 The runs of section 7 that were made before the constraint file had port
 drives and loads were made on earlier RTL, and their figures do not
 stand for the block. Three of their findings bear on the runs still to be
@@ -686,14 +702,16 @@ at the macros' data inputs, whose hold time is 50 ps. trv_tlrx_port0
 routed with no DRC violation but missed setup by 64.84 ps on a path from
 an input to an output through logic alone (``pb_peer_rd_line`` to
 ``pb_peer_rd_next``), which carries both port delays and the whole port
-clock spread, as the paths that trv_obreq_rresp misses in section 6 do.
+clock spread, as the path that trv_obreq_rresp missed above did.
 
 7 What was run
 ==============
 
-The runs of the present constraint file were made by the commands of the
+The runs with port drives and loads were made by the commands of the
 following table, each in a copy of the repository at the commit given,
-two to four at a time. The runs at commits ab6061c to 3674270 had neither the hold
+one to four at a time. The rows of commit 15bcfef and later have the
+present late figures of the port clock, and the rows before them the
+earlier ones (340.84 ps and 228.82 ps). The runs at commits ab6061c to 3674270 had neither the hold
 buffer cells nor the repeated repairs of section 2. Their figures are
 given in the table and no longer stand for the flow. The copy that ran the
 third command of commit 8466a22 was moved to commit 7a16a9b while
@@ -740,6 +758,14 @@ Make target                                                                     
 ``make pnr PNR_RUNS=trv_ord_peer JOBS=4``                                                                                                               7a16a9b  passes
 ``make pnr PNR_RUNS=trv_obreq_tags JOBS=3``                                                                                                             7a16a9b  stopped in detailed routing, setup -159.01
                                                                                                                                                                  ps and hold 40.02 ps after global routing
+``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=4``                                                                                                             15bcfef  ended in detailed routing by the memory
+                                                                                                                                                                 limit after 2 h 0 min, setup -185.12 ps and
+                                                                                                                                                                 hold -111.01 ps after global routing
+``make pnr-insertion PNR_RUNS=trv_tlrx_port0 JOBS=2``                                                                                                   15bcfef  327.68 to 459.37 ps at WC, 217.76 to 333.04
+                                                                                                                                                                 ps at BC
+``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``                                                                                           15bcfef  all routed, hold -60.92, -135.22 and
+                                                                                                                                                                 -147.74 ps
+``make pnr PNR_RUNS="trv_obreq_decode_read trv_obreq_decode_write" JOBS=2``                                                                             15bcfef  both routed, hold -60.34 and -64.90 ps
 ======================================================================================================================================================  =======  ============================================
 
 The earlier runs of the following table were made in a copy of the

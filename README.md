@@ -97,7 +97,7 @@ prints the R demand of its mix.
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | 105.5 ps of setup slack at WC before placement, with every path from `rst_n` timed and no timing exception (the worst from `rst_n` 773.4 ps), 994,173 cells, 188,430 um2 with 228 macros, on main commit 3674270 | met | `make synth` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
 | Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -48.6 ps at BC, from a register of trv_tlrx straight to a completion pool macro of trv_obreq, and -42.1 ps from `s_axi_wdata` to the write buffer macro, with ideal clocks, on main commit 3674270 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
-| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the port drives and loads of the present constraint file, trv_ctn, trv_fc, trv_obreq_decode_read, trv_obreq_decode_write, trv_obreq_bresp, trv_dmar_issue and trv_ord_peer pass. trv_dmaw_master routes and misses hold by 3.09 ps, and trv_obreq_rresp misses setup by 5.34 ps and hold by 21.19 ps on paths from an input to an output. trv_obreq_tags was stopped in detailed routing at -159.01 ps of setup after global routing. 19 of the 29 runs of the table have not been laid out with this constraint file | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the present port clock figures (62.92 ps to 430.68 ps at WC, 31.99 ps to 308.37 ps at BC), trv_ctn, trv_obreq_bresp, trv_fc, trv_obreq_decode_read and trv_obreq_decode_write route with no DRC violation and miss hold by 60.34 ps to 147.74 ps, each on a path from an input to an output. trv_tlrx_port0 was ended in detailed routing by the memory limit, with -185.12 ps of setup and -111.01 ps of hold after global routing. The other runs of the table have not been laid out with these figures | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of main commit 3674270 (994,173 cells, every unit in gates), 46 min 42 s from an empty build folder on a shared machine, 5.27 GB peak | met | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | All 25 control outputs at their reset values over 8 cycles in reset and known for 200 after, on the whole netlist of main commit 3674270 (994,173 cells, every unit in gates), 2 min 31 s to compile at 9.22 GB and 3 min 17 s to run | met | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
 | Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.3 % of lines, 98.8 % of branches, 36 of 36 cover points, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
@@ -171,11 +171,13 @@ also listed in `dv/tests/known_failures.txt`.
 | `r13_unaligned_mix` at 88.4 to 89.9 % on seed 1 and 88.5 to 90.2 % on sweep seeds 2001 to 2004, `r13_unaligned_mix_spread` at 88.63 to 90.59 % over 20 seeds, and `r13_unaligned_mix_alt` at 88.9 to 91.6 % over 12 seeds | Unaligned reads at MPS 512, 512, 512 and 256 ask 2.017 R beats a cycle of two channels that carry 2.0, so the mix has a ceiling of 89.3 % (Interface Specification, section 6.4). With every read changing master at a random DW offset the mix asks 1.997 to 2.004 beats a cycle, and seeds 1001 and 3009 miss 90 % on some ports at a demand of 2.000 and 1.997, within the two channels. |
 | `r6_unaligned_mps512` at 86.3 to 86.7 %, `r6_unaligned_mps512_spread` at 86.31 to 86.83 % over 20 seeds, and `r6_unaligned_mps512_alt` at 86.5 to 87.7 % over 12 seeds | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4), and at 87.1 to 87.3 % for reads at random DW offsets. Figures of 85.8 % (this case) and 87.7 % (the mix above) reported with alternating masters were not reproduced with DW offsets in these runs, nor were 86.0 % (this case) and 87.7 % (the mix above) reported for the evenly spread offsets, with read data 400 cycles after AR in the AR order of each master. A read latency spread over 400 to 600 cycles gives lower rates than the fixed 400 cycles of these tests. |
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
-| A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag (found by review, no test). |
+| A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag, with no bound. `ob_cfgwr_busy_port` sends one into a stream of reads that keeps every tag of its port busy and measures 165 cycles from AW to B (Torrevieja-RC Design Review Record, section 9, R30). |
+| Requests behind a hung port take the side queue room of a healthy one | A parked request counts against every port that it can wait on, so a request whose ID owes responses to a hung port and that is sent to a healthy one takes the healthy port's room as well, and enough of them hold the address channel for that port until the hung port's timeout. Requests of one hung port alone hold it only from the ninth (Interface Specification, section 9.3, and `r3_side_queue_full`). |
+| Unit timing of trv_obreq_rdissue and trv_obreq_wr | `make unit-sta` misses setup at WC by up to 216.5 ps (rdissue) and 211.3 ps (wr) on paths from the decoded request `cmd` to `cmd_ready`, `alloc_valid` and `cfg_valid`, which pass the 256-entry order table lookup within the unit port budget of 903 ps. The block timing of `make synth` times these paths across the units. |
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
 | CI time 33 min 30 s | The run of `.ci/run` on main commit 8466a22 shared the 8 cores with layout runs of up to 9 threads, and CI has not been timed on a machine of its own with the present test list. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | Hold at BC before layout, -48.6 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
-| Layout runs not passed | With the port drives and loads of the present constraint file, seven of the 29 runs pass and two more route with misses. trv_obreq_tags was stopped in detailed routing with -159.01 ps of setup slack after global routing, the output `trig_cto` its worst endpoint. Every output is captured by the port clock as late as 228.82 ps after the edge at BC and every input launched as early as 31.99 ps, so a path from a register to an output needs about 200 ps of hold delay, and a path from an input to an output needs about 190 ps of it within 625 ps of setup budget. The hold repair adds the delay in buffers at every port bit, 13,581 of the 44,691 cells of trv_dmaw_master. trv_dmaw_master misses hold by 3.09 ps at `m_axi_wdata[495]`, where detailed routing took 41.68 ps off the 38.59 ps that the repair of global routing left, and trv_obreq_rresp misses setup by 5.34 ps and hold by 21.19 ps from `pool_rd_data` to `s_axi_rdata` through its read data multiplexer alone. The present RTL of trv_obreq_rresp has no path from an input to an output and has not been laid out. Their earlier runs with this constraint file stopped in global routing (Torrevieja-RC Layout, section 7). trv_obreq_pool, trv_obreq_rdissue, trv_obreq_wr, trv_dmar_rob, the four trv_dmar_cpl runs, trv_regs, the four trv_tlrx runs, trv_ord_tx, trv_ord_rx and the four parent runs have not been laid out with it, because a run of 20,000 to 43,000 cells takes one to two hours on the 8-core build machine and these runs need more than a day of it. The runs of the earlier constraint file left trv_regs and trv_obreq_pool stopped in hold repair and placement, and trv_tlrx_port0 missing setup on an input-to-output path (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout runs not passed | With the present port clock figures, a path from an input to an output must take at least 226.38 ps at BC, and the repair aims 40 ps above that, within 535.24 ps of setup budget at WC. A hold buffer adds about twice as much delay at WC as at BC, so no run with such a path closes: trv_ctn misses hold by 60.92 ps (`trig_fatal` to `tx_stop`), trv_obreq_bresp by 135.22 ps (`bq_valid[0]` to `bq_pop[0]`), trv_fc by 147.74 ps (`link_up` to `tx_ok_cpl`), and the two decoder runs by 60.34 ps and 64.90 ps (`cfg_all` to `out_cmd[104]`). With the earlier late figures (340.84 ps and 228.82 ps) these five runs passed. Closing them needs a register stage on every such path in the RTL or a port clock model with a smaller spread. trv_tlrx_port0 was ended in detailed routing by the memory limit of the build machine, with -185.12 ps of setup and -111.01 ps of hold after global routing. trv_obreq_pool, trv_obreq_rdissue, trv_obreq_wr, trv_dmar_issue, trv_dmar_rob, the four trv_dmar_cpl runs, trv_regs, trv_tlrx_port1 to trv_tlrx_port3, trv_dmaw_master, trv_ord_peer, trv_ord_tx, trv_ord_rx and the four parent runs have not been laid out with these figures, because a run of 20,000 to 45,000 cells takes one to two hours on the 8-core build machine (Torrevieja-RC Layout, sections 6 and 7) |
 | The trv_dmaw parent has not been laid out on the present RTL | Its macro run routes and misses hold by 3.09 ps (above). The parent run over its views was stopped in global placement to leave the machine to shorter runs, with no figures. The path from `rst_n` through both write masters that failed setup in the earlier parent runs is not in the present RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1) |
-| Port clock figures below the measured tree of trv_tlrx_port0 | The clock tree of trv_tlrx_port0 with its present floorplan reaches 430.68 ps at WC and 308.37 ps at BC, above the late figures of the constraint file (340.84 ps and 228.82 ps). The constraint file must take these, and every run must then be laid out again (Torrevieja-RC Layout, section 2). |
+| Port clock figures below the measured tree of trv_tlrx_port0 | The late figures of the constraint file (430.68 ps at WC and 308.37 ps at BC) are those of the clock tree of trv_tlrx_port0 at commit 53d06f1. In its run with these figures the same tree reached 459.37 ps at WC and 333.04 ps at BC. The figures have been raised once and were not raised again, and every run would have to be laid out again with higher ones (Torrevieja-RC Layout, section 2). |
