@@ -852,3 +852,51 @@ of the failing case under the plan as it was reviewed.
      - low
      - Up to 1,008 held posted writes (16 entries of 63).
      - None, a figure of the text
+
+10 Review of the Tag Table and R Stage Timing
+=============================================
+
+The register stage on R and the tag table paths that leave one cycle
+after a release (Torrevieja-RC Microarchitecture, section 5.1) were
+reviewed in the same way, from the documents alone. The findings are given
+in the following table. R33 and R34 do not come from these changes, and
+neither has a fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R33
+     - An answer already on R is sent whole before the flush answers of a
+       contained port. A locally answered read of 256 beats (ARLEN 255,
+       over 512 bytes) that starts on R in the cycle before a trigger
+       delays every flush answer of the port by 256 cycles, and two ports
+       contained together with 64 R beats owed each need 128 cycles. The
+       requirements ask for the 32 outstanding requests to be answered
+       within 100 cycles.
+     - high
+     - No fix. The bound holds only while no long answer is on R at the
+       trigger. A fix would let a flush answer take R between two beats
+       of the answer in progress, which AXI allows for different IDs.
+     - None, listed in the README known issues
+   * - R34
+     - A read's pool lines return to the port's room when its tag is
+       retired, and they are freed as its R beats are issued. With RREADY
+       held low after the first beats of an answer, new reads can take
+       the lines that are still held, and their completions then wait for
+       room and hold ``s_rx_ready``.
+     - medium
+     - No fix. The port's room would have to return each line as it is
+       freed.
+     - None, listed in the README known issues
+   * - R35
+     - The figures of 8 cycles to R and 97 cycles to answer the flush were
+       first measured on a copy without the tag table change.
+     - low
+     - Measured again on main with both changes (README, section 2).
+     - ``ob_read``, ``ctn_target``, ``ctn_window_loss``
