@@ -860,19 +860,43 @@ one.
 A write that is not posted takes its W beats when it is parked, so the W
 channel, which carries no ID, keeps moving for the writes behind it. A
 configuration or root port header write keeps its data DW and strobes in
-the entry, and a write answered locally keeps only its response. A parked
-root port header write that leaves is shown to trv_regs from a stored
-state and answered through the local answer queue, like one that was never
-parked.
+the entry, and a write answered locally keeps only its response. Its wait
+classes are decided at its admission and kept with the write
+(``wait_mask_reg``) until the push, which comes with the last W beat. No
+other write is pushed in between, and a pop only frees room, so the room
+found at the admission still holds at the push. A parked root port header
+write that leaves is shown to trv_regs from a stored state and answered
+through the local answer queue, like one that was never parked.
+
+The write side admission reads the room flops of trv_obreq_parkroom
+(``own_full``, ``shared_fits``) and counts the need itself, because the
+order table's lookup comes last. A write whose ID has no parked entries
+waits on at most the owed port and its own port, so its need is found for
+each destination code that the lookup can return, and the lookup selects
+one. A write whose ID has parked entries takes their mask, whose room
+trv_obreq_parkroom gives directly (``check_room``).
 
 A held posted write is admitted into the emitter like any other, but its
-entry in the posted B queue is marked. When the marked entry reaches the
-head with its burst finished, it moves one count to the oldest run of its
-ID in the write side queue that still waits for the TLPs of a joined write,
-instead of answering. A run answers on B once
-nothing older of its ID is owed, and its B beats are not counted for the
-ID. Bursts finish in write order (``posted_done``, at most one per
-cycle), which lets one counter serve the whole posted B queue.
+entry in the posted B queue is marked. Its run is pushed in the next cycle
+from registers (``run_push_reg``), because the admission is too deep to
+reach the side queue entries in the same cycle. The side queue then looks
+the ID up again from its own entries, and the write joins the youngest
+entry of its ID when that is a run of the same ID with room, or starts a
+new run with the classes decided at the admission. The write is in
+STATE_SCAN in that cycle, so no other write is decided before the push. A
+run that gave its last B in the cycle of the admission has left by then,
+and the write, which took the run's mask, takes back the room that the run
+freed.
+
+When the marked entry reaches the head with its burst finished, it moves
+one count to the oldest run of its ID in the write side queue that still
+waits for the TLPs of a joined write, instead of answering. The count is
+registered on its way (``credit_valid_reg``), so the search for the run
+starts from flops. The run cannot leave meanwhile, because the write is
+still pending in it. A run answers on B once nothing older of its ID is
+owed, and its B beats are not counted for the ID. Bursts finish in write
+order (``posted_done``, at most one per cycle), which lets one counter
+serve the whole posted B queue.
 
 The tag table follows each read at the arrival of its completions. An
 arrival counts the completion in ``queued_reg`` until its release, and

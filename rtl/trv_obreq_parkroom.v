@@ -19,7 +19,11 @@ module trv_obreq_parkroom #(
 
     // Room for an entry with these classes
     input  wire [NUM_PORTS:0] ask_mask,
-    output reg                ask_room
+    output reg                ask_room,
+
+    // Room flops, for a caller that counts its own need
+    output wire [  NUM_PORTS:0] own_full,
+    output wire [NUM_PORTS+1:0] shared_fits
 );
 
   localparam CLASSES = NUM_PORTS + 1;
@@ -97,6 +101,9 @@ module trv_obreq_parkroom #(
   // ==========================================================================
   // Room
   // ==========================================================================
+  assign own_full    = own_full_reg;
+  assign shared_fits = shared_fits_reg;
+
   // Each class of the entry whose own entries are used up needs a shared one
   always @* begin
     ask_count = {COUNT_W{1'b0}};

@@ -213,17 +213,26 @@ module trv_obreq_rdpark #(
   // ==========================================================================
   // Room per wait class
   // ==========================================================================
+  // The room flops serve a caller that counts its own need, and a read
+  // asks with its mask instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  NUM_PORTS:0] room_own_full;
+  wire [NUM_PORTS+1:0] room_shared_fits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   trv_obreq_parkroom #(
       .NUM_PORTS(NUM_PORTS)
   ) u_room (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push     (push),
-      .push_mask(push_mask),
-      .pop      (pop),
-      .pop_mask (mask_reg[pick_reg]),
-      .ask_mask (push_mask),
-      .ask_room (push_ready)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (push),
+      .push_mask  (push_mask),
+      .pop        (pop),
+      .pop_mask   (mask_reg[pick_reg]),
+      .ask_mask   (push_mask),
+      .ask_room   (push_ready),
+      .own_full   (room_own_full),
+      .shared_fits(room_shared_fits)
   );
 
   // ==========================================================================

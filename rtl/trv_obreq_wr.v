@@ -153,8 +153,14 @@ module trv_obreq_wr #(
   wire [                `TRV_OB_DEST_W-1:0] add_dest;
   wire                                        remove_last;
   wire                                        bucket_parked;
+  wire [                         NUM_PORTS:0] parked_mask;
+  wire                                        parked_room;
   wire                                        run_merge;
-  wire                                        park_space;
+  wire [                         NUM_PORTS:0] own_full;
+  // A write that counts its own need waits on at most two classes
+  // verilator lint_off UNUSEDSIGNAL
+  wire [                       NUM_PORTS+1:0] shared_fits;
+  // verilator lint_on UNUSEDSIGNAL
   wire                                        order_ok;
   wire                                        idle;
 
@@ -162,6 +168,51 @@ module trv_obreq_wr #(
   assign dest     = is_mem ? DEST_POSTED : to_port ? {1'b0, port} : DEST_LOCAL;
   assign order_ok = !bucket_parked && (!check_busy || (check_dest == dest));
   assign idle     = (state_reg == STATE_IDLE);
+
+  // ==========================================================================
+  // Wait classes
+  // ==========================================================================
+  localparam CODES = 1 << `TRV_OB_DEST_W;
+  localparam [NUM_PORTS:0] OTHER_MASK = {1'b1, {NUM_PORTS{1'b0}}};
+
+  wire                 own_class;
+  wire                 owed_other;
+  wire [  NUM_PORTS:0] owed_port;
+  wire [  NUM_PORTS:0] own_port;
+  wire [  NUM_PORTS:0] wait_ports;
+  wire [  NUM_PORTS:0] wait_mask;
+  wire                 own_used;
+  wire                 own_room;
+  wire [  CODES-1:0]   room_by_code;
+  reg  [  NUM_PORTS:0] wait_mask_reg;
+
+  // Rules in order: parked ID, ports it can wait on, other destinations
+  assign own_class  = to_port && is_config;
+  assign owed_other = check_busy && (check_dest != dest);
+  assign owed_port  = {{NUM_PORTS{1'b0}}, owed_other && (check_dest < DEST_LOCAL)} << check_dest;
+  assign own_port   = {{NUM_PORTS{1'b0}}, own_class} << port[PORT_W-1:0];
+  assign wait_ports = owed_port | own_port;
+  assign wait_mask  = bucket_parked ? parked_mask :
+      (wait_ports != {(NUM_PORTS + 1) {1'b0}}) ? wait_ports : OTHER_MASK;
+
+  // The room is found for each owed destination that the order table can
+  // return, because its lookup comes last. Such a mask holds at most the
+  // owed port and the write's own port, which then differ.
+  assign own_used = own_class && own_full[{1'b0, port[PORT_W-1:0]}];
+  assign own_room = own_used ? shared_fits[1] : shared_fits[0];
+
+  genvar code;
+  generate
+    for (code = 0; code < CODES; code = code + 1) begin : g_room_code
+      if (code < NUM_PORTS) begin : g_port
+        assign room_by_code[code] = (own_full[code] && own_used) ? shared_fits[2] :
+            (own_full[code] || own_used) ? shared_fits[1] : shared_fits[0];
+      end else begin : g_other
+        assign room_by_code[code] = own_class ? own_room :
+            (own_full[NUM_PORTS] ? shared_fits[1] : shared_fits[0]);
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Side queue
@@ -182,7 +233,9 @@ module trv_obreq_wr #(
   wire                   side_local;
   wire                   credit_valid;
   wire [`TRV_S_ID_W-1:0] credit_id;
-  wire                   run_push;
+  reg                    credit_valid_reg;
+  reg  [`TRV_S_ID_W-1:0] credit_id_reg;
+  reg                    run_push_reg;
   wire                   cfg_push;
   reg                       held_busy_reg;
   reg  [`TRV_OB_DEST_W-1:0] held_dest_reg;
@@ -202,16 +255,20 @@ module trv_obreq_wr #(
       .add_dest      (add_dest),
       .remove_last   (remove_last),
       .remove_bucket (b_done_bucket),
-      .push_busy     (run_push ? check_busy : held_busy_reg),
-      .push_dest     (run_push ? check_dest : held_dest_reg),
+      .push_busy     (held_busy_reg),
+      .push_dest     (held_dest_reg),
       .check_id      (id),
       .check_parked  (bucket_parked),
+      .check_mask    (parked_mask),
+      .check_room    (parked_room),
       .check_merge   (run_merge),
-      .space         (park_space),
-      .run_push      (run_push),
-      .run_id        (id),
-      .credit_valid  (credit_valid),
-      .credit_id     (credit_id),
+      .own_full      (own_full),
+      .shared_fits   (shared_fits),
+      .push_mask     (wait_mask_reg),
+      .run_push      (run_push_reg),
+      .run_id        (id_reg),
+      .credit_valid  (credit_valid_reg),
+      .credit_id     (credit_id_reg),
       .cfg_push      (cfg_push),
       .cfg_push_kind (park_kind_reg),
       .cfg_push_resp (resp_reg),
@@ -244,7 +301,9 @@ module trv_obreq_wr #(
   // B waits when its ID has earlier answers elsewhere. Any other write that
   // has to wait takes its W beats now and parks with its data or answer. A
   // configuration write whose port has no free tag parks the same way, so
-  // it never holds the address channel for a port that does not answer.
+  // it never holds the address channel for a port that does not answer. A
+  // write without room for its wait classes waits at the head of the
+  // decoded request queue.
   wire side_turn;
   wire scan_taking;
   wire scan_active;
@@ -261,21 +320,60 @@ module trv_obreq_wr #(
   assign park = (!is_mem && !order_ok) || starved;
   assign park_single = (to_port && is_config) || (is_regs && (cmd[`TRV_OB_CMD_NBEATS] == 9'd1));
 
+  // The order check is repeated with the write's port as its destination, so
+  // the lookup reaches the tag request through one compare
   assign alloc_valid = side_claim ? (side_turn && side_running) :
-      (idle && cmd_valid && to_port && is_config && order_ok && !starved);
+      (idle && cmd_valid && to_port && is_config && !starved && !bucket_parked &&
+       (!check_busy || (check_dest == {1'b0, port})));
   assign alloc_port = side_claim ? side_port : port;
   assign alloc_id = side_claim ? side_id : id;
   assign side_fire = side_turn && side_running && alloc_ready;
   assign side_regs = side_turn && (side_kind == `TRV_OB_PARK_KIND_REGS);
   assign side_local = side_turn && !side_running && !side_regs && local_in_ready;
 
+  // The outcome is worked out for each destination that the order table can
+  // return, so its lookup, which comes last, only selects one
+  wire             posted_ready;
+  wire             fire_in_order;
+  wire             fire_parked;
+  wire [CODES-1:0] fire_by_code;
+
+  assign posted_ready  = posted_space && !scan_active;
+  assign fire_in_order = is_mem ? posted_ready : starved ? own_room :
+      (to_port && is_config) ? alloc_ready : 1'b1;
+  assign fire_parked   = is_mem ? (posted_ready && (run_merge || parked_room)) : parked_room;
+
+  generate
+    for (code = 0; code < CODES; code = code + 1) begin : g_fire_code
+      localparam [`TRV_OB_DEST_W-1:0] CODE = code;
+      assign fire_by_code[code] = (dest == CODE) ? fire_in_order :
+          (!is_mem || posted_ready) && room_by_code[code];
+    end
+  endgenerate
+
   assign fire = idle && !side_claim && cmd_valid &&
-      (is_mem ? (posted_space && !scan_active && (order_ok || run_merge || park_space)) :
-       park ? park_space :
-       (to_port && is_config) ? alloc_ready : 1'b1);
+      (bucket_parked ? fire_parked : check_busy ? fire_by_code[check_dest] : fire_in_order);
   assign cmd_ready = fire;
-  assign direct_fire = fire && !defer && !park;
-  assign run_push = fire && defer;
+
+  // A write admitted at once reaches the order table's update through its
+  // own compare, like the tag request
+  wire direct_ready;
+
+  assign direct_ready = !starved && (is_mem ? posted_ready :
+      (to_port && is_config) ? alloc_ready : 1'b1);
+  assign direct_fire  = idle && !side_claim && cmd_valid && direct_ready && !bucket_parked &&
+      (!check_busy || (check_dest == dest));
+
+  // The run of a held posted write is pushed in the next cycle, from flops,
+  // because the admission is too deep to reach the side queue entries. The
+  // write is then in STATE_SCAN, so nothing else is decided before the push.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_push_reg <= 1'b0;
+    end else begin
+      run_push_reg <= fire && defer;
+    end
+  end
 
   always @* begin
     answer_resp = `TRV_AXI_RESP_OKAY;
@@ -351,6 +449,23 @@ module trv_obreq_wr #(
   assign credit_valid   = posted_has && posted_entry[POSTED_W-1] && finished_any;
   assign credit_id      = posted_entry[`TRV_S_ID_W-1:0];
   assign posted_pop     = credit_valid || (posted_b_valid && posted_b_pop);
+
+  // The count reaches the run one cycle later, so the side queue's search for
+  // the run starts from flops. The run keeps the write pending until then and
+  // cannot leave in between.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_valid_reg <= 1'b0;
+    end else begin
+      credit_valid_reg <= credit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (credit_valid) begin
+      credit_id_reg <= credit_id;
+    end
+  end
 
   trv_fifo #(
       .WIDTH  (POSTED_W),
@@ -449,7 +564,9 @@ module trv_obreq_wr #(
   assign local_push   = side_local || (w_take && (((state_reg == STATE_DRAIN) && last_beat &&
       !parked_reg) || (state_reg == STATE_REGS))) ||
       ((state_reg == STATE_STORED_REGS) && cfg_valid && cfg_ready);
-  assign cfg_push = w_take && ((state_reg == STATE_PARK) ||
+  // W ready is high in both states, so the push reads W valid alone and no
+  // path runs from the strobe scan's ready into the side queue
+  assign cfg_push = s_axi_wvalid && ((state_reg == STATE_PARK) ||
       ((state_reg == STATE_DRAIN) && last_beat && parked_reg));
 
   // CfgWr queued, which starts its completion timer
@@ -528,6 +645,7 @@ module trv_obreq_wr #(
       config_hdr_reg <= {dw2, dw1, dw0};
       park_kind_reg  <= (to_port && is_config) ? `TRV_OB_PARK_KIND_PORT :
           park_single ? `TRV_OB_PARK_KIND_REGS : `TRV_OB_PARK_KIND_LOCAL;
+      wait_mask_reg  <= wait_mask;
     end else if (side_fire || side_regs) begin
       id_reg          <= side_id;
       port_reg        <= side_port;

@@ -27,10 +27,19 @@ module trv_obreq_wrpark #(
     // Checks of the decoded write
     input  wire [`TRV_S_ID_W-1:0] check_id,
     output reg                    check_parked,
+    output reg  [    NUM_PORTS:0] check_mask,
+    output wire                   check_room,
     output reg                    check_merge,
-    output wire                   space,
 
-    // Posted write whose B waits, and its TLPs queued
+    // Room flops of the wait classes
+    output wire [  NUM_PORTS:0] own_full,
+    output wire [NUM_PORTS+1:0] shared_fits,
+
+    // Wait classes of an entry created by either push
+    input wire [NUM_PORTS:0] push_mask,
+
+    // Posted write whose B waits, one cycle after its admission, and its
+    // TLPs queued
     input wire                   run_push,
     input wire [`TRV_S_ID_W-1:0] run_id,
     input wire                   credit_valid,
@@ -90,6 +99,9 @@ module trv_obreq_wrpark #(
   reg     [      DEPTH-1:0] busy_reg;
   reg     [     DEST_W-1:0] bucket_dest_reg [0:DEPTH-1];
 
+  // Wait classes, shared by the entries of one bucket
+  reg     [    NUM_PORTS:0] mask_reg     [0:DEPTH-1];
+
   // Request fields
   reg     [`TRV_OB_PARK_KIND_W-1:0] kind_reg     [0:DEPTH-1];
   reg     [                    1:0] resp_reg     [0:DEPTH-1];
@@ -119,7 +131,9 @@ module trv_obreq_wrpark #(
   reg     [    INDEX_W-1:0] credit_index;
   reg                       credit_found;
   reg     [    INDEX_W-1:0] merge_index;
+  reg                       run_merge;
   reg     [   BUCKET_W-1:0] check_bucket;
+  reg     [   BUCKET_W-1:0] run_bucket;
   integer                   entry;
   integer                   other;
 
@@ -186,26 +200,60 @@ module trv_obreq_wrpark #(
     // A new posted write joins the youngest entry of its bucket when that is
     // a run of the same ID with room
     check_parked = 1'b0;
+    check_mask   = {(NUM_PORTS + 1) {1'b0}};
     check_merge  = 1'b0;
-    merge_index  = {INDEX_W{1'b0}};
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       if (valid_reg[entry] && (entry_bucket[entry] == check_bucket)) begin
         check_parked = 1'b1;
+        check_mask   = check_mask | mask_reg[entry];
         if (!younger_same[entry]) begin
-          merge_index = entry[INDEX_W-1:0];
           check_merge = run_reg[entry] && (id_reg[entry] == check_id) &&
               ((pending_reg[entry] + ready_reg[entry]) != RUN_FULL);
         end
       end
     end
+
+    // The held write is looked up again from flops when it is pushed, so the
+    // decoded write's check never reaches the entries
+    run_bucket  = run_id[BUCKET_W-1:0];
+    run_merge   = 1'b0;
+    merge_index = {INDEX_W{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (valid_reg[entry] && (entry_bucket[entry] == run_bucket) && !younger_same[entry]) begin
+        merge_index = entry[INDEX_W-1:0];
+        run_merge   = run_reg[entry] && (id_reg[entry] == run_id) &&
+            ((pending_reg[entry] + ready_reg[entry]) != RUN_FULL);
+      end
+    end
   end
 
-  assign space     = (count_reg != DEPTH[COUNT_W-1:0]);
+  // The turn is checked again on the picked entry alone, so the port state,
+  // which comes from the inputs, passes one port select and not the check
+  // of every entry
+  reg              pick_older;
+  reg [DEST_W-1:0] pick_dest;
+  reg              pick_entry_free;
+
+  always @* begin
+    pick_older = older_same[pick_reg];
+    pick_dest  = ((kind_reg[pick_reg] == `TRV_OB_PARK_KIND_PORT) &&
+                  port_running[port_reg[pick_reg][PORT_W-1:0]]) ?
+        {1'b0, port_reg[pick_reg]} : DEST_LOCAL;
+    if (run_reg[pick_reg]) begin
+      pick_entry_free = valid_reg[pick_reg] && !pick_older && !busy_reg[pick_reg] &&
+          (ready_reg[pick_reg] != {RUN_W{1'b0}});
+    end else begin
+      pick_entry_free = valid_reg[pick_reg] && !pick_older &&
+          ((pick_dest == DEST_LOCAL) || port_free[port_reg[pick_reg][PORT_W-1:0]]) &&
+          (!busy_reg[pick_reg] || (bucket_dest_reg[pick_reg] == pick_dest));
+    end
+  end
+
   // The pick is registered, so the admission and the address ready see the
   // side queue's turn from flops, and it is checked again when it is used. A
   // removal moves entries, so no turn follows it directly.
   assign pick      = pick_reg;
-  assign pick_free = turn_reg && entry_free[pick_reg];
+  assign pick_free = turn_reg && pick_entry_free;
   assign cfg_turn  = turn_reg && !run_reg[pick];
   assign cfg_valid = pick_free && !run_reg[pick];
   assign b_valid   = pick_free && run_reg[pick];
@@ -229,9 +277,13 @@ module trv_obreq_wrpark #(
   reg                    added;
   reg     [   RUN_W-1:0] pending_next [0:DEPTH-1];
   reg     [   RUN_W-1:0] ready_next   [0:DEPTH-1];
+  reg     [ NUM_PORTS:0] mask_next    [0:DEPTH-1];
   reg                    merge;
+  reg                    run_last;
   reg                    append;
-  reg     [ COUNT_W-1:0] slot;
+  reg     [ COUNT_W-1:0] slot_kept;
+  reg     [ COUNT_W-1:0] slot_moved;
+  reg     [   DEPTH-1:0] at_slot;
   wire    [BUCKET_W-1:0] push_bucket;
 
   assign push_bucket = run_push ? run_id[BUCKET_W-1:0] : cfg_push_id[BUCKET_W-1:0];
@@ -248,6 +300,7 @@ module trv_obreq_wrpark #(
       busy_next[entry]    = added ||
           (busy_reg[entry] && !(remove_last && (remove_bucket == entry_bucket[entry])));
       dest_next[entry]    = added ? add_dest : bucket_dest_reg[entry];
+      mask_next[entry]    = mask_reg[entry];
     end
 
     // Counts first, then the removal that closes the gap
@@ -255,18 +308,22 @@ module trv_obreq_wrpark #(
       pending_next[credit_index] = pending_next[credit_index] - 1'b1;
       ready_next[credit_index]   = ready_next[credit_index] + 1'b1;
     end
-    merge = run_push && check_merge;
+    merge = run_push && run_merge;
     if (merge) begin
       pending_next[merge_index] = pending_next[merge_index] + 1'b1;
     end
-    remove = 1'b0;
-    if (cfg_valid && cfg_pop) begin
-      remove = 1'b1;
-    end
+
+    // A run leaves with its last B, unless a credit or a merge reaches it in
+    // the same cycle. The test reads the registered counts, so the pops,
+    // which come late, only gate it.
+    run_last = (ready_reg[pick] == {{(RUN_W - 1) {1'b0}}, 1'b1}) &&
+        (pending_reg[pick] == {RUN_W{1'b0}}) &&
+        !(credit_valid && credit_found && (credit_index == pick)) &&
+        !(merge && (merge_index == pick));
     if (b_valid && b_pop) begin
       ready_next[pick] = ready_next[pick] - 1'b1;
-      remove = (ready_next[pick] == {RUN_W{1'b0}}) && (pending_next[pick] == {RUN_W{1'b0}});
     end
+    remove = (cfg_valid && cfg_pop) || (b_valid && b_pop && run_last);
     if (remove) begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         if ((entry >= pick) && (entry + 1 < DEPTH)) begin
@@ -276,18 +333,25 @@ module trv_obreq_wrpark #(
           ready_next[entry]   = ready_next[(entry+1)%DEPTH];
           busy_next[entry]    = busy_next[(entry+1)%DEPTH];
           dest_next[entry]    = dest_next[(entry+1)%DEPTH];
+          mask_next[entry]    = mask_next[(entry+1)%DEPTH];
         end else if (entry >= pick) begin
           valid_next[entry] = 1'b0;
         end
       end
     end
 
-    append = (run_push && !check_merge) || cfg_push;
-    slot   = count_reg - {{(COUNT_W - 1) {1'b0}}, remove};
-    added  = add_valid && (add_bucket == push_bucket);
+    // The new entry goes behind the last one, which a removal moves down
+    append     = (run_push && !run_merge) || cfg_push;
+    slot_kept  = count_reg;
+    slot_moved = count_reg - 1'b1;
+    added      = add_valid && (add_bucket == push_bucket);
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      at_slot[entry] = append && (remove ? (entry[COUNT_W-1:0] == slot_moved) :
+                                           (entry[COUNT_W-1:0] == slot_kept));
+    end
     if (append) begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        if (entry[COUNT_W-1:0] == slot) begin
+        if (at_slot[entry]) begin
           valid_next[entry]   = 1'b1;
           run_next[entry]     = run_push;
           pending_next[entry] = {{(RUN_W - 1) {1'b0}}, run_push};
@@ -295,6 +359,7 @@ module trv_obreq_wrpark #(
           busy_next[entry]    = added ||
               (push_busy && !(remove_last && (remove_bucket == push_bucket)));
           dest_next[entry]    = added ? add_dest : push_dest;
+          mask_next[entry]    = push_mask;
         end
       end
     end
@@ -312,6 +377,7 @@ module trv_obreq_wrpark #(
         pending_reg[entry]     <= {RUN_W{1'b0}};
         ready_reg[entry]       <= {RUN_W{1'b0}};
         bucket_dest_reg[entry] <= {DEST_W{1'b0}};
+        mask_reg[entry]        <= {(NUM_PORTS + 1) {1'b0}};
       end
     end else begin
       valid_reg <= valid_next;
@@ -325,6 +391,7 @@ module trv_obreq_wrpark #(
         pending_reg[entry]     <= pending_next[entry];
         ready_reg[entry]       <= ready_next[entry];
         bucket_dest_reg[entry] <= dest_next[entry];
+        mask_reg[entry]        <= mask_next[entry];
       end
     end
   end
@@ -341,7 +408,7 @@ module trv_obreq_wrpark #(
         data_reg[entry]  <= data_reg[(entry+1)%DEPTH];
         strb_reg[entry]  <= strb_reg[(entry+1)%DEPTH];
       end
-      if (append && (entry[COUNT_W-1:0] == slot)) begin
+      if (at_slot[entry]) begin
         kind_reg[entry]  <= cfg_push_kind;
         resp_reg[entry]  <= cfg_push_resp;
         id_reg[entry]    <= run_push ? run_id : cfg_push_id;
@@ -353,5 +420,23 @@ module trv_obreq_wrpark #(
       end
     end
   end
+
+  // ==========================================================================
+  // Room per wait class
+  // ==========================================================================
+  trv_obreq_parkroom #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_room (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (append),
+      .push_mask  (push_mask),
+      .pop        (remove),
+      .pop_mask   (mask_reg[pick]),
+      .ask_mask   (check_mask),
+      .ask_room   (check_room),
+      .own_full   (own_full),
+      .shared_fits(shared_fits)
+  );
 
 endmodule

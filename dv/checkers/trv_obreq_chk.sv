@@ -628,13 +628,161 @@ module trv_obreq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_wr.u_park.credit_valid |-> u_wr.u_park.credit_found);
 
+  // ==========================================================================
+  // Write side queue wait classes
+  // ==========================================================================
+  localparam WRITE_CLASSES = NUM_PORTS + 1;
+  localparam PARK_COUNT_W = `TRV_OB_PARK_COUNT_W;
+  localparam [PARK_COUNT_W-1:0] PARK_OWN = `TRV_OB_PARK_OWN;
+  localparam [PARK_COUNT_W-1:0] PARK_SHARED = `TRV_OB_PARK_SHARED;
+
+  reg     [      PARK_COUNT_W-1:0] write_class_count [0:WRITE_CLASSES-1];
+  reg     [      PARK_COUNT_W-1:0] write_shared;
+  reg     [     WRITE_CLASSES-1:0] write_own_full;
+  reg     [       WRITE_CLASSES:0] write_shared_fits;
+  reg                              write_mask_mixed;
+  reg     [     WRITE_CLASSES-1:0] write_check_mask;
+  reg     [     WRITE_CLASSES-1:0] write_rule_ports;
+  reg     [     WRITE_CLASSES-1:0] write_rule_mask;
+  wire                             write_wait_room;
+  integer                          write_class;
+  integer                          write_entry;
+  integer                          write_other;
+
+  // Room for an entry with the given classes, from the entries themselves
+  function automatic bit write_room_for(input [WRITE_CLASSES-1:0] mask);
+    integer                class_index;
+    reg [PARK_COUNT_W-1:0] need;
+    begin
+      need = {PARK_COUNT_W{1'b0}};
+      for (class_index = 0; class_index < WRITE_CLASSES; class_index = class_index + 1) begin
+        if (mask[class_index] && write_own_full[class_index]) need = need + 1'b1;
+      end
+      write_room_for = (write_shared + need) <= PARK_SHARED;
+    end
+  endfunction
+
+  // Entries and shared entries of each class
+  always @* begin
+    write_shared = {PARK_COUNT_W{1'b0}};
+    for (write_class = 0; write_class < WRITE_CLASSES; write_class = write_class + 1) begin
+      write_class_count[write_class] = {PARK_COUNT_W{1'b0}};
+      for (write_entry = 0; write_entry < `TRV_OB_PARK_DEPTH; write_entry = write_entry + 1) begin
+        if (u_wr.u_park.valid_reg[write_entry] &&
+            u_wr.u_park.mask_reg[write_entry][write_class]) begin
+          write_class_count[write_class] = write_class_count[write_class] + 1'b1;
+        end
+      end
+      write_own_full[write_class] = (write_class_count[write_class] >= PARK_OWN);
+      if (write_class_count[write_class] > PARK_OWN) begin
+        write_shared = write_shared + write_class_count[write_class] - PARK_OWN;
+      end
+    end
+    for (write_class = 0; write_class <= WRITE_CLASSES; write_class = write_class + 1) begin
+      write_shared_fits[write_class] =
+          (write_shared + PARK_COUNT_W'(write_class)) <= PARK_SHARED;
+    end
+  end
+
+  // Parked entries of one ID with different classes, and the classes of the
+  // bucket looked up
+  always @* begin
+    write_mask_mixed = 1'b0;
+    write_check_mask = {WRITE_CLASSES{1'b0}};
+    for (write_entry = 0; write_entry < `TRV_OB_PARK_DEPTH; write_entry = write_entry + 1) begin
+      if (u_wr.u_park.valid_reg[write_entry] &&
+          (u_wr.u_park.entry_bucket[write_entry] == u_wr.bucket)) begin
+        write_check_mask = u_wr.u_park.mask_reg[write_entry];
+      end
+      for (write_other = 0; write_other < write_entry; write_other = write_other + 1) begin
+        if (u_wr.u_park.valid_reg[write_entry] && u_wr.u_park.valid_reg[write_other] &&
+            (u_wr.u_park.entry_bucket[write_entry] == u_wr.u_park.entry_bucket[write_other]) &&
+            (u_wr.u_park.mask_reg[write_entry] != u_wr.u_park.mask_reg[write_other])) begin
+          write_mask_mixed = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Classes of the decoded write by the rules of the Interface Specification,
+  // section 9.3. A posted or locally answered write adds no port of its own.
+  always @* begin
+    write_rule_ports = {WRITE_CLASSES{1'b0}};
+    if (u_wr.check_busy && (u_wr.check_dest != u_wr.dest) && (u_wr.check_dest < NUM_PORTS)) begin
+      write_rule_ports[u_wr.check_dest] = 1'b1;
+    end
+    if (u_wr.to_port && u_wr.is_config) begin
+      write_rule_ports[{1'b0, u_wr.port}] = 1'b1;
+    end
+    if (u_wr.bucket_parked) begin
+      write_rule_mask = write_check_mask;
+    end else if (write_rule_ports != {WRITE_CLASSES{1'b0}}) begin
+      write_rule_mask = write_rule_ports;
+    end else begin
+      write_rule_mask = {1'b1, {NUM_PORTS{1'b0}}};
+    end
+  end
+
+  assign write_wait_room = write_room_for(write_rule_mask);
+
+  // A write that waits takes the classes of the rules, and every entry
+  // created has room for its classes and at least one of them
+  a_write_mask_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.fire && (u_wr.park || u_wr.defer) |-> u_wr.wait_mask == write_rule_mask);
+
+  a_write_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.append |->
+                   write_room_for(u_wr.u_park.push_mask) &&
+                   (u_wr.u_park.push_mask != {WRITE_CLASSES{1'b0}}));
+
+  a_write_one_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_mask_mixed);
+
+  a_write_check_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.check_parked |-> u_wr.u_park.check_mask == write_check_mask);
+
+  a_write_check_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.check_parked |->
+                   u_wr.u_park.check_room == write_room_for(write_check_mask));
+
+  // The room flops that the admission reads directly match the entries
+  a_write_shared_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.u_room.shared_reg == write_shared);
+
+  a_write_own_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.own_full == write_own_full);
+
+  a_write_shared_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.shared_fits == write_shared_fits);
+
+  genvar write_count_class;
+  generate
+    for (write_count_class = 0; write_count_class < WRITE_CLASSES;
+         write_count_class = write_count_class + 1)
+    begin : g_write_class
+      a_write_class_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_wr.u_park.u_room.count_reg[write_count_class] ==
+                       write_class_count[write_count_class]);
+    end
+  endgenerate
+
+  // A held posted write that joins no run, and a write that parks, are taken
+  // exactly while their wait classes have room
   a_run_merge_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_wr.u_park.run_push && !u_wr.u_park.check_merge |-> u_wr.u_park.space);
+                   u_wr.fire && u_wr.defer && !u_wr.run_merge |-> write_wait_room);
 
   a_write_park_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_wr.u_park.cfg_push |-> u_wr.u_park.space);
+                   u_wr.fire && u_wr.park |-> write_wait_room);
 
   // A read that finds no room at its port leaves the decoder while its wait
   // class has room, so only a class without room holds the read address
@@ -650,7 +798,7 @@ module trv_obreq_chk #(
   a_write_no_tag_parks :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_wr.idle && !u_wr.side_claim && u_wr.cmd_valid && u_wr.starved &&
-                   u_wr.park_space |-> u_wr.cmd_ready);
+                   write_wait_room |-> u_wr.cmd_ready);
 
   // The side queue gives a turn only to a read with room at its port
   a_read_turn_room :
@@ -663,9 +811,6 @@ module trv_obreq_chk #(
   // Read side queue wait classes
   // ==========================================================================
   localparam READ_CLASSES = NUM_PORTS + 1;
-  localparam PARK_COUNT_W = `TRV_OB_PARK_COUNT_W;
-  localparam [PARK_COUNT_W-1:0] PARK_OWN = `TRV_OB_PARK_OWN;
-  localparam [PARK_COUNT_W-1:0] PARK_SHARED = `TRV_OB_PARK_SHARED;
 
   reg [PARK_COUNT_W-1:0] read_class_count[0:READ_CLASSES-1];
   reg [PARK_COUNT_W-1:0] read_shared;
@@ -854,13 +999,52 @@ module trv_obreq_chk #(
     end
   endgenerate
 
-  // So does the copy of a write that takes its W beats before it parks
+  // So does the copy of a write that takes its W beats before it parks, and
+  // that of a held posted write in the cycle its run is pushed
   a_write_held_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_wr.parked_reg && ((u_wr.state_reg == u_wr.STATE_DRAIN) ||
-                                       (u_wr.state_reg == u_wr.STATE_PARK)) |->
+                   (u_wr.parked_reg && ((u_wr.state_reg == u_wr.STATE_DRAIN) ||
+                                        (u_wr.state_reg == u_wr.STATE_PARK))) ||
+                   u_wr.run_push_reg |->
                    u_wr.held_busy_reg ==
                    (u_wr.u_order.count_reg[u_wr.id_reg[`TRV_OB_BUCKET_W-1:0]] != 8'd0));
+
+  // The run of a held posted write is pushed alone, before any other write
+  // is decided
+  a_run_push_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.run_push_reg |-> !u_wr.fire && !u_wr.cfg_push);
+
+  // The admissions of trv_obreq_wr written out for timing agree with the
+  // plain form
+  a_write_fire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.fire == (u_wr.idle && !u_wr.side_claim && u_wr.cmd_valid &&
+                                 (u_wr.is_mem ? (u_wr.posted_space && !u_wr.scan_active &&
+                                                 (u_wr.order_ok || u_wr.run_merge ||
+                                                  write_wait_room)) :
+                                  u_wr.park ? write_wait_room :
+                                  (u_wr.to_port && u_wr.is_config) ? u_wr.alloc_ready : 1'b1)));
+
+  a_write_direct_fire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.direct_fire == (u_wr.fire && !u_wr.defer && !u_wr.park));
+
+  a_write_pick_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.u_park.pick_free ==
+                   (u_wr.u_park.turn_reg && u_wr.u_park.entry_free[u_wr.u_park.pick_reg]));
+
+  a_write_alloc_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !u_wr.side_claim |->
+                   u_wr.alloc_valid == (u_wr.idle && u_wr.cmd_valid && u_wr.to_port &&
+                                        u_wr.is_config && u_wr.order_ok && !u_wr.starved));
+
+  // A write parks with its last W beat, in a cycle in which W is ready
+  a_write_push_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.cfg_push |-> s_axi_wready);
 
   // The write buffer never holds more than its 16 slots
   a_write_buffer :

@@ -1994,6 +1994,162 @@ module trv_obreq_tb;
             "id %0d answered more than once", id));
     end
 
+    // Port 1 hangs with every tag held by configuration writes. Eight more
+    // park in its wait class, a write of another class still parks, and the
+    // ninth write that waits on port 1 holds the write channels until a
+    // parked write of its class can leave.
+    $display("configuration writes past the wait class of a hung port");
+    begin
+      logic [511:0] data[$];
+      logic [ 63:0] strb[$];
+      logic [511:0] held_data[3][$];
+      logic [ 63:0] held_strb[3][$];
+      logic [ 47:0] held_addr[3];
+      logic [  7:0] held_id[3];
+      int           held_port[3];
+      logic [  1:0] held_resp;
+      longint       start;
+      longint       offered;
+      longint       accept_max;
+      longint       bell_at[$];
+      longint       latency_max;
+      longint       held_aw[3];
+      longint       held_w[3];
+      int           sent_before;
+      program_config(0, 8 * TIMEOUT);
+      hung_port = 1;
+      cto_cycle[1] = 0;
+      start = cycle;
+      sent_before = np_count[1];
+
+      // IDs 0x00 to 0x1f take every tag of port 1
+      for (int k = 0; k < TAGS; k++) config_write_start(8'(k), 1);
+      repeat (20) @(posedge clk);
+      check(np_count[1] - sent_before == TAGS, $sformatf(
+            "%0d CfgWr sent to the hung port, expected %0d", np_count[1] - sent_before, TAGS));
+
+      // IDs 0x28 to 0x2f find no tag, and the class of port 1 takes all 8
+      accept_max = 0;
+      for (int k = 0; k < 8; k++) begin
+        offered = cycle;
+        config_write_start(8'(8'h28 + k), 1);
+        if (cycle - offered > accept_max) accept_max = cycle - offered;
+      end
+      $display("  parked configuration writes: AW offered to W taken at most %0d cycles",
+               accept_max);
+      check(accept_max <= 20, $sformatf(
+            "configuration write parked in its class took %0d cycles to be taken", accept_max));
+      check(np_count[1] - sent_before == TAGS, "CfgWr sent to a port without a free tag");
+
+      // ID 0x4b owes a locally answered B, held here, so its doorbell waits in
+      // the class of the other destinations, which keeps its own entries
+      bready_pct = 0;
+      data = {random_line()};
+      strb = {'1};
+      fork
+        send_aw(8'h4b, 48'h0000_0800_0000, 6, 0);
+        send_w(data, strb);
+      join
+      latency_max = 0;
+      begin
+        longint at;
+        doorbell(8'h4b, 2, 0, at);
+        bell_at.push_back(at);
+        for (int k = 0; k < 4; k++) begin
+          doorbell(8'(8'h46 + k), 2 + k % 2, 1 + k, at);
+          bell_at.push_back(at);
+        end
+      end
+      repeat (40) @(posedge clk);
+      foreach (bell_at[k]) begin
+        if ((k < posted_tlps.size()) && (posted_tlps[k].first_cycle - bell_at[k] > latency_max))
+          latency_max = posted_tlps[k].first_cycle - bell_at[k];
+      end
+      $display("  doorbells beside a full class: AW to TLP at most %0d cycles", latency_max);
+      check(posted_tlps.size() == bell_at.size(), $sformatf(
+            "%0d doorbell TLPs beside a full class, expected %0d", posted_tlps.size(),
+            bell_at.size()));
+      check(latency_max <= 24, $sformatf("doorbell AW to TLP %0d cycles", latency_max));
+      check_writes(posted_expect, "doorbells beside a full class");
+      posted_expect = {};
+      bready_pct = 100;
+      wait_write(8'h4b, held_resp, 200);
+      check(held_resp == `TRV_AXI_RESP_DECERR, "decode miss of id 0x4b BRESP");
+      wait_write(8'h4b, held_resp, 200);
+      check(held_resp == `TRV_AXI_RESP_OKAY, "held doorbell of id 0x4b BRESP");
+      for (int k = 0; k < 4; k++) begin
+        wait_write(8'(8'h46 + k), held_resp, 200);
+        check(held_resp == `TRV_AXI_RESP_OKAY, "doorbell beside a full class BRESP");
+      end
+
+      // The ninth write to port 1 that waits, a doorbell behind it, and a
+      // third write, in AW order on both channels
+      held_id   = '{8'h30, 8'h4a, 8'h4c};
+      held_port = '{1, 3, 2};
+      held_addr = '{ecam_addr(sec_bus(1), 5'd0, 3'd0, 10'd0), mem_base(3) + 48'h8040,
+                    mem_base(2) + 48'h8080};
+      for (int k = 0; k < 3; k++) begin
+        held_data[k] = {random_line()};
+        held_strb[k] = {64'hf << (4 * held_addr[k][5:2])};
+        held_aw[k] = 0;
+        held_w[k] = 0;
+        if (k > 0)
+          expect_writes(held_port[k], held_addr[k], 6, held_data[k], held_strb[k], 256,
+                        posted_expect);
+      end
+      fork
+        for (int k = 0; k < 3; k++) begin
+          send_aw(held_id[k], held_addr[k], (k == 0) ? 2 : 6, 0);
+          held_aw[k] = aw_cycle;
+        end
+        for (int k = 0; k < 3; k++) begin
+          send_w(held_data[k], held_strb[k]);
+          held_w[k] = cycle;
+        end
+      join_none
+      repeat (200) @(posedge clk);
+      check(held_aw[0] != 0 && held_aw[1] != 0, "ninth write or the one behind it not taken on AW");
+      check(held_aw[2] == 0, "third write taken on AW while the ninth waits");
+      check(held_w[0] == 0, "W of the ninth write taken while its class had no room");
+      check(posted_tlps.size() == 0, "doorbell behind the ninth write sent while it waits");
+      check(cto_cycle[1] == 0, "timeout before the checks of the ninth write");
+      check(cycle - start < 8 * TIMEOUT, $sformatf(
+            "writes past the wait class took %0d cycles", cycle - start));
+
+      // The timeouts answer the tags, a parked write of the class takes one
+      // once it is free again and leaves, and the ninth parks in its place
+      while ((cto_cycle[1] == 0) && (cycle - start < 20 * TIMEOUT)) @(posedge clk);
+      check(cto_cycle[1] != 0, "no timeout on the hung port");
+      hung_port = -1;
+      for (int k = 0; k < TAGS; k++) begin
+        wait_write(8'(k), held_resp, 3000);
+        check(held_resp == `TRV_AXI_RESP_OKAY, "timed-out configuration write BRESP");
+      end
+      // A timed-out tag is held for one more timeout period before reuse
+      for (int k = 0; k < 8; k++) begin
+        wait_write(8'(8'h28 + k), held_resp, 3 * 8 * TIMEOUT);
+        check(held_resp == `TRV_AXI_RESP_OKAY, "parked configuration write BRESP");
+      end
+      for (int k = 0; k < 3; k++) begin
+        wait_write(held_id[k], held_resp, 3000);
+        check(held_resp == `TRV_AXI_RESP_OKAY, "BRESP of the writes behind the full class");
+      end
+      check(held_w[0] > cto_cycle[1], $sformatf(
+            "W of the ninth write taken at %0d, timeout at %0d", held_w[0], cto_cycle[1]));
+      check(held_aw[2] > cto_cycle[1], "third write taken on AW before the timeout");
+      if (posted_tlps.size() != 0)
+        check(posted_tlps[0].first_cycle > cto_cycle[1], "doorbell behind the ninth write early");
+      check_writes(posted_expect, "doorbells behind the ninth write");
+      posted_expect = {};
+      check(np_count[1] - sent_before == TAGS + 9, $sformatf(
+            "%0d CfgWr sent to port 1, expected %0d", np_count[1] - sent_before, TAGS + 9));
+      program_config(0, TIMEOUT);
+      repeat (600) @(posedge clk);
+      check(idle == '1, "idle after the writes past the wait class");
+      for (int id = 0; id < 8'h50; id++)
+      check(write_results[id].size() == 0, $sformatf("id %0d answered more than once", id));
+    end
+
     // The timer of a configuration write starts when its CfgWr is queued,
     // which is the W handshake here, not when it takes its tag
     $display("configuration write with a late W beat");
