@@ -212,16 +212,17 @@ takes 3, and the bench fails, so M02 is not waived.
 3.5 M32 (trv_obreq_wrpark), proved at trv_obreq
 -----------------------------------------------
 
-M32 resets the park's pick register to 3 instead of 0. The claim does not
+M32 resets the park's pick register to 15 instead of 0. The claim does not
 hold at the park's own ports. With the pick register, the turn flag, the
 pick and the removal logic unmatched, and the valid outputs carrying their
 logic into every partition that reads them (``amend``), eqy proves every
 register of the park and every port other than the request fields equal.
 The request-field ports (``cfg_kind``, ``cfg_resp``, ``cfg_id``,
 ``cfg_type1``, ``cfg_port``, ``cfg_reg``, ``cfg_data``, ``cfg_strb`` and
-``b_id``) fail, 8 partitions of 178 in 301 s. They follow the pick in every
-cycle, so in the first cycle after reset they show entry 3 instead of entry
-0, while ``cfg_valid`` and ``b_valid`` are low.
+``b_id``) fail, 8 partitions of 178 in 301 s with the side queue of 4
+entries. They follow the pick in every cycle, so in the first cycle after
+reset they show the last entry instead of entry 0, while ``cfg_valid`` and
+``b_valid`` are low.
 
 In the RTL, trv_obreq_wr reads the ``cfg_`` fields only while the turn flag
 is set, but it passes ``b_id`` on as its port ``run_b_id`` with
@@ -229,15 +230,17 @@ is set, but it passes ``b_id`` on as its port ``run_b_id`` with
 trv_obreq_bresp loads ``run_id`` only in a cycle in which its arbiter grants
 the run source, which needs ``run_valid``.
 
-The proof is therefore made at trv_obreq. trv_obreq_wr, its park,
-trv_obreq_bresp and its arbiter are flattened. The other sub-modules are the
-same in both copies and are black boxes, whose outputs are shared free
-inputs and whose inputs are compared. The pick, the turn flag, the removal
-logic, the request-field nets and the arbiter's request and grant nets are
-left unmatched. Every port of trv_obreq is compared. Of the 2791
-partitions, 2731 are proved by SAT induction at a depth of at most 4, and
-the 60 that hold the pick and the turn flag by PDR, which needs no depth.
-The proof passes, and the waiver stands with it.
+The proof is therefore made at trv_obreq. trv_obreq_wr, its park with its
+room counter, trv_obreq_bresp and its arbiter are flattened. The other
+sub-modules are the same in both copies and are black boxes, whose outputs
+are shared free inputs and whose inputs are compared. The pick, the turn
+flag, the removal logic, the turn check of the picked entry, the pop of the
+room counter with the mask popped, the request-field nets and the
+arbiter's request and grant nets are left unmatched. Every port of
+trv_obreq is compared. Of the 3253 partitions, 3064 are proved by SAT
+induction at a depth of at most 4, and the 189 that hold the pick and the
+turn flag by PDR, which needs no depth. The proof passes in 949 s with two
+jobs, and the waiver stands with it.
 
 4 Make targets
 ==============

@@ -43,6 +43,16 @@ gold-nomatch u_wr.u_park.pick_free
 gate-nomatch u_wr.u_park.pick_free
 gold-nomatch u_wr.u_park.remove
 gate-nomatch u_wr.u_park.remove
+gold-nomatch u_wr.u_park.run_last
+gate-nomatch u_wr.u_park.run_last
+gold-nomatch u_wr.u_park.pick_older
+gate-nomatch u_wr.u_park.pick_older
+gold-nomatch u_wr.u_park.pick_dest
+gate-nomatch u_wr.u_park.pick_dest
+gold-nomatch u_wr.u_park.pick_entry_free
+gate-nomatch u_wr.u_park.pick_entry_free
+gold-nomatch u_wr.u_park.u_room.pop*
+gate-nomatch u_wr.u_park.u_room.pop*
 gold-nomatch u_wr.u_park.cfg_*
 gate-nomatch u_wr.u_park.cfg_*
 gold-nomatch u_wr.u_park.b_*
