@@ -17,7 +17,7 @@ stopped and fails. A failing run listed in ``dv/tests/known_failures.txt``
 is reported as known, and a listed run that passes fails the target, so
 that the list is taken down when a failure is fixed.
 
-The list holds 122 runs of 94 tests. The tests are given by area in the
+The list holds 128 runs of 100 tests. The tests are given by area in the
 following table.
 
 =================================  ======================================================================
@@ -33,8 +33,10 @@ Inbound reads and read rate        ``ib_read``, ``ib_read_rate_aligned_0``, ``ib
                                    ``rd_share_resume``, ``r5_stuck_port``, ``r5_half_rate_port``,
                                    ``r5_stuck_after_fast``, ``r5_stuck_after_fast_alt``,
                                    ``r6_unaligned_mps512``, ``r6_unaligned_mps512_alt``,
-                                   ``r7_latency_spread``, ``r8_read_2k_unaligned``,
-                                   ``r13_unaligned_mix``, ``r13_unaligned_mix_alt``, ``cov_mps_128``
+                                   ``r6_unaligned_mps512_spread``, ``r7_latency_spread``,
+                                   ``r8_read_2k_unaligned``, ``r13_unaligned_mix``,
+                                   ``r13_unaligned_mix_alt``, ``r13_unaligned_mix_spread``,
+                                   ``cov_mps_128``
 Ordering                           ``ord_cex_dest_return``, ``ord_cex_dest_return_ido``,
                                    ``ord_cex_dest_return_msi``, ``dr01_dest_flag``,
                                    ``dr02_ring_full_msi``, ``dr11_intx_after_write``, ``zero_len_flush``,
@@ -47,7 +49,9 @@ Outbound requests and completions  ``ob_write``, ``ob_read``, ``ob_cfgwr_b_after
                                    ``r2_narrow_read``, ``r3_hung_port_ids``, ``r3_side_queue_full``,
                                    ``r3_parked_local``, ``probe_hung_reads``,
                                    ``probe_hung_config_writes``, ``probe_hung_read_limit``,
-                                   ``probe_two_hung_ports``, ``probe_hung_random``
+                                   ``probe_two_hung_ports``, ``probe_hung_random``,
+                                   ``probe_hung_local_ids``, ``ob_held_posted_b_order``,
+                                   ``ob_large_read_room_order``, ``ob_cfgwr_busy_port``
 Receive checks and credits         ``rx_reserved_fmt_credit``, ``rx_check_priority``,
                                    ``np_malformed_credits``, ``dr03_long_credit_run``
 Containment                        ``ctn_linkdown_split_read``, ``ctn_target``, ``ctn_each_trigger``,

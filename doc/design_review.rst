@@ -806,7 +806,8 @@ of the failing case under the plan as it was reviewed.
        another counts against both, so such requests behind a hung port
        also take the room of the healthy one. That remains, and section
        9.3 states it.
-     - FILL_R27, ``trv_obreq_tb`` (reads that count against two classes),
+     - ``probe_hung_local_ids``, ``r3_side_queue_full`` and ``trv_obreq_tb``
+       (reads that count against two classes),
        the class assertions of the trv_obreq checker
    * - R28
      - One AWID sends a configuration write, two held posted writes, a
@@ -816,9 +817,9 @@ of the failing case under the plan as it was reviewed.
        answer three B responses and the second none.
      - low
      - The count goes to the oldest run of the ID that still waits for
-       the TLPs of a joined write, as the RTL already did, and both
-       documents now say so.
-     - FILL_R28
+       the TLPs of a joined write, as the RTL already did, and section 5.1
+       of the Microarchitecture now says so.
+     - ``ob_held_posted_b_order``
    * - R29
      - Small reads with other IDs keep every tag and pool line of a
        healthy port busy, and an aligned 512-byte read parks for lack of
@@ -829,7 +830,7 @@ of the failing case under the plan as it was reviewed.
      - Reads that wait for room at one port leave in request order. The
        side queue picks a read to a port only while no older entry to it,
        free by its ID, lacks room.
-     - FILL_R29, ``a_read_room_order``
+     - ``ob_large_read_room_order``, ``a_read_room_order``
    * - R30
      - A stream of reads keeps every tag of a busy port taken, and a
        configuration write to it parks for a tag. A read can take each
@@ -838,7 +839,7 @@ of the failing case under the plan as it was reviewed.
      - medium
      - No fix. A write sent into such a stream has been answered, and its
        wait is measured and listed in the README known issues.
-     - FILL_R30
+     - ``ob_cfgwr_busy_port`` (165 cycles from AW to B)
    * - R31
      - Section 9.3 said that two further reads are taken into the decoder
        behind a read that cannot park. The decoder stages and the decoded
@@ -851,7 +852,7 @@ of the failing case under the plan as it was reviewed.
        the 16 entries no longer bound.
      - low
      - Up to 1,008 held posted writes (16 entries of 63).
-     - None, a figure of the text
+     - None, a figure of section 9.3
 
 10 Review of the Tag Table and R Stage Timing
 =============================================
