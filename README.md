@@ -53,7 +53,11 @@ paths are shown below.
   completion timeout, malformed TLP and transmit stall. The port stops
   sending within 3 cycles, discards what it receives, answers every
   outstanding request exactly once, and is released only by a software
-  commit after link-up, while the other ports keep running.
+  commit after link-up, while the other ports keep running. A drive that
+  hangs with its link up delays only the IDs that it owes and the requests
+  sent to it, while at most 8 requests on each address channel wait on
+  it. The ninth holds that channel until the drive's timeout or
+  containment lets one of them leave.
 - Proprietary APB4 registers whose windows, bus ranges, timeouts and
   enables are shadowed and committed atomically per port at a quiesce point
   while traffic runs, root port type-1 headers reached through ECAM, error
