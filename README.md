@@ -74,9 +74,10 @@ time come from one `.ci/run` of main commit 8466a22, and the test figures
 are the FIGURE lines that the named tests printed. In that run `make test`
 passed the four unit testbenches and 109 of the 117 top-level runs, the other
 eight being the known failures of section 4. The figures of the MMIO
-latency from the last completion beat to R and of the containment answers
-come from `make test` on commit 2e15a82, which passed the same tests. The
-other figures come from the runs that the cited sections describe. Read rates are completion beats in
+latency from the last completion beat to R, of the containment answers and
+of the read rates at evenly spread offsets come from the top-level tests of
+`make test` on main commit c2a8de1, where 119 of its 128 runs passed and the
+other nine were known failures. The other figures come from the runs that the cited sections describe. Read rates are completion beats in
 percent of the link beat slots of each port, and every read-rate test also
 prints the R demand of its mix.
 
