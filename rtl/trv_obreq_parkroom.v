@@ -32,68 +32,87 @@ module trv_obreq_parkroom #(
   localparam [COUNT_W-1:0] SHARED = `TRV_OB_PARK_SHARED;
   localparam [COUNT_W-1:0] ONE = 1;
 
-  reg     [COUNT_W-1:0] count_reg    [0:CLASSES-1];
-  reg     [CLASSES-1:0] own_full_reg;
-  reg     [CLASSES-1:0] over_own_reg;
-  reg     [COUNT_W-1:0] shared_reg;
-  reg     [  CLASSES:0] shared_fits_reg;
-  reg     [COUNT_W-1:0] count_next   [0:CLASSES-1];
-  reg     [CLASSES-1:0] push_hit;
-  reg     [CLASSES-1:0] pop_hit;
-  reg     [CLASSES-1:0] take;
-  reg     [CLASSES-1:0] give;
-  reg     [COUNT_W-1:0] take_count;
-  reg     [COUNT_W-1:0] give_count;
-  reg     [COUNT_W-1:0] shared_next;
-  reg     [COUNT_W-1:0] ask_count;
-  integer               wait_class;
-  integer               need;
+  localparam STROBES = 4;
+  localparam FITS = CLASSES + 1;
+
+  reg     [        COUNT_W-1:0] count_reg      [0:CLASSES-1];
+  reg     [        CLASSES-1:0] own_full_reg;
+  reg     [        CLASSES-1:0] over_own_reg;
+  reg     [        COUNT_W-1:0] shared_reg;
+  reg     [           FITS-1:0] shared_fits_reg;
+  reg     [        COUNT_W-1:0] count_next     [0:STROBES*CLASSES-1];
+  reg     [STROBES*CLASSES-1:0] own_full_next;
+  reg     [STROBES*CLASSES-1:0] over_own_next;
+  reg     [STROBES*COUNT_W-1:0] shared_next;
+  reg     [  STROBES*FITS-1:0] shared_fits_next;
+  reg     [        COUNT_W-1:0] class_next;
+  reg                           push_hit;
+  reg                           pop_hit;
+  reg     [        COUNT_W-1:0] take_count;
+  reg     [        COUNT_W-1:0] give_count;
+  reg     [        COUNT_W-1:0] ask_count;
+  wire    [                1:0] strobes;
+  integer                       strobe;
+  integer                       wait_class;
+  integer                       need;
 
   // ==========================================================================
   // Entries per class
   // ==========================================================================
   // A push into a class whose own entries are used up takes a shared entry,
-  // and a pop from a class above its own entries gives one back. Both tests
-  // read flops, so the late push mask only selects.
+  // and a pop from a class above its own entries gives one back. The next
+  // state is worked out for each value of push and pop, because both come
+  // late (the pop follows a tag search), so they only select at the flops.
   always @* begin
-    take_count = {COUNT_W{1'b0}};
-    give_count = {COUNT_W{1'b0}};
-    for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
-      push_hit[wait_class] = push && push_mask[wait_class];
-      pop_hit[wait_class] = pop && pop_mask[wait_class];
-      take[wait_class] = push_hit[wait_class] && !pop_hit[wait_class] && own_full_reg[wait_class];
-      give[wait_class] = pop_hit[wait_class] && !push_hit[wait_class] && over_own_reg[wait_class];
-      take_count = take_count + {{(COUNT_W - 1) {1'b0}}, take[wait_class]};
-      give_count = give_count + {{(COUNT_W - 1) {1'b0}}, give[wait_class]};
+    for (strobe = 0; strobe < STROBES; strobe = strobe + 1) begin
+      take_count = {COUNT_W{1'b0}};
+      give_count = {COUNT_W{1'b0}};
+      for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
+        push_hit = strobe[0] && push_mask[wait_class];
+        pop_hit  = strobe[1] && pop_mask[wait_class];
+        if (push_hit && !pop_hit && own_full_reg[wait_class]) begin
+          take_count = take_count + ONE;
+        end
+        if (pop_hit && !push_hit && over_own_reg[wait_class]) begin
+          give_count = give_count + ONE;
+        end
 
-      count_next[wait_class] = count_reg[wait_class];
-      if (push_hit[wait_class] && !pop_hit[wait_class]) begin
-        count_next[wait_class] = count_reg[wait_class] + ONE;
-      end else if (pop_hit[wait_class] && !push_hit[wait_class]) begin
-        count_next[wait_class] = count_reg[wait_class] - ONE;
+        class_next = count_reg[wait_class];
+        if (push_hit && !pop_hit) begin
+          class_next = count_reg[wait_class] + ONE;
+        end else if (pop_hit && !push_hit) begin
+          class_next = count_reg[wait_class] - ONE;
+        end
+        count_next[strobe*CLASSES+wait_class]    = class_next;
+        own_full_next[strobe*CLASSES+wait_class] = (class_next >= OWN);
+        over_own_next[strobe*CLASSES+wait_class] = (class_next > OWN);
+      end
+      shared_next[strobe*COUNT_W+:COUNT_W] = shared_reg + take_count - give_count;
+      for (need = 0; need <= CLASSES; need = need + 1) begin
+        shared_fits_next[strobe*FITS+need] =
+            (shared_next[strobe*COUNT_W+:COUNT_W] + need[COUNT_W-1:0] <= SHARED);
       end
     end
-    shared_next = shared_reg + take_count - give_count;
   end
+
+  assign strobes = {pop, push};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       own_full_reg    <= {CLASSES{1'b0}};
       over_own_reg    <= {CLASSES{1'b0}};
       shared_reg      <= {COUNT_W{1'b0}};
-      shared_fits_reg <= {(CLASSES + 1) {1'b1}};
+      shared_fits_reg <= {FITS{1'b1}};
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
         count_reg[wait_class] <= {COUNT_W{1'b0}};
       end
     end else begin
-      shared_reg <= shared_next;
+      shared_reg      <= shared_next[strobes*COUNT_W+:COUNT_W];
+      own_full_reg    <= own_full_next[strobes*CLASSES+:CLASSES];
+      over_own_reg    <= over_own_next[strobes*CLASSES+:CLASSES];
+      shared_fits_reg <= shared_fits_next[strobes*FITS+:FITS];
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
-        count_reg[wait_class]    <= count_next[wait_class];
-        own_full_reg[wait_class] <= (count_next[wait_class] >= OWN);
-        over_own_reg[wait_class] <= (count_next[wait_class] > OWN);
-      end
-      for (need = 0; need <= CLASSES; need = need + 1) begin
-        shared_fits_reg[need] <= (shared_next + need[COUNT_W-1:0] <= SHARED);
+        count_reg[wait_class] <= count_next[strobes*CLASSES+wait_class];
       end
     end
   end
