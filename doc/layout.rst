@@ -591,7 +591,8 @@ are those of section 2. The commit of each run is given in the following
 table and its command in section 7. The figures are those printed by
 ``syn/pnr_report.py``. Slacks are in ps at 425 MHz, the minutes are the sum
 of the flow's step times, and the memory is the peak of any step. No run
-has a transition or capacitance limit violation.
+has a capacitance limit violation, and only trv_obreq_tags has transition
+limit violations (6).
 
 =======================  ========  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
 Run                      Commit    Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Hold     Minutes  Memory (GB)
@@ -602,13 +603,20 @@ trv_obreq_bresp          15bcfef   284         608     223.7      0         0   
 trv_fc                   15bcfef   2,495       3,624   1,688.7    0         0    17.13 WC     -147.74 BC   569      21.0     2.0
 trv_obreq_decode_read    15bcfef   2,353       4,306   1,917.9    0         0    32.87 WC     -60.34 BC    909      34.1     2.8
 trv_obreq_decode_write   15bcfef   2,195       4,199   1,808.4    0         0    8.55 WC      -64.90 BC    935      33.2     2.1
+trv_obreq_rresp          5779363   n/r         21,103  18,983.6   n/r       n/r  -26.01 WC    -21.37 BC    7,204    113.0    11.0
+trv_obreq_tags           0e37e07   22,233      29,189  7,302.5    0         0    -64.09 WC    -72.99 BC    6,363    36.6     9.0
 =======================  ========  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
+
+The synthesis cells, unrouted nets and DRC count of the trv_obreq_rresp
+run were not kept with its other figures (n/r). Its clock tree reaches
+244.58 ps to 337.87 ps at WC and 163.05 ps to 246.83 ps at BC.
 
 Every run of the table routes with no DRC violation and misses hold on a
 path from an input to an output: ``trig_fatal`` to ``tx_stop`` in
 trv_ctn, ``bq_valid[0]`` to ``bq_pop[0]`` in trv_obreq_bresp, ``link_up``
-to ``tx_ok_cpl`` in trv_fc, and ``cfg_all`` to ``out_cmd[104]`` in both
-decoder runs. Such a path is launched by the port clock at its early
+to ``tx_ok_cpl`` in trv_fc, ``cfg_all`` to ``out_cmd[104]`` in both
+decoder runs, ``s_axi_rdata[350]`` to an output in trv_obreq_rresp and
+``arrive_desc[133]`` to ``trig_cto`` in trv_obreq_tags. Such a path is launched by the port clock at its early
 figure and captured at its late one, so at BC it must take at least
 226.38 ps of the 308.37 ps spread less the two 50 ps port delays and the
 50 ps uncertainty (308.37 - 31.99 - 50), and the repair aims 40 ps above
@@ -629,6 +637,15 @@ tree, measured by ``make pnr-insertion`` on its ``4_cts.odb``, reaches
 327.68 ps to 459.37 ps at WC and 217.76 ps to 333.04 ps at BC, above the
 late figures of the constraint file, which were taken from the run of
 commit 53d06f1 (section 2).
+
+The trv_obreq_rresp and trv_obreq_tags runs also miss setup, on paths from
+an input to a register. In trv_obreq_rresp it is ``rq_valid[2]`` to the
+read line register of the completion pool (-26.01 ps). In trv_obreq_tags
+it is ``arrive_desc[99]`` to ``next_addr_reg[2][3]`` (-64.09 ps, total
+negative slack -1,026.48 ps), where hold buffers added for the input take
+about 480 ps of the path's 1,428 ps. The path from ``arrive_desc`` to
+``trig_cto`` that missed setup by 159.01 ps after global routing at commit
+7a16a9b misses hold in this run and is not its worst setup path.
 
 Every output of a run is captured by the port clock as late as 308.37 ps
 after the edge at BC, so a path from a register to an output needs about
@@ -766,6 +783,9 @@ Make target                                                                     
 ``make pnr PNR_RUNS="trv_ctn trv_obreq_bresp trv_fc" JOBS=2``                                                                                           15bcfef  all routed, hold -60.92, -135.22 and
                                                                                                                                                                  -147.74 ps
 ``make pnr PNR_RUNS="trv_obreq_decode_read trv_obreq_decode_write" JOBS=2``                                                                             15bcfef  both routed, hold -60.34 and -64.90 ps
+``make pnr PNR_RUNS=trv_obreq_rresp``                                                                                                                   5779363  routed, setup -26.01 ps and hold -21.37 ps
+``make pnr PNR_RUNS=trv_obreq_tags JOBS=4``                                                                                                             0e37e07  routed, setup -64.09 ps and hold -72.99 ps,
+                                                                                                                                                                 6 transition limit violations
 ======================================================================================================================================================  =======  ============================================
 
 The earlier runs of the following table were made in a copy of the
