@@ -109,7 +109,7 @@ prints the R demand of its mix.
 | Formal proofs | Torrevieja-RC Formal Proofs, section 1 | Pass at 2 ports, 4 tags and 4 AXI transactions outstanding, bounded depth stated | 9 of 9 pass with their 4 cover runs, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` (Torrevieja-RC Formal Proofs, section 2) |
 | Mutants | Torrevieja-RC Mutants, section 1 | 30 one-line faults, half in control logic, each killed, at most two waived as equivalent | 28 killed, M15 and M32 waived, each proved equivalent by eqy on the present RTL | met | `make mutants-ci` and `make mutants-eqy` (Torrevieja-RC Mutants, sections 2 and 3) |
 | Murphi models of inbound ordering | Torrevieja-RC Ordering Engine, section 6 | Each model finishes within 5 minutes | 128 s and 180 s | met | `make model` |
-| CI time | none | `make ci` within half an hour | 33 min 30 s on a fresh clone with an empty HOME, with `JOBS=2`, `MUTANT_JOBS=2` and `TEST_JOBS=3`, on 8 cores shared with layout runs of up to 9 threads | miss | `.ci/run` |
+| CI time | none | `make ci` within half an hour | 14 min 46 s on a fresh clone of main commit 41fa0d2 with an empty HOME, with `JOBS=3`, `MUTANT_JOBS=3` and `TEST_JOBS=4`, on 8 cores shared with one layout run of 4 threads: 123 test runs pass with 9 known failures, formal passes, 30 of 30 mutants killed or waived, line 99.3 % and branch 98.9 % | met | `.ci/run` |
 
 The top-level tests were also run on second seeds, and the tests of the
 sweep list on further seeds, outside CI. Their results, the commits they
@@ -183,7 +183,6 @@ also listed in `dv/tests/known_failures.txt`.
 | Requests behind a hung port take the side queue room of a healthy one | A parked request counts against every port that it can wait on, so a request whose ID owes responses to a hung port and that is sent to a healthy one takes the healthy port's room as well, and enough of them hold the address channel for that port until the hung port's timeout. Requests of one hung port alone hold it only from the ninth (Interface Specification, section 9.3, and `r3_side_queue_full`). |
 | Unit timing of trv_obreq_rdissue and trv_obreq_wr | `make unit-sta` misses setup at WC by up to 216.5 ps (rdissue) and 211.3 ps (wr) on paths from the decoded request `cmd` to `cmd_ready`, `alloc_valid` and `cfg_valid`, which pass the 256-entry order table lookup within the unit port budget of 903 ps. The block timing of `make synth` times these paths across the units. |
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
-| CI time 33 min 30 s | The run of `.ci/run` on main commit 8466a22 shared the 8 cores with layout runs of up to 9 threads, and CI has not been timed on a machine of its own with the present test list. |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | Core clock missed before placement | The side queue admission reaches the room flops of both side queues after the tag search of a port (about 2,070 ps at WC), so the block misses 425 MHz by 464.4 ps at commit c2a8de1, and by 197.6 ps in the unit timing after the final-select change. Closing it needs the room to be freed one cycle after an entry leaves, or the admission to read registered tag state. The gate-level runs (`make gls`, `make gls-reset`) have not been run on any netlist since main commit 3674270. |
 | Hold at BC before layout, -48.6 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
