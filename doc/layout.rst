@@ -612,22 +612,22 @@ run were not kept with its other figures (n/r). Its clock tree reaches
 244.58 ps to 337.87 ps at WC and 163.05 ps to 246.83 ps at BC.
 
 Every run of the table routes with no DRC violation and misses hold on a
-path from an input to an output: ``trig_fatal`` to ``tx_stop`` in
-trv_ctn, ``bq_valid[0]`` to ``bq_pop[0]`` in trv_obreq_bresp, ``link_up``
-to ``tx_ok_cpl`` in trv_fc, ``cfg_all`` to ``out_cmd[104]`` in both
-decoder runs, ``s_axi_rdata[350]`` to an output in trv_obreq_rresp and
-``arrive_desc[133]`` to ``trig_cto`` in trv_obreq_tags. Such a path is launched by the port clock at its early
-figure and captured at its late one, so at BC it must take at least
-226.38 ps of the 308.37 ps spread less the two 50 ps port delays and the
-50 ps uncertainty (308.37 - 31.99 - 50), and the repair aims 40 ps above
-that. At WC the same path has 535.24 ps for all its logic and buffers
-(2353 - 50 - 700 - 700 - 430.68 + 62.92). The delay that a hold buffer adds
-at WC is about twice what it adds at BC, so the buffers that give a path
-its 266 ps at BC take nearly all of its WC budget, and each run ends with
-its setup slack spent and its hold unmet. With the earlier late figures
-(340.84 ps and 228.82 ps) the same runs passed (section 6.2). No flow
-setting closes such a path, because it needs a register stage in the RTL
-or a port clock model with a smaller spread.
+path from an input to an output: ``trig_fatal`` to ``tx_stop`` in trv_ctn,
+``bq_valid[0]`` to ``bq_pop[0]`` in trv_obreq_bresp, ``link_up`` to
+``tx_ok_cpl`` in trv_fc, ``cfg_all`` to ``out_cmd[104]`` in both decoder
+runs, ``s_axi_rdata[350]`` to an output in trv_obreq_rresp and
+``arrive_desc[133]`` to ``trig_cto`` in trv_obreq_tags. Such a path is
+launched by the port clock at its early figure and captured at its late
+one, so at BC it must take at least 226.38 ps of the 308.37 ps spread less
+the two 50 ps port delays and the 50 ps uncertainty (308.37 - 31.99 - 50),
+and the repair aims 40 ps above that. At WC the same path has 535.24 ps for
+all its logic and buffers (2353 - 50 - 700 - 700 - 430.68 + 62.92). The
+delay that a hold buffer adds at WC is about twice what it adds at BC, so
+the buffers that give a path its 266 ps at BC take nearly all of its WC
+budget, and each run ends with its setup slack spent and its hold unmet.
+With the earlier late figures (340.84 ps and 228.82 ps) the same runs
+passed (section 6.2). No flow setting closes such a path, because it needs
+a register stage in the RTL or a port clock model with a smaller spread.
 
 The trv_tlrx_port0 run of commit 15bcfef was ended in detailed routing by
 the build machine's memory limit, after 2 h 0 min and with 1,900

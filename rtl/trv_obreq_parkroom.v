@@ -44,7 +44,7 @@ module trv_obreq_parkroom #(
   reg     [STROBES*CLASSES-1:0] own_full_next;
   reg     [STROBES*CLASSES-1:0] over_own_next;
   reg     [STROBES*COUNT_W-1:0] shared_next;
-  reg     [  STROBES*FITS-1:0] shared_fits_next;
+  reg     [   STROBES*FITS-1:0] shared_fits_next;
   reg     [        COUNT_W-1:0] class_next;
   reg                           push_hit;
   reg                           pop_hit;

@@ -184,7 +184,7 @@ also listed in `dv/tests/known_failures.txt`.
 | Unit timing of trv_obreq_rdissue and trv_obreq_wr | `make unit-sta` misses setup at WC by up to 216.5 ps (rdissue) and 211.3 ps (wr) on paths from the decoded request `cmd` to `cmd_ready`, `alloc_valid` and `cfg_valid`, which pass the 256-entry order table lookup within the unit port budget of 903 ps. The block timing of `make synth` times these paths across the units. |
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
-| Core clock missed before placement | The side queue admission reaches the room flops of both side queues after the tag search of a port (about 2,070 ps at WC), so the block misses 425 MHz by 464.4 ps at commit c2a8de1, and by 197.6 ps in the unit timing after the final-select change. Closing it needs the room to be freed one cycle after an entry leaves, or the admission to read registered tag state. The gate-level runs (`make gls`, `make gls-reset`) have not been run on any netlist since main commit 3674270. |
+| Core clock missed before placement | The side queue admission reaches the room flops of both side queues after the tag search of a port (about 2,070 ps at WC), so the block misses 425 MHz by 464.4 ps at commit c2a8de1, and by 197.6 ps in the unit timing of main commit 9fa1bb1. Closing it needs the room to be freed one cycle after an entry leaves, or the admission to read registered tag state. The gate-level runs (`make gls`, `make gls-reset`) have not been run on any netlist since main commit 3674270. |
 | Hold at BC before layout, -48.6 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
 | Layout runs not passed | With the present port clock figures, a path from an input to an output must take at least 226.38 ps at BC, and the repair aims 40 ps above that, within 535.24 ps of setup budget at WC. A hold buffer adds about twice as much delay at WC as at BC, so no run with such a path closes: trv_ctn misses hold by 60.92 ps (`trig_fatal` to `tx_stop`), trv_obreq_bresp by 135.22 ps (`bq_valid[0]` to `bq_pop[0]`), trv_fc by 147.74 ps (`link_up` to `tx_ok_cpl`), the two decoder runs by 60.34 ps and 64.90 ps (`cfg_all` to `out_cmd[104]`), trv_obreq_rresp by 21.37 ps and trv_obreq_tags by 72.99 ps (`arrive_desc[133]` to `trig_cto`). trv_obreq_rresp and trv_obreq_tags also miss setup by 26.01 ps and 64.09 ps on paths from an input to a register, where the hold buffers of the input take part of the budget. With the earlier late figures (340.84 ps and 228.82 ps) these five runs passed. Closing them needs a register stage on every such path in the RTL or a port clock model with a smaller spread. trv_tlrx_port0 was ended in detailed routing by the memory limit of the build machine, with -185.12 ps of setup and -111.01 ps of hold after global routing. trv_obreq_pool, trv_obreq_rdissue, trv_obreq_wr, trv_dmar_issue, trv_dmar_rob, the four trv_dmar_cpl runs, trv_regs, trv_tlrx_port1 to trv_tlrx_port3, trv_dmaw_master, trv_ord_peer, trv_ord_tx, trv_ord_rx and the four parent runs have not been laid out with these figures, because a run of 20,000 to 45,000 cells takes one to two hours on the 8-core build machine (Torrevieja-RC Layout, sections 6 and 7) |
 | The trv_dmaw parent has not been laid out on the present RTL | Its macro run routes and misses hold by 3.09 ps (above). The parent run over its views was stopped in global placement to leave the machine to shorter runs, with no figures. The path from `rst_n` through both write masters that failed setup in the earlier parent runs is not in the present RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1) |
