@@ -657,23 +657,23 @@ Posted write to a running port                       TLPs sent at once, only its
 Each side queue holds 16 requests. Its room is divided among five wait
 classes, one for each port and one for the other destinations (the local
 answers and, on the write channel, the posted B responses). A request that
-parks counts against the classes that it can wait on, decided by the first
-of the following that applies:
+parks counts against exactly one class, decided by the first of the
+following that applies:
 
-1. When its ID already has parked requests, the classes of those requests.
-2. When it can wait on a port, the class of each such port: the port of
-   the responses that its ID still owes, when that differs from its own
-   destination, and its own port for a read or a configuration write to a
-   running port.
-3. Otherwise, the class of the other destinations.
+1. When its ID already has parked requests, the class of those requests.
+2. When its ID still owes responses from a port other than its own
+   destination, the class of that port.
+3. When it is a read or a configuration write to a running port, the class
+   of its own port.
+4. Otherwise, the class of the other destinations.
 
 Each class keeps 2 entries of its own, and the other 6 are shared. A
-request that parks takes, for each of its classes, an own entry of that
-class while the class counts fewer than 2, and a shared one otherwise. It
-parks only while the shared entries that it needs are free. Up to 8
-requests can therefore wait on one port alone, while every other class
-keeps its own 2. A parked request frees what it took when it leaves the
-side queue. A held posted write joins the youngest entry of its ID when
+request that parks takes an own entry of its class while the class counts
+fewer than 2, and a shared one otherwise, and it parks only while it finds
+that entry free. Up to 8 requests can therefore wait on one port, whatever
+their destination and ID, while every other class keeps its own 2. A
+parked request frees its entry in the cycle after it leaves the side
+queue. A held posted write joins the youngest entry of its ID when
 that entry holds held posted writes and fewer than 63 of them, and then
 takes no room. Requests of other IDs pass the parked ones, and a parked
 write does not hold the W channel.
@@ -690,10 +690,10 @@ that waits on it, and then until a parked request of the hung port leaves,
 which is when the containment flush or the completion timeout answers a
 request of the port. Without containment on a timeout, a timed-out tag is
 not reused for one further period (section 10), so a read that waits for
-room can wait up to two periods. A request whose ID owes responses to one
-port and that is sent to another counts against both ports, so such
-requests take the room of a healthy port as well while they wait on a hung
-one. A second hung drive has its own 2 entries once the first takes the
+room can wait up to two periods. A request sent to a hung port whose ID
+also owes responses from another port counts against that other port
+(rule 2), and keeps its entry there while it waits for room at the hung
+port. A second hung drive has its own 2 entries once the first takes the
 shared ones.
 
 At most 32 posted writes can wait for their TLPs to be queued. A posted
@@ -746,11 +746,17 @@ and 0.
 When nothing else is in flight, the first R beat of a read is valid 8
 cycles after the eop beat of its last completion is accepted on ``s_rx``.
 The beats of one read are given in consecutive cycles while
-``s_axi_rready`` is high, and no beat of another read comes between them.
+``s_axi_rready`` is high, and no beat of another read comes between them,
+with one exception. The error answers of a containment flush (section 11)
+take R after the beat in progress, and a read of another ID that has begun
+resumes after them, so its beats can interleave with theirs as AXI4 allows
+for different IDs.
 
 A completion arrives in the cycle in which its eop beat is accepted on
 ``s_rx``. Its tag is checked then, and a completion whose tag is not
-expected at that point is unexpected. Each port has room for every
+expected at that point is unexpected. A tag is expected from the cycle in
+which its request is queued toward the port, which can be before its TLP
+is sent. Each port has room for every
 completion that can arrive while the completer splits each read only at a
 read completion boundary (64 or 128 bytes), so completions then never hold
 ``s_rx_ready`` for lack of space. A completer that splits more finely can
