@@ -154,19 +154,21 @@ SYN_PORTS   := 0 1 2 3
 # Longest runs first, so that runs side by side finish together
 SYN_RUNS    ?= trv_ord trv_obreq trv_dmar trv_dmaw trv_regs $(SYN_PORTS:%=trv_tlrx_port%) \
                trv_fc trv_ctn trv_top
-# A unit run depends on the unit's own files and the shared ones, so that a
-# change in one unit leaves the netlists of the others standing
+# A unit run depends on the files of its module and the modules below it, and
+# on the shared ones, so that a change in one unit leaves the netlists of the
+# others standing
 SYN_RTL     := $(shell sed -n 's|^\$${TRV_RTL}|rtl|p' $(RTL_F))
 SYN_SHARED  := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v rtl/trv_first_set.v $(wildcard rtl/*.vh)
 syn_unit     = $(if $(filter trv_tlrx_port%,$1),trv_tlrx,$1)
-syn_sources  = $(if $(filter trv_top,$1),$(SYN_RTL) $(RTL_F),$(filter rtl/$(call syn_unit,$1).v rtl/$(call syn_unit,$1)_%,$(SYN_RTL)))
+hier_sources = $(shell python3 syn/run_sources.py rtl $1)
+syn_sources  = $(if $(filter trv_top,$1),$(SYN_RTL) $(RTL_F),$(call hier_sources,$(call syn_unit,$1)))
 SYN_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                WORK_HOME=$(SYN_BUILD) NUM_CORES=$(JOBS) TRV_BLOCK_SYNTH=1
 
 # Each run starts from a clean folder, so that no netlist of older RTL is
 # linked into the block
 .SECONDEXPANSION:
-$(SYN_RESULTS)/%/base/1_2_yosys.v: $$(call syn_sources,$$*) $(SYN_SHARED) syn/config.mk syn/constraint.sdc
+$(SYN_RESULTS)/%/base/1_2_yosys.v: $$(call syn_sources,$$*) $(SYN_SHARED) syn/run_sources.py syn/config.mk syn/constraint.sdc
 	rm -rf $(SYN_RESULTS)/$* $(SYN_BUILD)/logs/asap7/$* $(SYN_BUILD)/reports/asap7/$*
 	mkdir -p $(SYN_BUILD)
 	$(SYN_FLOW) TRV_RUN=$* $@ > $(SYN_BUILD)/$*.synth.log 2>&1
@@ -205,11 +207,11 @@ PNR_BUILD   := $(abspath $(BUILD))/pnr
 PNR_RESULTS := $(PNR_BUILD)/results/asap7
 PNR_TABLE   := syn/pnr_runs.txt
 PNR_RUNS    ?= $(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_TABLE))
-# A run depends on the files of its unit and the shared ones, so that a
-# change in one unit leaves the layouts of the others standing
+# A run depends on the files of its module and the modules below it, and on
+# the shared ones, so that a change in one unit leaves the layouts of the
+# others standing
 pnr_module   = $(shell awk '$$1 == "$1" { print $$2 }' $(PNR_TABLE))
-pnr_unit     = $(shell echo $(call pnr_module,$1) | cut -d_ -f1-2)
-pnr_sources  = $(filter rtl/$(call pnr_unit,$1).v rtl/$(call pnr_unit,$1)_%,$(SYN_RTL))
+pnr_sources  = $(call hier_sources,$(call pnr_module,$1)) syn/run_sources.py
 PNR_FLOW    := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                WORK_HOME=$(PNR_BUILD) NUM_CORES=$(JOBS)
 # A run of 60,000 cells takes about 18 GB, so a larger one is not started
@@ -317,7 +319,7 @@ GLS_TIME         := /usr/bin/time -v -o
 GLS_RTL_UNITS    ?=
 GLS_DROP         := $(foreach unit,$(GLS_RTL_UNITS),$(if $(filter trv_tlrx,$(unit)),$(SYN_PORTS:%=trv_tlrx_port%),$(unit)))
 GLS_RTL          := $(if $(GLS_RTL_UNITS),-DTRV_ASAP7_MACROS rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v \
-                    rtl/trv_first_set.v $(foreach unit,$(GLS_RTL_UNITS),$(call syn_sources,$(unit))))
+                    rtl/trv_first_set.v $(sort $(filter-out $(SYN_SHARED),$(foreach unit,$(GLS_RTL_UNITS),$(call syn_sources,$(unit))))))
 GLS_STITCHED     := $(if $(GLS_RTL_UNITS),$(GLS_BUILD)/partial.v,$(GLS_NETLIST))
 GLS_DUT          := $(GLS_STITCHED) $(GLS_RTL)
 # Modules of the split netlist, which make gls hands to its second stage

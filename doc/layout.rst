@@ -505,7 +505,8 @@ command, which leaves the flow's folders ``logs``, ``reports``,
 
    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk TRV_RUN=<run> WORK_HOME=build/pnr
 
-A run whose final GDS is newer than the RTL files of its unit, the shared
+A run whose final GDS is newer than the RTL files of its module and of every
+module below it (found in the RTL by ``syn/run_sources.py``), the shared
 modules and headers, the configuration, the constraint file, the macro power
 grid and its own row of the run table (the cell count aside) is not run
 again. Otherwise its folders are removed and it starts from synthesis. A
