@@ -53,6 +53,11 @@ class trv_axi_mem;
   int     r_valid_pct = 90;
   bit [1:0] bresp = `TRV_AXI_RESP_OKAY;
 
+  // While r_any_order is set, a free R channel takes a ready read at random,
+  // the oldest of its ARID, instead of the read that became ready first
+  bit     r_any_order;
+  longint r_reordered;
+
   // Error responses drawn per burst, in percent
   int     bresp_error_pct;
   int     rresp_error_pct;
@@ -389,13 +394,22 @@ class trv_axi_mem;
     if (r_current == null) begin
       longint best;
       int best_id;
+      int ready_ids[$];
       best_id = -1;
       foreach (r_pending[id]) begin
-        if (r_pending[id].size() > 0 && r_pending[id][0].due <= cycle &&
-            (best_id < 0 || r_pending[id][0].due < best)) begin
-          best = r_pending[id][0].due;
-          best_id = id;
+        if (r_pending[id].size() > 0 && r_pending[id][0].due <= cycle) begin
+          ready_ids.push_back(id);
+          if (best_id < 0 || r_pending[id][0].due < best) begin
+            best = r_pending[id][0].due;
+            best_id = id;
+          end
         end
+      end
+      if (r_any_order && ready_ids.size() > 1) begin
+        int pick;
+        pick = ready_ids[rand_range(0, ready_ids.size() - 1)];
+        if (pick != best_id) r_reordered++;
+        best_id = pick;
       end
       if (best_id >= 0) begin
         r_current = r_pending[best_id].pop_front();
