@@ -422,21 +422,24 @@ target, at 89.1 to 89.7 % and at 89.7 and 89.9 %.
 
 Unaligned 512-byte reads at the evenly spread offsets above, each in one
 of the first seven 512-byte blocks of a new 4 KB page on the other master
-than the read before it, were measured over 20 seeds at RCB 64, with read
-data 400 cycles after AR in the AR order of each master, over 9,000 cycles
-after 2,500 cycles of warm-up. Every read of this traffic needs 9 R beats.
-The rates of the lowest and the highest port over the 20 seeds are given in
-the following table.
+than the read before it, were measured over 32 seeds at RCB 64, over 9,000
+cycles after 2,500 cycles of warm-up. Every read of this traffic needs 9 R
+beats. The data of a read is ready 400 cycles after its AR, and the memory
+returns the ready reads either in the AR order of each master or in random
+order (whenever R is free, one ready read at random, the oldest of its
+ARID, with its beats back to back). The rates of the lowest and the highest
+port over the 32 seeds are given in the following table.
 
-=========================== ============== ================ ================
-MPS of the four ports       R demand       Ceiling          Measured
-=========================== ============== ================ ================
-512, 512, 512, 512          2.081          86.5 %           86.31 to 86.83 %
-512, 512, 512, 256          2.016 to 2.018 89.22 to 89.29 % 88.63 to 90.59 %
-=========================== ============== ================ ================
+=========================== ============== ================ ================ ================
+MPS of the four ports       R demand       Ceiling          AR order         Random order
+=========================== ============== ================ ================ ================
+512, 512, 512, 512          2.081          86.5 %           86.15 to 86.85 % 85.60 to 87.25 %
+512, 512, 512, 256          2.016 to 2.018 89.22 to 89.29 % 88.48 to 90.67 % 88.00 to 91.00 %
+=========================== ============== ================ ================ ================
 
-In the second mix the MPS 512 ports run at 88.63 to 89.08 % and the MPS 256
-port at 90.34 to 90.59 %.
+In the second mix the MPS 512 ports run at 88.48 to 89.17 % and the MPS 256
+port at 90.21 to 90.67 % in AR order. In random order the MPS 512 ports run
+at 88.00 to 89.61 % and the MPS 256 port at 89.73 to 91.00 %.
 
 An RRESP of SLVERR ends the request with a completion with status CA for the
 remaining bytes, and DECERR with status UR. Data already sent stays valid.
