@@ -218,9 +218,15 @@ class trv_axi_cpu;
       if (!r_wait.exists(vif.rid) || r_wait[vif.rid].size() == 0)
         tb_error($sformatf("s_axi R with ID %02x and no read outstanding", vif.rid));
       else begin
+        // Beats of other IDs may come between those of one read, so RLAST
+        // is checked against the beat count of the read of this ID
         req = r_wait[vif.rid][0];
         req.rdata.push_back(vif.rdata);
         req.rresp.push_back(vif.rresp);
+        check_count++;
+        if (vif.rlast ? req.rdata.size() != req.beats() : req.rdata.size() == req.beats())
+          tb_error($sformatf("s_axi R id %02x at %h: RLAST %0d on beat %0d of %0d", vif.rid, req.addr, vif.rlast,
+                             req.rdata.size(), req.beats()));
         if (vif.rlast) begin
           void'(r_wait[vif.rid].pop_front());
           req.resp = vif.rresp;
