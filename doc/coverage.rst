@@ -206,7 +206,7 @@ Point                           Hit when
 ``c_share_above``               A port holds more than its share of one master
 ``c_share_slow_full``           A read of a port whose link is slow waits for the port's
                                 share of the masters
-``c_write_class_full``          A write that has to wait finds no room for its wait classes
+``c_write_class_full``          A write that has to wait finds no room in its wait class
                                 in the write side queue
 ``c_every_tag_outstanding``     All 32 tags of a port are open at once
 ==============================  ==========================================================

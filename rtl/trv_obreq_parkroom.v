@@ -11,70 +11,82 @@ module trv_obreq_parkroom #(
     input wire clk,
     input wire rst_n,
 
-    // Entries taken and freed, each with its classes
+    // Entries taken and freed, each with its one-hot class
     input wire               push,
     input wire [NUM_PORTS:0] push_mask,
     input wire               pop,
     input wire [NUM_PORTS:0] pop_mask,
 
-    // Room for an entry with these classes
+    // Room for an entry of this class
     input  wire [NUM_PORTS:0] ask_mask,
-    output reg                ask_room,
+    output wire               ask_room,
 
-    // Room flops, for a caller that counts its own need
-    output wire [  NUM_PORTS:0] own_full,
-    output wire [NUM_PORTS+1:0] shared_fits
+    // Room of every class, from flops
+    output wire [NUM_PORTS:0] class_room
 );
 
   localparam CLASSES = NUM_PORTS + 1;
+  localparam CHOICES = CLASSES + 1;
   localparam COUNT_W = `TRV_OB_PARK_COUNT_W;
   localparam [COUNT_W-1:0] OWN = `TRV_OB_PARK_OWN;
   localparam [COUNT_W-1:0] SHARED = `TRV_OB_PARK_SHARED;
   localparam [COUNT_W-1:0] ONE = 1;
 
-  localparam STROBES = 4;
-  localparam FITS = CLASSES + 1;
-
-  reg     [        COUNT_W-1:0] count_reg      [0:CLASSES-1];
+  reg     [        COUNT_W-1:0] count_reg     [0:CLASSES-1];
   reg     [        CLASSES-1:0] own_full_reg;
   reg     [        CLASSES-1:0] over_own_reg;
   reg     [        COUNT_W-1:0] shared_reg;
-  reg     [           FITS-1:0] shared_fits_reg;
-  reg     [        COUNT_W-1:0] count_next     [0:STROBES*CLASSES-1];
-  reg     [STROBES*CLASSES-1:0] own_full_next;
-  reg     [STROBES*CLASSES-1:0] over_own_next;
-  reg     [STROBES*COUNT_W-1:0] shared_next;
-  reg     [   STROBES*FITS-1:0] shared_fits_next;
-  reg     [        COUNT_W-1:0] class_next;
-  reg                           push_hit;
-  reg                           pop_hit;
-  reg     [        COUNT_W-1:0] take_count;
-  reg     [        COUNT_W-1:0] give_count;
-  reg     [        COUNT_W-1:0] ask_count;
-  wire    [                1:0] strobes;
-  integer                       strobe;
-  integer                       wait_class;
-  integer                       need;
+  reg     [        CLASSES-1:0] room_reg;
+  reg                           pop_reg;
+  reg     [        CLASSES-1:0] pop_mask_reg;
 
   // ==========================================================================
-  // Entries per class
+  // Freed entries
   // ==========================================================================
-  // A push into a class whose own entries are used up takes a shared entry,
-  // and a pop from a class above its own entries gives one back. The next
-  // state is worked out for each value of push and pop, because both come
-  // late (the pop follows a tag search), so they only select at the flops.
+  // The pop is taken into a flop before it reaches the counts, so an entry
+  // frees its room one cycle after it leaves. The pop follows the tag search
+  // and the side queue turn, and is too late for the room flops directly.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pop_reg      <= 1'b0;
+      pop_mask_reg <= {CLASSES{1'b0}};
+    end else begin
+      pop_reg      <= pop;
+      pop_mask_reg <= pop_mask;
+    end
+  end
+
+  // ==========================================================================
+  // Next state for each pushed class
+  // ==========================================================================
+  // Choice CLASSES is no push. The push comes late, so it only selects one
+  // of the precomputed states at the flops.
+  reg     [CHOICES*CLASSES*COUNT_W-1:0] count_next;
+  reg     [        CHOICES*CLASSES-1:0] own_full_next;
+  reg     [        CHOICES*CLASSES-1:0] over_own_next;
+  reg     [        CHOICES*COUNT_W-1:0] shared_next;
+  reg     [        CHOICES*CLASSES-1:0] room_next;
+  reg     [                COUNT_W-1:0] class_next;
+  reg     [                COUNT_W-1:0] shared_choice;
+  reg                                   push_hit;
+  reg                                   pop_hit;
+  reg                                   take;
+  reg                                   give;
+  integer                               choice;
+  integer                               wait_class;
+
   always @* begin
-    for (strobe = 0; strobe < STROBES; strobe = strobe + 1) begin
-      take_count = {COUNT_W{1'b0}};
-      give_count = {COUNT_W{1'b0}};
+    for (choice = 0; choice < CHOICES; choice = choice + 1) begin
+      take = 1'b0;
+      give = 1'b0;
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
-        push_hit = strobe[0] && push_mask[wait_class];
-        pop_hit  = strobe[1] && pop_mask[wait_class];
+        push_hit = (choice == wait_class);
+        pop_hit  = pop_reg && pop_mask_reg[wait_class];
         if (push_hit && !pop_hit && own_full_reg[wait_class]) begin
-          take_count = take_count + ONE;
+          take = 1'b1;
         end
         if (pop_hit && !push_hit && over_own_reg[wait_class]) begin
-          give_count = give_count + ONE;
+          give = 1'b1;
         end
 
         class_next = count_reg[wait_class];
@@ -83,36 +95,71 @@ module trv_obreq_parkroom #(
         end else if (pop_hit && !push_hit) begin
           class_next = count_reg[wait_class] - ONE;
         end
-        count_next[strobe*CLASSES+wait_class]    = class_next;
-        own_full_next[strobe*CLASSES+wait_class] = (class_next >= OWN);
-        over_own_next[strobe*CLASSES+wait_class] = (class_next > OWN);
+        count_next[(choice*CLASSES+wait_class)*COUNT_W+:COUNT_W] = class_next;
+        own_full_next[choice*CLASSES+wait_class] = (class_next >= OWN);
+        over_own_next[choice*CLASSES+wait_class] = (class_next > OWN);
       end
-      shared_next[strobe*COUNT_W+:COUNT_W] = shared_reg + take_count - give_count;
-      for (need = 0; need <= CLASSES; need = need + 1) begin
-        shared_fits_next[strobe*FITS+need] =
-            (shared_next[strobe*COUNT_W+:COUNT_W] + need[COUNT_W-1:0] <= SHARED);
+
+      shared_choice = shared_reg + {{(COUNT_W - 1) {1'b0}}, take} -
+          {{(COUNT_W - 1) {1'b0}}, give};
+      shared_next[choice*COUNT_W+:COUNT_W] = shared_choice;
+      for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
+        room_next[choice*CLASSES+wait_class] =
+            !own_full_next[choice*CLASSES+wait_class] || (shared_choice < SHARED);
       end
     end
   end
 
-  assign strobes = {pop, push};
+  // ==========================================================================
+  // Room flops
+  // ==========================================================================
+  wire    [CHOICES-1:0] select;
+  reg     [CLASSES-1:0] own_full_pick;
+  reg     [CLASSES-1:0] over_own_pick;
+  reg     [CLASSES-1:0] room_pick;
+  reg     [COUNT_W-1:0] shared_pick;
+  reg     [COUNT_W-1:0] count_pick    [0:CLASSES-1];
+
+  assign select = {!push, push_mask & {CLASSES{push}}};
+
+  always @* begin
+    own_full_pick = {CLASSES{1'b0}};
+    over_own_pick = {CLASSES{1'b0}};
+    room_pick     = {CLASSES{1'b0}};
+    shared_pick   = {COUNT_W{1'b0}};
+    for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
+      count_pick[wait_class] = {COUNT_W{1'b0}};
+    end
+    for (choice = 0; choice < CHOICES; choice = choice + 1) begin
+      own_full_pick = own_full_pick |
+          (own_full_next[choice*CLASSES+:CLASSES] & {CLASSES{select[choice]}});
+      over_own_pick = over_own_pick |
+          (over_own_next[choice*CLASSES+:CLASSES] & {CLASSES{select[choice]}});
+      room_pick = room_pick | (room_next[choice*CLASSES+:CLASSES] & {CLASSES{select[choice]}});
+      shared_pick = shared_pick | (shared_next[choice*COUNT_W+:COUNT_W] & {COUNT_W{select[choice]}});
+      for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
+        count_pick[wait_class] = count_pick[wait_class] |
+            (count_next[(choice*CLASSES+wait_class)*COUNT_W+:COUNT_W] & {COUNT_W{select[choice]}});
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      own_full_reg    <= {CLASSES{1'b0}};
-      over_own_reg    <= {CLASSES{1'b0}};
-      shared_reg      <= {COUNT_W{1'b0}};
-      shared_fits_reg <= {FITS{1'b1}};
+      own_full_reg <= {CLASSES{1'b0}};
+      over_own_reg <= {CLASSES{1'b0}};
+      room_reg     <= {CLASSES{1'b1}};
+      shared_reg   <= {COUNT_W{1'b0}};
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
         count_reg[wait_class] <= {COUNT_W{1'b0}};
       end
     end else begin
-      shared_reg      <= shared_next[strobes*COUNT_W+:COUNT_W];
-      own_full_reg    <= own_full_next[strobes*CLASSES+:CLASSES];
-      over_own_reg    <= over_own_next[strobes*CLASSES+:CLASSES];
-      shared_fits_reg <= shared_fits_next[strobes*FITS+:FITS];
+      own_full_reg <= own_full_pick;
+      over_own_reg <= over_own_pick;
+      room_reg     <= room_pick;
+      shared_reg   <= shared_pick;
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
-        count_reg[wait_class] <= count_next[strobes*CLASSES+wait_class];
+        count_reg[wait_class] <= count_pick[wait_class];
       end
     end
   end
@@ -120,21 +167,7 @@ module trv_obreq_parkroom #(
   // ==========================================================================
   // Room
   // ==========================================================================
-  assign own_full    = own_full_reg;
-  assign shared_fits = shared_fits_reg;
-
-  // Each class of the entry whose own entries are used up needs a shared one
-  always @* begin
-    ask_count = {COUNT_W{1'b0}};
-    for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
-      ask_count = ask_count + {{(COUNT_W - 1) {1'b0}}, ask_mask[wait_class] && own_full_reg[wait_class]};
-    end
-    ask_room = 1'b0;
-    for (need = 0; need <= CLASSES; need = need + 1) begin
-      if (ask_count == need[COUNT_W-1:0]) begin
-        ask_room = shared_fits_reg[need];
-      end
-    end
-  end
+  assign class_room = room_reg;
+  assign ask_room   = |(ask_mask & room_reg);
 
 endmodule

@@ -87,10 +87,9 @@ module trv_obreq_rdissue #(
   wire                                        bucket_parked;
   wire [                         NUM_PORTS:0] parked_mask;
   wire [                         NUM_PORTS:0] park_mask;
-  wire [                         NUM_PORTS:0] owed_port;
-  wire [                         NUM_PORTS:0] own_port;
-  wire [                         NUM_PORTS:0] park_ports;
-  wire                                        owed_other;
+  wire                                        owed_port;
+  wire [                         NUM_PORTS:0] owed_mask;
+  wire [                         NUM_PORTS:0] own_mask;
   wire [                       NUM_PORTS-1:0] port_waiting;
   wire                                        use_park;
   wire                                        fire;
@@ -172,14 +171,12 @@ module trv_obreq_rdissue #(
   assign park_push = cmd_valid && (!new_order_ok || new_starved);
   assign new_valid = cmd_valid && new_order_ok && !new_starved && !use_park;
 
-  // Wait classes of a read that parks: those of its ID's parked reads, else
-  // the ports it can wait on, else the other destinations
-  assign owed_other = check_busy && (check_dest != new_dest);
-  assign owed_port = {{NUM_PORTS{1'b0}}, owed_other && (check_dest < DEST_LOCAL)} << check_dest;
-  assign own_port = {{NUM_PORTS{1'b0}}, new_to_tag} << new_port;
-  assign park_ports = owed_port | own_port;
-  assign park_mask = bucket_parked ? parked_mask :
-      (park_ports != {(NUM_PORTS + 1) {1'b0}}) ? park_ports : OTHER_MASK;
+  // Wait class of a read that parks
+  assign owed_port = check_busy && (check_dest != new_dest) && (check_dest < DEST_LOCAL);
+  assign owed_mask = {{NUM_PORTS{1'b0}}, 1'b1} << check_dest;
+  assign own_mask  = {{NUM_PORTS{1'b0}}, 1'b1} << new_port;
+  assign park_mask = bucket_parked ? parked_mask : owed_port ? owed_mask :
+      new_to_tag ? own_mask : OTHER_MASK;
 
   trv_obreq_idord u_order (
       .clk          (clk),

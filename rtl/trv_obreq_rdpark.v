@@ -25,7 +25,7 @@ module trv_obreq_rdpark #(
     input wire                        remove_last,
     input wire [`TRV_OB_BUCKET_W-1:0] remove_bucket,
 
-    // Read that has to wait, with the state of its bucket and its classes
+    // Read that has to wait, with the state of its bucket and its class
     input  wire                      push_valid,
     output wire                      push_ready,
     input  wire [ `TRV_OB_CMD_W-1:0] push_cmd,
@@ -34,7 +34,7 @@ module trv_obreq_rdpark #(
     input  wire                      push_starved,
     input  wire [     NUM_PORTS:0] push_mask,
 
-    // Parked reads of one bucket, and their wait classes
+    // Parked reads of one bucket, and their wait class
     input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
     output reg                         check_parked,
     output reg  [       NUM_PORTS:0] check_mask,
@@ -66,7 +66,7 @@ module trv_obreq_rdpark #(
   // Entry has found its port without room since it was parked
   reg     [        DEPTH-1:0] starved_reg;
 
-  // Wait classes of each entry
+  // One-hot wait class of each entry
   reg     [      NUM_PORTS:0] mask_reg        [0:DEPTH-1];
 
   // ==========================================================================
@@ -180,8 +180,8 @@ module trv_obreq_rdpark #(
       end
     end
 
-    // Every parked entry of one bucket has the same classes, so the hits
-    // are simply ORed
+    // Every parked entry of one bucket has the same class, so the hits are
+    // simply ORed
     check_parked = 1'b0;
     check_mask   = {(NUM_PORTS + 1) {1'b0}};
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
@@ -213,26 +213,23 @@ module trv_obreq_rdpark #(
   // ==========================================================================
   // Room per wait class
   // ==========================================================================
-  // The room flops serve a caller that counts its own need, and a read
-  // asks with its mask instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  NUM_PORTS:0] room_own_full;
-  wire [NUM_PORTS+1:0] room_shared_fits;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
+  // A read asks with its class alone
+  wire [NUM_PORTS:0] room_by_class;
+  // verilator lint_on UNUSEDSIGNAL
 
   trv_obreq_parkroom #(
       .NUM_PORTS(NUM_PORTS)
   ) u_room (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (push),
-      .push_mask  (push_mask),
-      .pop        (pop),
-      .pop_mask   (mask_reg[pick_reg]),
-      .ask_mask   (push_mask),
-      .ask_room   (push_ready),
-      .own_full   (room_own_full),
-      .shared_fits(room_shared_fits)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .push_mask (push_mask),
+      .pop       (pop),
+      .pop_mask  (mask_reg[pick_reg]),
+      .ask_mask  (push_mask),
+      .ask_room  (push_ready),
+      .class_room(room_by_class)
   );
 
   // ==========================================================================

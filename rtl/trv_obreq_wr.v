@@ -156,11 +156,7 @@ module trv_obreq_wr #(
   wire [                         NUM_PORTS:0] parked_mask;
   wire                                        parked_room;
   wire                                        run_merge;
-  wire [                         NUM_PORTS:0] own_full;
-  // A write that counts its own need waits on at most two classes
-  // verilator lint_off UNUSEDSIGNAL
-  wire [                       NUM_PORTS+1:0] shared_fits;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [                         NUM_PORTS:0] class_room;
   wire                                        order_ok;
   wire                                        idle;
 
@@ -170,46 +166,40 @@ module trv_obreq_wr #(
   assign idle     = (state_reg == STATE_IDLE);
 
   // ==========================================================================
-  // Wait classes
+  // Wait class
   // ==========================================================================
   localparam CODES = 1 << `TRV_OB_DEST_W;
   localparam [NUM_PORTS:0] OTHER_MASK = {1'b1, {NUM_PORTS{1'b0}}};
 
-  wire                 own_class;
-  wire                 owed_other;
-  wire [  NUM_PORTS:0] owed_port;
-  wire [  NUM_PORTS:0] own_port;
-  wire [  NUM_PORTS:0] wait_ports;
-  wire [  NUM_PORTS:0] wait_mask;
-  wire                 own_used;
-  wire                 own_room;
-  wire [  CODES-1:0]   room_by_code;
-  reg  [  NUM_PORTS:0] wait_mask_reg;
+  wire                own_class;
+  wire                owed_port;
+  wire [ NUM_PORTS:0] owed_mask;
+  wire [ NUM_PORTS:0] own_mask;
+  wire [ NUM_PORTS:0] wait_mask;
+  wire                own_room;
+  wire                rest_room;
+  wire [   CODES-1:0] room_by_code;
+  reg  [ NUM_PORTS:0] wait_mask_reg;
 
-  // Rules in order: parked ID, ports it can wait on, other destinations
-  assign own_class  = to_port && is_config;
-  assign owed_other = check_busy && (check_dest != dest);
-  assign owed_port  = {{NUM_PORTS{1'b0}}, owed_other && (check_dest < DEST_LOCAL)} << check_dest;
-  assign own_port   = {{NUM_PORTS{1'b0}}, own_class} << port[PORT_W-1:0];
-  assign wait_ports = owed_port | own_port;
-  assign wait_mask  = bucket_parked ? parked_mask :
-      (wait_ports != {(NUM_PORTS + 1) {1'b0}}) ? wait_ports : OTHER_MASK;
+  assign own_class = to_port && is_config;
+  assign owed_port = check_busy && (check_dest != dest) && (check_dest < DEST_LOCAL);
+  assign owed_mask = {{NUM_PORTS{1'b0}}, 1'b1} << check_dest;
+  assign own_mask  = {{NUM_PORTS{1'b0}}, 1'b1} << port[PORT_W-1:0];
+  assign wait_mask = bucket_parked ? parked_mask : owed_port ? owed_mask :
+      own_class ? own_mask : OTHER_MASK;
 
-  // The room is found for each owed destination that the order table can
-  // return, because its lookup comes last. Such a mask holds at most the
-  // owed port and the write's own port, which then differ.
-  assign own_used = own_class && own_full[{1'b0, port[PORT_W-1:0]}];
-  assign own_room = own_used ? shared_fits[1] : shared_fits[0];
+  // The room is found for each destination that the order table can return,
+  // because its lookup comes last. An owed port is the class itself.
+  assign own_room  = class_room[{1'b0, port[PORT_W-1:0]}];
+  assign rest_room = own_class ? own_room : class_room[NUM_PORTS];
 
   genvar code;
   generate
     for (code = 0; code < CODES; code = code + 1) begin : g_room_code
       if (code < NUM_PORTS) begin : g_port
-        assign room_by_code[code] = (own_full[code] && own_used) ? shared_fits[2] :
-            (own_full[code] || own_used) ? shared_fits[1] : shared_fits[0];
+        assign room_by_code[code] = class_room[code];
       end else begin : g_other
-        assign room_by_code[code] = own_class ? own_room :
-            (own_full[NUM_PORTS] ? shared_fits[1] : shared_fits[0]);
+        assign room_by_code[code] = rest_room;
       end
     end
   endgenerate
@@ -262,8 +252,7 @@ module trv_obreq_wr #(
       .check_mask    (parked_mask),
       .check_room    (parked_room),
       .check_merge   (run_merge),
-      .own_full      (own_full),
-      .shared_fits   (shared_fits),
+      .class_room    (class_room),
       .push_mask     (wait_mask_reg),
       .run_push      (run_push_reg),
       .run_id        (id_reg),
@@ -302,7 +291,7 @@ module trv_obreq_wr #(
   // has to wait takes its W beats now and parks with its data or answer. A
   // configuration write whose port has no free tag parks the same way, so
   // it never holds the address channel for a port that does not answer. A
-  // write without room for its wait classes waits at the head of the
+  // write without room in its wait class waits at the head of the
   // decoded request queue.
   wire side_turn;
   wire scan_taking;

@@ -31,11 +31,10 @@ module trv_obreq_wrpark #(
     output wire                   check_room,
     output reg                    check_merge,
 
-    // Room flops of the wait classes
-    output wire [  NUM_PORTS:0] own_full,
-    output wire [NUM_PORTS+1:0] shared_fits,
+    // Room of every wait class, from flops
+    output wire [NUM_PORTS:0] class_room,
 
-    // Wait classes of an entry created by either push
+    // One-hot wait class of an entry created by either push
     input wire [NUM_PORTS:0] push_mask,
 
     // Posted write whose B waits, one cycle after its admission, and its
@@ -99,7 +98,7 @@ module trv_obreq_wrpark #(
   reg     [      DEPTH-1:0] busy_reg;
   reg     [     DEST_W-1:0] bucket_dest_reg [0:DEPTH-1];
 
-  // Wait classes, shared by the entries of one bucket
+  // One-hot wait class, shared by the entries of one bucket
   reg     [    NUM_PORTS:0] mask_reg     [0:DEPTH-1];
 
   // Request fields
@@ -427,16 +426,15 @@ module trv_obreq_wrpark #(
   trv_obreq_parkroom #(
       .NUM_PORTS(NUM_PORTS)
   ) u_room (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (append),
-      .push_mask  (push_mask),
-      .pop        (remove),
-      .pop_mask   (mask_reg[pick]),
-      .ask_mask   (check_mask),
-      .ask_room   (check_room),
-      .own_full   (own_full),
-      .shared_fits(shared_fits)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (append),
+      .push_mask (push_mask),
+      .pop       (remove),
+      .pop_mask  (mask_reg[pick]),
+      .ask_mask  (check_mask),
+      .ask_room  (check_room),
+      .class_room(class_room)
   );
 
 endmodule

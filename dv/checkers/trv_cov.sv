@@ -69,13 +69,12 @@ module trv_cov #(
   c_share_slow_full :
   cover property (@(posedge clk) rst_n && (share_slow_full != '0));
 
-  // A write that has to wait finds no room for its wait classes
-  wire       write_class_full;
-  wire [2:0] write_class_need;
+  // A write that has to wait finds no room in its wait class
+  wire write_class_full;
 
-  assign write_class_need = 3'($countones(u_obreq.u_wr.wait_mask & u_obreq.u_wr.own_full));
   assign write_class_full = u_obreq.u_wr.idle && !u_obreq.u_wr.side_claim &&
-      u_obreq.u_wr.cmd_valid && !u_obreq.u_wr.shared_fits[write_class_need] &&
+      u_obreq.u_wr.cmd_valid &&
+      ((u_obreq.u_wr.wait_mask & u_obreq.u_wr.class_room) == '0) &&
       (u_obreq.u_wr.park || (u_obreq.u_wr.defer && !u_obreq.u_wr.run_merge));
 
   c_write_class_full :

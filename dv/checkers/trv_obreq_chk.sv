@@ -103,6 +103,7 @@ module trv_obreq_chk #(
 
 
   localparam TAGS = 1 << `TRV_TAG_IDX_W;
+  localparam PORT_W = (NUM_PORTS > 2) ? 2 : 1;
 
   // ==========================================================================
   // Reset
@@ -258,7 +259,7 @@ module trv_obreq_chk #(
   a_txr_np_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
                    txr_valid && txr_np |-> tag_pending[txr_port*TAGS+txr_data[40+:`TRV_TAG_IDX_W]]
-                   || !port_running[txr_port]);
+                   || !port_running[txr_port[PORT_W-1:0]]);
 
   // ==========================================================================
   // Commit and responses
@@ -414,7 +415,7 @@ module trv_obreq_chk #(
   a_r_pool_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rresp.read_valid_reg && (u_rresp.read_mode_reg != `TRV_OB_MODE_FILL) &&
-                   !u_rresp.advance |-> !u_rresp.pool_rd_en[u_rresp.read_port_reg]);
+                   !u_rresp.advance |-> !u_rresp.pool_rd_en[u_rresp.read_port_reg[PORT_W-1:0]]);
 
   a_r_skid_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -638,28 +639,30 @@ module trv_obreq_chk #(
 
   reg     [      PARK_COUNT_W-1:0] write_class_count [0:WRITE_CLASSES-1];
   reg     [      PARK_COUNT_W-1:0] write_shared;
-  reg     [     WRITE_CLASSES-1:0] write_own_full;
-  reg     [       WRITE_CLASSES:0] write_shared_fits;
+  reg     [     WRITE_CLASSES-1:0] write_class_room;
   reg                              write_mask_mixed;
   reg     [     WRITE_CLASSES-1:0] write_check_mask;
-  reg     [     WRITE_CLASSES-1:0] write_rule_ports;
   reg     [     WRITE_CLASSES-1:0] write_rule_mask;
+  reg                              write_freed_reg;
+  reg     [     WRITE_CLASSES-1:0] write_freed_mask_reg;
   wire                             write_wait_room;
   integer                          write_class;
   integer                          write_entry;
   integer                          write_other;
 
-  // Room for an entry with the given classes, from the entries themselves
-  function automatic bit write_room_for(input [WRITE_CLASSES-1:0] mask);
-    integer                class_index;
-    reg [PARK_COUNT_W-1:0] need;
-    begin
-      need = {PARK_COUNT_W{1'b0}};
-      for (class_index = 0; class_index < WRITE_CLASSES; class_index = class_index + 1) begin
-        if (mask[class_index] && write_own_full[class_index]) need = need + 1'b1;
-      end
-      write_room_for = (write_shared + need) <= PARK_SHARED;
+  // An entry still holds its room in the cycle after it leaves
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_freed_reg <= 1'b0;
+    end else begin
+      write_freed_reg <= u_wr.u_park.remove;
     end
+    write_freed_mask_reg <= u_wr.u_park.mask_reg[u_wr.u_park.pick];
+  end
+
+  // Room for an entry of the given class, from the entries themselves
+  function automatic bit write_room_for(input [WRITE_CLASSES-1:0] mask);
+    write_room_for = (mask & write_class_room) != {WRITE_CLASSES{1'b0}};
   endfunction
 
   // Entries and shared entries of each class
@@ -673,18 +676,20 @@ module trv_obreq_chk #(
           write_class_count[write_class] = write_class_count[write_class] + 1'b1;
         end
       end
-      write_own_full[write_class] = (write_class_count[write_class] >= PARK_OWN);
+      if (write_freed_reg && write_freed_mask_reg[write_class]) begin
+        write_class_count[write_class] = write_class_count[write_class] + 1'b1;
+      end
       if (write_class_count[write_class] > PARK_OWN) begin
         write_shared = write_shared + write_class_count[write_class] - PARK_OWN;
       end
     end
-    for (write_class = 0; write_class <= WRITE_CLASSES; write_class = write_class + 1) begin
-      write_shared_fits[write_class] =
-          (write_shared + PARK_COUNT_W'(write_class)) <= PARK_SHARED;
+    for (write_class = 0; write_class < WRITE_CLASSES; write_class = write_class + 1) begin
+      write_class_room[write_class] =
+          (write_class_count[write_class] < PARK_OWN) || (write_shared < PARK_SHARED);
     end
   end
 
-  // Parked entries of one ID with different classes, and the classes of the
+  // Parked entries of one ID with different classes, and the class of the
   // bucket looked up
   always @* begin
     write_mask_mixed = 1'b0;
@@ -704,29 +709,25 @@ module trv_obreq_chk #(
     end
   end
 
-  // Classes of the decoded write by the rules of the Interface Specification,
-  // section 9.3. A posted or locally answered write adds no port of its own.
+  // Class of the decoded write by the first rule of the Interface
+  // Specification, section 9.3, that applies
   always @* begin
-    write_rule_ports = {WRITE_CLASSES{1'b0}};
-    if (u_wr.check_busy && (u_wr.check_dest != u_wr.dest) && (u_wr.check_dest < NUM_PORTS)) begin
-      write_rule_ports[u_wr.check_dest] = 1'b1;
-    end
-    if (u_wr.to_port && u_wr.is_config) begin
-      write_rule_ports[{1'b0, u_wr.port}] = 1'b1;
-    end
+    write_rule_mask = {1'b1, {NUM_PORTS{1'b0}}};
     if (u_wr.bucket_parked) begin
       write_rule_mask = write_check_mask;
-    end else if (write_rule_ports != {WRITE_CLASSES{1'b0}}) begin
-      write_rule_mask = write_rule_ports;
-    end else begin
-      write_rule_mask = {1'b1, {NUM_PORTS{1'b0}}};
+    end else if (u_wr.check_busy && (u_wr.check_dest != u_wr.dest) &&
+                 (u_wr.check_dest < NUM_PORTS)) begin
+      write_rule_mask = {{NUM_PORTS{1'b0}}, 1'b1} << u_wr.check_dest;
+    end else if (u_wr.to_port && u_wr.is_config) begin
+      write_rule_mask = {{NUM_PORTS{1'b0}}, 1'b1} << u_wr.port;
     end
   end
 
   assign write_wait_room = write_room_for(write_rule_mask);
 
-  // A write that waits takes the classes of the rules, and every entry
-  // created has room for its classes and at least one of them
+  // A write that waits takes the class of the rules, and every entry created
+  // has exactly one class with room. A held posted write that found its run
+  // and saw it leave before the push takes the entry that the run frees.
   a_write_mask_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_wr.fire && (u_wr.park || u_wr.defer) |-> u_wr.wait_mask == write_rule_mask);
@@ -734,8 +735,13 @@ module trv_obreq_chk #(
   a_write_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_wr.u_park.append |->
-                   write_room_for(u_wr.u_park.push_mask) &&
-                   (u_wr.u_park.push_mask != {WRITE_CLASSES{1'b0}}));
+                   $onehot(u_wr.u_park.push_mask) &&
+                   (write_room_for(u_wr.u_park.push_mask) ||
+                    (u_wr.run_push_reg && write_freed_reg &&
+                     (u_wr.u_park.push_mask == write_freed_mask_reg))));
+
+  a_write_shared_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) write_shared <= PARK_SHARED);
 
   a_write_one_mask :
   assert property (@(posedge clk) disable iff (!rst_n) !write_mask_mixed);
@@ -754,13 +760,9 @@ module trv_obreq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_wr.u_park.u_room.shared_reg == write_shared);
 
-  a_write_own_full :
+  a_write_class_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_wr.own_full == write_own_full);
-
-  a_write_shared_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   u_wr.shared_fits == write_shared_fits);
+                   u_wr.class_room == write_class_room);
 
   genvar write_count_class;
   generate
@@ -775,7 +777,7 @@ module trv_obreq_chk #(
   endgenerate
 
   // A held posted write that joins no run, and a write that parks, are taken
-  // exactly while their wait classes have room
+  // exactly while their wait class has room
   a_run_merge_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_wr.fire && u_wr.defer && !u_wr.run_merge |-> write_wait_room);
@@ -814,27 +816,30 @@ module trv_obreq_chk #(
 
   reg [PARK_COUNT_W-1:0] read_class_count[0:READ_CLASSES-1];
   reg [PARK_COUNT_W-1:0] read_shared;
-  reg [  READ_CLASSES-1:0] read_own_full;
+  reg [  READ_CLASSES-1:0] read_class_room;
   reg                      read_mask_mixed;
   reg [  READ_CLASSES-1:0] read_check_mask;
   reg [  READ_CLASSES-1:0] read_rule_mask;
-  reg [  READ_CLASSES-1:0] read_rule_ports;
+  reg                      read_freed_reg;
+  reg [  READ_CLASSES-1:0] read_freed_mask_reg;
   reg [`TRV_OB_PARK_DEPTH-1:0] read_older_short;
   integer                  read_class;
   integer                  read_entry;
   integer                  read_other;
 
-  // Room for an entry with the given classes, from the entries themselves
-  function automatic bit read_room_for(input [READ_CLASSES-1:0] mask);
-    integer                class_index;
-    reg [PARK_COUNT_W-1:0] need;
-    begin
-      need = {PARK_COUNT_W{1'b0}};
-      for (class_index = 0; class_index < READ_CLASSES; class_index = class_index + 1) begin
-        if (mask[class_index] && read_own_full[class_index]) need = need + 1'b1;
-      end
-      read_room_for = (read_shared + need) <= PARK_SHARED;
+  // An entry still holds its room in the cycle after it leaves
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_freed_reg <= 1'b0;
+    end else begin
+      read_freed_reg <= u_rdissue.u_park.pop;
     end
+    read_freed_mask_reg <= u_rdissue.u_park.mask_reg[u_rdissue.u_park.pick_reg];
+  end
+
+  // Room for an entry of the given class, from the entries themselves
+  function automatic bit read_room_for(input [READ_CLASSES-1:0] mask);
+    read_room_for = (mask & read_class_room) != {READ_CLASSES{1'b0}};
   endfunction
 
   // Entries and shared entries of each class
@@ -848,14 +853,20 @@ module trv_obreq_chk #(
           read_class_count[read_class] = read_class_count[read_class] + 1'b1;
         end
       end
-      read_own_full[read_class] = (read_class_count[read_class] >= PARK_OWN);
+      if (read_freed_reg && read_freed_mask_reg[read_class]) begin
+        read_class_count[read_class] = read_class_count[read_class] + 1'b1;
+      end
       if (read_class_count[read_class] > PARK_OWN) begin
         read_shared = read_shared + read_class_count[read_class] - PARK_OWN;
       end
     end
+    for (read_class = 0; read_class < READ_CLASSES; read_class = read_class + 1) begin
+      read_class_room[read_class] =
+          (read_class_count[read_class] < PARK_OWN) || (read_shared < PARK_SHARED);
+    end
   end
 
-  // Parked entries of one ID with different classes, the classes of the
+  // Parked entries of one ID with different classes, the class of the
   // bucket looked up, and older reads to the same port still without room
   always @* begin
     read_mask_mixed = 1'b0;
@@ -882,32 +893,29 @@ module trv_obreq_chk #(
     end
   end
 
-  // Classes of the decoded read by the rules of the Interface Specification,
-  // section 9.3
+  // Class of the decoded read by the first rule of the Interface
+  // Specification, section 9.3, that applies
   always @* begin
-    read_rule_ports = {READ_CLASSES{1'b0}};
-    if (u_rdissue.check_busy && (u_rdissue.check_dest != u_rdissue.new_dest) &&
-        (u_rdissue.check_dest < NUM_PORTS)) begin
-      read_rule_ports[u_rdissue.check_dest] = 1'b1;
-    end
-    if (u_rdissue.new_to_tag) begin
-      read_rule_ports[{1'b0, u_rdissue.new_port}] = 1'b1;
-    end
+    read_rule_mask = {1'b1, {NUM_PORTS{1'b0}}};
     if (u_rdissue.bucket_parked) begin
       read_rule_mask = read_check_mask;
-    end else if (read_rule_ports != {READ_CLASSES{1'b0}}) begin
-      read_rule_mask = read_rule_ports;
-    end else begin
-      read_rule_mask = {1'b1, {NUM_PORTS{1'b0}}};
+    end else if (u_rdissue.check_busy && (u_rdissue.check_dest != u_rdissue.new_dest) &&
+                 (u_rdissue.check_dest < NUM_PORTS)) begin
+      read_rule_mask = {{NUM_PORTS{1'b0}}, 1'b1} << u_rdissue.check_dest;
+    end else if (u_rdissue.new_to_tag) begin
+      read_rule_mask = {{NUM_PORTS{1'b0}}, 1'b1} << u_rdissue.new_port;
     end
   end
 
-  // No read parks without room for its classes, and every entry has one
+  // No read parks without room in its class, and every entry has one class
   a_read_park_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rdissue.u_park.push |->
                    read_room_for(u_rdissue.u_park.push_mask) &&
-                   (u_rdissue.u_park.push_mask != {READ_CLASSES{1'b0}}));
+                   $onehot(u_rdissue.u_park.push_mask));
+
+  a_read_shared_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) read_shared <= PARK_SHARED);
 
   a_read_park_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -929,6 +937,10 @@ module trv_obreq_chk #(
   a_read_shared_count :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rdissue.u_park.u_room.shared_reg == read_shared);
+
+  a_read_class_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.u_park.room_by_class == read_class_room);
 
   // A read leaves only behind the older reads to its port that lack room
   a_read_room_order :

@@ -23,6 +23,8 @@ module trv_obreq_decode_chk #(
     input wire [                     1:0] target
 );
 
+  localparam PORT_W = (NUM_PORTS > 2) ? 2 : 1;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -66,16 +68,16 @@ module trv_obreq_decode_chk #(
   // Configuration requests
   a_cfg_lowest_port :
   assert property (disable iff (!rst_n)
-                   s2_valid_reg && cfg_kind |-> claim[target] && ((claim & below_target) == '0));
+                   s2_valid_reg && cfg_kind |-> claim[target[PORT_W-1:0]] && ((claim & below_target) == '0));
 
   a_cfg0_secondary :
   assert property (disable iff (!rst_n)
                    s2_valid_reg && (kind == `TRV_OB_KIND_CFG0) |->
-                   secondary[target] && (device == 5'd0));
+                   secondary[target[PORT_W-1:0]] && (device == 5'd0));
 
   a_cfg1_above_secondary :
   assert property (disable iff (!rst_n)
-                   s2_valid_reg && (kind == `TRV_OB_KIND_CFG1) |-> range_above[target]);
+                   s2_valid_reg && (kind == `TRV_OB_KIND_CFG1) |-> range_above[target[PORT_W-1:0]]);
 
   // Local answers to claimed buses
   a_claimed_ones :

@@ -11,9 +11,19 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off UNUSEDSIGNAL */
+// The two-port build leaves the sizes of the four-port cases unused.
+/* verilator lint_off UNUSEDPARAM */
 module trv_obreq_tb;
 
-  localparam int P = 4;
+  // A bench built for another port count runs only the cases written for
+  // ports 0 and 1
+`ifndef TRV_TB_PORTS
+`define TRV_TB_PORTS 4
+`define TRV_TB_FULL
+`endif
+
+  localparam int P = `TRV_TB_PORTS;
+  localparam string BENCH = (P == 4) ? "trv_obreq_tb" : $sformatf("trv_obreq_tb_p%0d", P);
   localparam int TAGS = 1 << `TRV_TAG_IDX_W;
   localparam int SEED = 20261220;
   localparam logic [19:0] ECAM_BASE = 20'h00e00;
@@ -1128,14 +1138,12 @@ module trv_obreq_tb;
   endtask
 
   // Reads that can wait on one port in a side queue: the 2 own entries of
-  // its wait class and the 6 shared ones. A read that counts against two
-  // classes takes a shared entry for each once their own ones are used.
+  // its wait class and the 6 shared ones
   localparam int CLASS_READS = 2 + 6;
-  localparam int TWO_CLASS_READS = 2 + 6 / 2;
 
   // Port 1 hangs on a read of ID 5, and reads of ID 5 to ports 2 and 3
-  // follow it. They wait on port 1, which owes their ID's response, and the
-  // first of them also on its own port 2, so all count against ports 1 and 2.
+  // follow it. Port 1 owes their ID's response, so all count against port 1
+  // alone.
   task automatic park_behind_hung_port(input int count);
     hung_port = 1;
     cto_cycle[1] = 0;
@@ -1156,6 +1164,144 @@ module trv_obreq_tb;
   endfunction
 
   // ==========================================================================
+  // Requests of one ID owed by a hung port and sent to a healthy one
+  // ==========================================================================
+  localparam int OWED_IDS = 8;
+  localparam int OWED_TIMEOUT = 4 * TIMEOUT;
+  localparam int ADDRESS_PROMPT = 20;
+  localparam int NORMAL_LATENCY = 100;
+
+  // Port 0 hangs on a read or configuration write of each of IDs 0 to 7, and
+  // the same IDs then go to port 1. Each counts against the class of port 0
+  // alone, so all eight park, and requests of other IDs to port 1, a root
+  // port header read and doorbells keep their normal latency. The timeout
+  // then answers port 0, and the parked requests go to port 1.
+  task automatic owed_port_case(input bit writes);
+    localparam int HUNG = 0;
+    localparam int HEALTHY = 1;
+    string       what;
+    logic [47:0] owed_addr[OWED_IDS];
+    logic [ 1:0] resp;
+    longint      offered;
+    longint      accept_max;
+    longint      latency_max;
+    int          hung_before;
+    int          healthy_before;
+    int          n;
+
+    what = writes ? "configuration writes" : "reads";
+    program_config(0, OWED_TIMEOUT);
+    hung_port = HUNG;
+    cto_cycle[HUNG] = 0;
+    hung_before = np_count[HUNG];
+
+    // IDs 0 to 7 owe a response of the hung port
+    for (int k = 0; k < OWED_IDS; k++) begin
+      if (writes) config_write_start(8'(k), HUNG);
+      else send_ar(8'(k), mem_base(HUNG) + 48'h100 + 48'(4 * k), 2, 0);
+    end
+    n = 0;
+    while ((np_count[HUNG] - hung_before < OWED_IDS) && (n < 100)) begin
+      @(posedge clk);
+      n++;
+    end
+    check(np_count[HUNG] - hung_before == OWED_IDS, $sformatf(
+          "owed %s: %0d TLPs to the hung port, expected %0d", what, np_count[HUNG] - hung_before,
+          OWED_IDS));
+
+    // The same IDs to the healthy port park without holding AR or AW
+    healthy_before = np_count[HEALTHY];
+    accept_max = 0;
+    for (int k = 0; k < OWED_IDS; k++) begin
+      offered = cycle;
+      if (writes) begin
+        config_write_start(8'(k), HEALTHY);
+      end else begin
+        owed_addr[k] = mem_base(HEALTHY) + 48'h2000 + 48'(64 * k);
+        send_ar(8'(k), owed_addr[k], 6, 0);
+      end
+      if (cycle - offered > accept_max) accept_max = cycle - offered;
+    end
+    $display("  owed %s to the healthy port: offered to taken at most %0d cycles", what,
+             accept_max);
+    check(accept_max <= ADDRESS_PROMPT, $sformatf(
+          "owed %s: a request to the healthy port took %0d cycles to be taken", what, accept_max));
+
+    // Other IDs to the healthy port and a header read pass them
+    latency_max = 0;
+    for (int k = 0; k < 4; k++) begin
+      read_result_t r;
+      logic [47:0] addr;
+      addr = mem_base(HEALTHY) + 48'h3000 + 48'(64 * k);
+      offered = cycle;
+      send_ar(8'(50 + k), addr, 6, 0);
+      wait_read(8'(50 + k), r, NORMAL_LATENCY);
+      check_mem_read(r, addr, 6, 0, $sformatf("owed %s: read of id %0d", what, 50 + k));
+      if (r.last_cycle - offered > latency_max) latency_max = r.last_cycle - offered;
+    end
+    begin
+      read_result_t h;
+      offered = cycle;
+      send_ar(8'd60, ecam_addr(8'd0, 5'(HEALTHY), 3'd0, 10'd1), 2, 0);
+      wait_read(8'd60, h, NORMAL_LATENCY);
+      check_fill(h, 1, `TRV_AXI_RESP_OKAY, header_word(2'(HEALTHY), 10'd1),
+                 $sformatf("owed %s: header read of id 60", what));
+      if (h.last_cycle - offered > latency_max) latency_max = h.last_cycle - offered;
+    end
+    for (int k = 0; k < 4; k++) begin
+      longint at;
+      offered = cycle;
+      doorbell(8'(70 + k), HEALTHY, k, at);
+      wait_write(8'(70 + k), resp, NORMAL_LATENCY);
+      check(resp == `TRV_AXI_RESP_OKAY, $sformatf("owed %s: doorbell of id %0d BRESP", what,
+                                                   70 + k));
+      if (cycle - offered > latency_max) latency_max = cycle - offered;
+    end
+    $display("  owed %s: other IDs offered to answered at most %0d cycles", what, latency_max);
+    check(latency_max <= NORMAL_LATENCY, $sformatf(
+          "owed %s: request of another ID answered after %0d cycles", what, latency_max));
+    check_writes(posted_expect, $sformatf("owed %s: doorbells", what));
+    posted_expect = {};
+    check(cto_cycle[HUNG] == 0, $sformatf("owed %s: timeout before the checks", what));
+    check(np_count[HEALTHY] - healthy_before == 4, $sformatf(
+          "owed %s: %0d TLPs to the healthy port before the timeout, expected 4", what,
+          np_count[HEALTHY] - healthy_before));
+    for (int k = 0; k < OWED_IDS; k++)
+    check(read_results[k].size() == 0 && write_results[k].size() == 0, $sformatf(
+          "owed %s: id %0d answered before the hung port", what, k));
+
+    // The timeout answers the hung port first, then each parked request
+    for (int k = 0; k < OWED_IDS; k++) begin
+      if (writes) begin
+        wait_write(8'(k), resp, 3 * OWED_TIMEOUT);
+        check(resp == `TRV_AXI_RESP_OKAY, "timed-out configuration write BRESP");
+        wait_write(8'(k), resp, 2000);
+        check(resp == `TRV_AXI_RESP_OKAY, "parked configuration write BRESP");
+      end else begin
+        read_result_t r;
+        wait_read(8'(k), r, 3 * OWED_TIMEOUT);
+        check_fill(r, 1, `TRV_AXI_RESP_SLVERR, 0, "timed-out read");
+        wait_read(8'(k), r, 2000);
+        check_mem_read(r, owed_addr[k], 6, 0, "parked read to the healthy port");
+      end
+    end
+    check(cto_cycle[HUNG] != 0, $sformatf("owed %s: no timeout on the hung port", what));
+    check(np_count[HEALTHY] - healthy_before == 4 + OWED_IDS, $sformatf(
+          "owed %s: %0d TLPs to the healthy port, expected %0d", what,
+          np_count[HEALTHY] - healthy_before, 4 + OWED_IDS));
+    if (writes)
+      check(cfgwr_cycle[HEALTHY] > cto_cycle[HUNG],
+            "parked configuration write sent before the timeout");
+    hung_port = -1;
+    program_config(0, TIMEOUT);
+    repeat (600) @(posedge clk);
+    check(idle == '1, $sformatf("idle after the owed %s", what));
+    for (int id = 0; id < 80; id++)
+    check(read_results[id].size() == 0 && write_results[id].size() == 0, $sformatf(
+          "owed %s: id %0d answered more than once", what, id));
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -1165,7 +1311,10 @@ module trv_obreq_tb;
     seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
-    for (int p = 0; p < P; p++) next_kind[p] = CPL_NORMAL;
+    for (int p = 0; p < P; p++) begin
+      next_kind[p] = CPL_NORMAL;
+      extra_delay[p] = 0;
+    end
     program_config(0, TIMEOUT);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1176,6 +1325,12 @@ module trv_obreq_tb;
     join_none
     repeat (5) @(posedge clk);
     check(quiesce && (idle == '1), "quiet after reset");
+
+    $display("requests owed by a hung port, sent to a healthy one");
+    owed_port_case(0);
+    owed_port_case(1);
+
+`ifdef TRV_TB_FULL
 
     $display("main path: posted writes");
     write_case("MWr 256 aligned port 0", 0, mem_base(0) + 48'h1000, 6, 3);
@@ -1601,7 +1756,7 @@ module trv_obreq_tb;
     $display("read behind a wait class without room");
     begin
       longint held_at;
-      park_behind_hung_port(TWO_CLASS_READS + 1);
+      park_behind_hung_port(CLASS_READS + 1);
       send_ar(8'h06, mem_base(3) + 48'h40, 6, 0);
       wait_read(8'h06, r);
       held_at = r.last_cycle;
@@ -1617,15 +1772,15 @@ module trv_obreq_tb;
       check(idle == '1, "idle after the class without room");
     end
 
-    // The reads behind the hung port take the own entries of ports 1 and 2
-    // and every shared entry. Reads that wait for their ID on port 3 and go
-    // to port 0 still park in the own entries of those two classes, so a
-    // read of another ID passes them.
+    // The reads behind the hung port take the own entries of port 1 and every
+    // shared entry. Reads that wait for their ID on port 3 and go to port 0
+    // still park in the own entries of port 3, so a read of another ID
+    // passes them.
     $display("own entries beside a wait class without room");
     begin
       read_result_t probe;
       logic [47:0] own_addr[3];
-      park_behind_hung_port(TWO_CLASS_READS);
+      park_behind_hung_port(CLASS_READS);
       extra_delay[3] = 100;
       own_addr[0] = mem_base(3) + 48'h1000;
       own_addr[1] = mem_base(0) + 48'h1000;
@@ -1653,7 +1808,7 @@ module trv_obreq_tb;
     $display("commit while a read waits at the issue side");
     begin
       int waited;
-      park_behind_hung_port(TWO_CLASS_READS + 1);
+      park_behind_hung_port(CLASS_READS + 1);
       repeat (4) @(posedge clk);
       @(negedge clk);
       commit_pending = 1'b1;
@@ -2274,19 +2429,21 @@ module trv_obreq_tb;
     end
     repeat (50) @(posedge clk);
     check(idle == '1, "idle at the end");
+`endif
 
-    if (errors == 0) $display("PASS trv_obreq_tb: %0d checks", checks);
-    else $display("FAIL trv_obreq_tb: %0d errors in %0d checks", errors, checks);
+    if (errors == 0) $display("PASS %s: %0d checks", BENCH, checks);
+    else $display("FAIL %s: %0d errors in %0d checks", BENCH, errors, checks);
     $finish;
   end
 
   initial begin
     #2000000;
-    $display("FAIL trv_obreq_tb: watchdog");
+    $display("FAIL %s: watchdog", BENCH);
     $finish;
   end
 
 endmodule
+/* verilator lint_on UNUSEDPARAM */
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */
