@@ -790,27 +790,29 @@ inputs reach the admission without the port select of each entry. An entry parke
 only for its ID that finds room holds back no decoded read, so it does not
 draw the reads behind it to its port through the side queue.
 
-Each side queue entry keeps the set of wait classes that it counts against
-(Torrevieja-RC Interface Specification, section 9.3) as a mask of five
-bits, decided at the push from the same lookup and checks that decide the
-push. An ID with parked entries gives their mask (``check_parked`` returns
-the OR of their masks with the hit). Otherwise the mask holds the owed
-port when it differs from the request's destination and the request's own
-port for a read or configuration write to a running port, or the class of
-the other destinations when it holds no port. trv_obreq_parkroom counts
-the entries of each class and keeps in flops, for every class, whether its
-own entries are used up, and for every number of classes, whether that
-many shared entries are still free. A push is ready when the classes of
-its mask whose own entries are used up find that many shared entries free,
-a population count of five bits that selects a flop. The counts of the
-next cycle are made from per-class tests of the flops, which the late push
-mask only selects. A read offered without room is still written into the
-free slot, which stays invalid, so only the valid bits and the counts wait
-for the ready. A pop returns the entry's own mask. Every entry counts
-against at least one class, so the 10 own and 6 shared entries bound the
-queue at 16. A request without the room to park stays at the head of the
-decoded request queue and holds it, so a hung port can fill only its own
-entries and the shared ones.
+Each side queue entry keeps the wait class that it counts against
+(Torrevieja-RC Interface Specification, section 9.3) as a one-hot mask of
+five bits, decided at the push from the same lookup and checks that decide
+the push. An ID with parked entries gives their class (``check_parked``
+returns the OR of their masks with the hit). Otherwise the class is the
+owed port when it differs from the request's destination, then the
+request's own port for a read or configuration write to a running port,
+then the other destinations. trv_obreq_parkroom counts the entries of each
+class and the shared entries in use, and keeps one room flag per class in
+flops (``class_room``). The flag is set while the class holds fewer than 2
+entries or a shared entry is free, and a push is ready when the flag of its
+class is set. The next state is worked out for a push into each class and
+for no push, and the late push only selects one of them at the flops. The
+pop and its mask are registered before they reach the counts, so an entry
+frees its room one cycle after it leaves. The pop follows the tag search,
+the write side turn and the removal, and would otherwise end in the room
+flops. A read offered without room is still written into the free slot,
+which stays invalid, so only the valid bits and the counts wait for the
+ready. Every entry counts against exactly one class, and an entry that has
+left is counted for one more cycle, so the 10 own and 6 shared entries bound
+the queue at 16. A request without the room to park stays at the head of
+the decoded request queue and holds it, so a hung port can fill only its
+own entries and the shared ones.
 
 Among the reads that wait for room, the side queue picks a read to a port
 only while no older entry to the same port that is free by its ID lacks
@@ -861,19 +863,20 @@ A write that is not posted takes its W beats when it is parked, so the W
 channel, which carries no ID, keeps moving for the writes behind it. A
 configuration or root port header write keeps its data DW and strobes in
 the entry, and a write answered locally keeps only its response. Its wait
-classes are decided at its admission and kept with the write
+class is decided at its admission and kept with the write
 (``wait_mask_reg``) until the push, which comes with the last W beat. No
 other write is pushed in between, and a pop only frees room, so the room
 found at the admission still holds at the push. A parked root port header
 write that leaves is shown to trv_regs from a stored state and answered
 through the local answer queue, like one that was never parked.
 
-The write side admission reads the room flops of trv_obreq_parkroom
-(``own_full``, ``shared_fits``) and counts the need itself, because the
-order table's lookup comes last. A write whose ID has no parked entries
-waits on at most the owed port and its own port, so its need is found for
-each destination code that the lookup can return, and the lookup selects
-one. A write whose ID has parked entries takes their mask, whose room
+The write side admission reads the room flags of trv_obreq_parkroom
+(``class_room``) for each destination code that the order table's lookup
+can return, because the lookup comes last. A code that names a port other
+than the write's destination gives the flag of that port. Any other code
+gives the flag of the write's own port for a configuration write to a
+running port, and the flag of the other destinations otherwise. A write
+whose ID has parked entries takes their class, whose room
 trv_obreq_parkroom gives directly (``check_room``).
 
 A held posted write is admitted into the emitter like any other, but its
@@ -882,11 +885,11 @@ from registers (``run_push_reg``), because the admission is too deep to
 reach the side queue entries in the same cycle. The side queue then looks
 the ID up again from its own entries, and the write joins the youngest
 entry of its ID when that is a run of the same ID with room, or starts a
-new run with the classes decided at the admission. The write is in
+new run in the class decided at the admission. The write is in
 STATE_SCAN in that cycle, so no other write is decided before the push. A
 run that gave its last B in the cycle of the admission has left by then,
-and the write, which took the run's mask, takes back the room that the run
-freed.
+and the write, which took the run's class, takes the entry that the run
+frees in that cycle.
 
 When the marked entry reaches the head with its burst finished, it moves
 one count to the oldest run of its ID in the write side queue that still

@@ -180,7 +180,6 @@ also listed in `dv/tests/known_failures.txt`.
 | Containment answers behind a long R answer | An answer already on R is sent whole before the flush answers of a contained port, so a locally answered read of 256 beats on R at the trigger delays them by 256 cycles, and two ports contained together with 64 R beats owed each take 128 cycles, against the 100 cycles of the requirements. `ctn_target` and `ctn_window_loss` measure 97 cycles with R free at the trigger (Torrevieja-RC Design Review Record, section 10, R33). |
 | Pool room returned before the lines are read | A read's lines return to its port's room when its tag is retired and are freed as its R beats are issued, so with RREADY held low in an answer, completions of new reads can wait for lines and hold `s_rx_ready` (Torrevieja-RC Design Review Record, section 10, R34). No test covers it. |
 | Order checks of `r3_parked_local` that cannot fail | The test compares the response cycles of the parked requests of one ID, which the CPU model matches to requests in ID order, so these comparisons hold by construction. The order of the three reads is still checked by their expected answers (error, header data and all-ones), which differ, but of the three writes only the DECERR of the decode miss differs from the others, so a swap of the first two B responses would pass. |
-| Requests behind a hung port take the side queue room of a healthy one | A parked request counts against every port that it can wait on, so a request whose ID owes responses to a hung port and that is sent to a healthy one takes the healthy port's room as well, and enough of them hold the address channel for that port until the hung port's timeout. Requests of one hung port alone hold it only from the ninth (Interface Specification, section 9.3, and `r3_side_queue_full`). |
 | Unit timing of trv_obreq_rdissue and trv_obreq_wr | `make unit-sta` misses setup at WC by up to 216.5 ps (rdissue) and 211.3 ps (wr) on paths from the decoded request `cmd` to `cmd_ready`, `alloc_valid` and `cfg_valid`, which pass the 256-entry order table lookup within the unit port budget of 903 ps. The block timing of `make synth` times these paths across the units. |
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
