@@ -25,11 +25,10 @@ class trv_tests_dr;
   localparam int EV_UNSUP_REQ   = 1;
   localparam int EV_P2P_DROP    = 5;
 
-  // Reads that can wait on two wait classes in the read side queue, with a
-  // shared entry taken for each class, and those taken into the decoder
-  // behind them
-  localparam int TWO_CLASS_LIMIT = 2 + 6 / 2;
-  localparam int DECODE_STAGES   = 2;
+  // Reads that can wait on one port in the read side queue, and those
+  // taken into the decoder behind them
+  localparam int CLASS_LIMIT    = 8;
+  localparam int DECODE_STAGES  = 2;
 
   // Seen at the pins
   bit           log_tx[PORTS];
@@ -418,13 +417,12 @@ class trv_tests_dr;
         entries++;
       end
     end
-    // The first parked read waits on port 0, which owes its ID, and on its
-    // own port 1, and the reads behind it take the same two classes
+    // Port 0 owes ID 5, so every parked read counts against port 0 alone
     figure("r3_side_queue.entries", real'(entries), "reads",
-           "(5 parked against ports 0 and 1, and 2 decode stages)");
-    tb_check(held != null && entries == TWO_CLASS_LIMIT + DECODE_STAGES,
+           "(8 parked against port 0, and 2 decode stages)");
+    tb_check(held != null && entries == CLASS_LIMIT + DECODE_STAGES,
              $sformatf("%0d reads taken before AR was held, expected %0d", entries,
-                       TWO_CLASS_LIMIT + DECODE_STAGES));
+                       CLASS_LIMIT + DECODE_STAGES));
     env.cycles(200);
     foreach (parked[i])
       tb_check(tlp_cycle(1 + i % 3, parked[i]) < 0, $sformatf("parked read %0d sent while ID 5 was owed", i));
@@ -455,7 +453,7 @@ class trv_tests_dr;
     parked.delete();
     hang_read(hung, 2);
     if (hung == null) return;
-    for (int n = 0; n < TWO_CLASS_LIMIT - 1; n++) begin
+    for (int n = 0; n < CLASS_LIMIT - 1; n++) begin
       parked.push_back(trv_cpu_req::make_read(8'h05, 48'(mem_window(1 + n % 3)) + 48'h4_0000 +
                                               48'h1000 * 48'(n), 64));
       env.cpu_issue(parked[$]);
