@@ -235,12 +235,13 @@ room counter, trv_obreq_bresp and its arbiter are flattened. The other
 sub-modules are the same in both copies and are black boxes, whose outputs
 are shared free inputs and whose inputs are compared. The pick, the turn
 flag, the removal logic, the turn check of the picked entry, the pop of the
-room counter with the mask popped, the request-field nets and the
-arbiter's request and grant nets are left unmatched. Every port of
-trv_obreq is compared. Of the 3253 partitions, 3064 are proved by SAT
-induction at a depth of at most 4, and the 189 that hold the pick and the
-turn flag by PDR, which needs no depth. The proof passes in 949 s with two
-jobs, and the waiver stands with it.
+room counter with the mask popped and their registered copies, the
+request-field nets and the arbiter's request and grant nets are left
+unmatched. Every port of trv_obreq is compared. With the room counter that
+frees an entry one cycle after it leaves, 3250 of the 3440 partitions are
+proved by SAT induction at a depth of at most 4, and the 190 that hold the
+pick and the turn flag by PDR, which needs no depth. The proof passes in
+940 s with three jobs, and the waiver stands with it.
 
 4 Make targets
 ==============
