@@ -32,13 +32,13 @@ module trv_obreq_parkroom #(
   localparam [COUNT_W-1:0] SHARED = `TRV_OB_PARK_SHARED;
   localparam [COUNT_W-1:0] ONE = 1;
 
-  reg     [        COUNT_W-1:0] count_reg     [0:CLASSES-1];
-  reg     [        CLASSES-1:0] own_full_reg;
-  reg     [        CLASSES-1:0] over_own_reg;
-  reg     [        COUNT_W-1:0] shared_reg;
-  reg     [        CLASSES-1:0] room_reg;
-  reg                           pop_reg;
-  reg     [        CLASSES-1:0] pop_mask_reg;
+  reg [COUNT_W-1:0] count_reg    [0:CLASSES-1];
+  reg [CLASSES-1:0] own_full_reg;
+  reg [CLASSES-1:0] over_own_reg;
+  reg [COUNT_W-1:0] shared_reg;
+  reg [CLASSES-1:0] room_reg;
+  reg               pop_reg;
+  reg [CLASSES-1:0] pop_mask_reg;
 
   // ==========================================================================
   // Freed entries
@@ -100,8 +100,7 @@ module trv_obreq_parkroom #(
         over_own_next[choice*CLASSES+wait_class] = (class_next > OWN);
       end
 
-      shared_choice = shared_reg + {{(COUNT_W - 1) {1'b0}}, take} -
-          {{(COUNT_W - 1) {1'b0}}, give};
+      shared_choice = shared_reg + {{(COUNT_W - 1) {1'b0}}, take} - {{(COUNT_W - 1) {1'b0}}, give};
       shared_next[choice*COUNT_W+:COUNT_W] = shared_choice;
       for (wait_class = 0; wait_class < CLASSES; wait_class = wait_class + 1) begin
         room_next[choice*CLASSES+wait_class] =
@@ -113,12 +112,12 @@ module trv_obreq_parkroom #(
   // ==========================================================================
   // Room flops
   // ==========================================================================
-  wire    [CHOICES-1:0] select;
-  reg     [CLASSES-1:0] own_full_pick;
-  reg     [CLASSES-1:0] over_own_pick;
-  reg     [CLASSES-1:0] room_pick;
-  reg     [COUNT_W-1:0] shared_pick;
-  reg     [COUNT_W-1:0] count_pick    [0:CLASSES-1];
+  wire [CHOICES-1:0] select;
+  reg  [CLASSES-1:0] own_full_pick;
+  reg  [CLASSES-1:0] over_own_pick;
+  reg  [CLASSES-1:0] room_pick;
+  reg  [COUNT_W-1:0] shared_pick;
+  reg  [COUNT_W-1:0] count_pick    [0:CLASSES-1];
 
   assign select = {!push, push_mask & {CLASSES{push}}};
 
