@@ -73,6 +73,22 @@ module trv_obreq_rresp #(
   reg  [               6:0] current_nlines_reg;
   reg  [               2:0] current_size_reg;
   reg  [               5:0] current_offset_reg;
+  reg                       current_flush_reg;
+
+  // Answer set aside for flush answers
+  reg                       paused_valid_reg;
+  reg  [               2:0] paused_source_reg;
+  reg  [   `TRV_S_ID_W-1:0] paused_id_reg;
+  reg  [               1:0] paused_resp_reg;
+  reg  [`TRV_OB_MODE_W-1:0] paused_mode_reg;
+  reg  [              31:0] paused_fill_reg;
+  reg  [               8:0] paused_beats_reg;
+  reg  [        LINE_W-1:0] paused_line_reg;
+  reg  [        LINE_W-1:0] paused_head_reg;
+  reg  [        LINE_W-1:0] paused_tail_reg;
+  reg  [               6:0] paused_nlines_reg;
+  reg  [               2:0] paused_size_reg;
+  reg  [               5:0] paused_offset_reg;
 
   // Beat at the pool output
   reg                       read_valid_reg;
@@ -99,6 +115,8 @@ module trv_obreq_rresp #(
   wire                      issue;
   wire                      finishing;
   wire                      load;
+  wire                      preempt;
+  wire                      resume;
   wire                      take;
   wire                      advance;
 
@@ -130,18 +148,33 @@ module trv_obreq_rresp #(
     ready_sources[LOCAL] = local_valid;
     flush_sources[LOCAL] = 1'b0;
 
-    // The answer being finished is still at the head of its queue
+    // The answers being sent or paused are still at the head of their queues,
+    // and only flush answers start while one is paused
     for (source = 0; source < SOURCES; source = source + 1) begin
-      if (current_valid_reg && (current_source_reg == source[2:0])) begin
+      if ((current_valid_reg && (current_source_reg == source[2:0])) ||
+          (paused_valid_reg && (paused_source_reg == source[2:0]))) begin
         ready_sources[source] = 1'b0;
         flush_sources[source] = 1'b0;
+      end
+      if (paused_valid_reg) begin
+        ready_sources[source] = 1'b0;
       end
     end
   end
 
-  // Flush answers go first
-  assign request = (flush_sources != {SOURCES{1'b0}}) ? flush_sources : ready_sources;
-  assign load    = (!current_valid_reg || finishing) && (request != {SOURCES{1'b0}});
+  // Flush answers go first. An answer of another source is paused for them
+  // after its next beat, and its ID cannot be theirs because an ID owes
+  // responses to one source at a time until its last R beat is taken. The
+  // pause is decided from flush_any rather than the grant, to keep it off
+  // the arbiter path.
+  wire flush_any;
+
+  assign flush_any = (flush_sources != {SOURCES{1'b0}});
+  assign request = flush_any ? flush_sources : ready_sources;
+  assign preempt   = flush_any && current_valid_reg && !finishing && !current_flush_reg &&
+      !paused_valid_reg;
+  assign load = ((!current_valid_reg || finishing) && (request != {SOURCES{1'b0}})) || preempt;
+  assign resume = paused_valid_reg && !current_valid_reg && !flush_any;
 
   trv_rr_arb #(
       .N(SOURCES)
@@ -171,16 +204,42 @@ module trv_obreq_rresp #(
   assign aligned_offset = {1'b0, current_offset_reg} & ~(size_bytes - 7'd1);
   assign next_offset    = aligned_offset + size_bytes;
 
+  // State of the answer after this cycle's beat
+  wire [       8:0] beats_after;
+  wire [       5:0] offset_after;
+  wire [LINE_W-1:0] line_after;
+
+  assign beats_after = issue ? current_beats_reg - 9'd1 : current_beats_reg;
+  assign offset_after = issue ? next_offset[5:0] : current_offset_reg;
+  assign line_after   = (issue && next_offset[6]) ? pool_next[current_source_reg*LINE_W+:LINE_W] :
+      current_line_reg;
+
   // ==========================================================================
   // Load the granted answer
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
       current_valid_reg <= 1'b0;
-    end else if (load) begin
+    end else if (load || resume) begin
       current_valid_reg <= 1'b1;
     end else if (finishing) begin
       current_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      current_flush_reg <= 1'b0;
+      paused_valid_reg  <= 1'b0;
+    end else begin
+      if (load || resume) begin
+        current_flush_reg <= load && flush_any;
+      end
+      if (preempt) begin
+        paused_valid_reg <= 1'b1;
+      end else if (resume) begin
+        paused_valid_reg <= 1'b0;
+      end
     end
   end
 
@@ -209,12 +268,42 @@ module trv_obreq_rresp #(
         current_size_reg   <= rq_size[grant_index*3+:3];
         current_offset_reg <= rq_offset[grant_index*6+:6];
       end
+    end else if (resume) begin
+      current_source_reg <= paused_source_reg;
+      current_id_reg     <= paused_id_reg;
+      current_resp_reg   <= paused_resp_reg;
+      current_mode_reg   <= paused_mode_reg;
+      current_fill_reg   <= paused_fill_reg;
+      current_beats_reg  <= paused_beats_reg;
+      current_line_reg   <= paused_line_reg;
+      current_head_reg   <= paused_head_reg;
+      current_tail_reg   <= paused_tail_reg;
+      current_nlines_reg <= paused_nlines_reg;
+      current_size_reg   <= paused_size_reg;
+      current_offset_reg <= paused_offset_reg;
     end else if (issue) begin
       current_beats_reg  <= current_beats_reg - 9'd1;
       current_offset_reg <= next_offset[5:0];
       if (next_offset[6]) begin
         current_line_reg <= pool_next[current_source_reg*LINE_W+:LINE_W];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (preempt) begin
+      paused_source_reg <= current_source_reg;
+      paused_id_reg     <= current_id_reg;
+      paused_resp_reg   <= current_resp_reg;
+      paused_mode_reg   <= current_mode_reg;
+      paused_fill_reg   <= current_fill_reg;
+      paused_beats_reg  <= beats_after;
+      paused_line_reg   <= line_after;
+      paused_head_reg   <= current_head_reg;
+      paused_tail_reg   <= current_tail_reg;
+      paused_nlines_reg <= current_nlines_reg;
+      paused_size_reg   <= current_size_reg;
+      paused_offset_reg <= offset_after;
     end
   end
 

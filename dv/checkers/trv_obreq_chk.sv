@@ -428,9 +428,86 @@ module trv_obreq_chk #(
       u_rresp.skid_data_reg
   ));
 
-  // The beats of one answer leave back to back while RREADY is high
+  // R has no gap after a beat that is not the last of its answer
   a_r_beat_rate :
   assert property (@(posedge clk) disable iff (!rst_n) r_take && !s_axi_rlast |=> s_axi_rvalid);
+
+  // ==========================================================================
+  // R answers interleaved for a flush
+  // ==========================================================================
+  // Issued beats are followed per source (the ports and the local answers).
+  // An answer that has begun is open until its last beat. A beat may issue
+  // while an answer of another source is open only when its own answer
+  // belongs to a port that was flushing at its first beat, and never with
+  // the ID of an open answer. The beats of an answer keep its ID and RRESP,
+  // and count down by one from its first beat, so none is lost or repeated.
+  localparam R_SOURCES = NUM_PORTS + 1;
+
+  reg  [    R_SOURCES-1:0] answer_open_reg;
+  reg  [    R_SOURCES-1:0] answer_flush_reg;
+  reg  [  `TRV_S_ID_W-1:0] answer_id_reg      [0:R_SOURCES-1];
+  reg  [              1:0] answer_resp_reg    [0:R_SOURCES-1];
+  reg  [              8:0] answer_left_reg    [0:R_SOURCES-1];
+  reg  [    R_SOURCES-1:0] issue_others_open;
+  reg                      issue_id_clash;
+  wire [              2:0] issue_source;
+  wire                     issue_first;
+  wire                     issue_last;
+  wire                     issue_flush;
+  integer                  r_source;
+
+  assign issue_source = u_rresp.current_source_reg;
+  assign issue_first  = !answer_open_reg[issue_source];
+  assign issue_last   = (u_rresp.current_beats_reg == 9'd1);
+  assign issue_flush  = issue_first ?
+      ((issue_source < NUM_PORTS) && flush[issue_source[1:0]]) : answer_flush_reg[issue_source];
+
+  always @* begin
+    issue_others_open = answer_open_reg;
+    issue_others_open[issue_source] = 1'b0;
+    issue_id_clash = 1'b0;
+    for (r_source = 0; r_source < R_SOURCES; r_source = r_source + 1) begin
+      if (issue_others_open[r_source] &&
+          (answer_id_reg[r_source] == u_rresp.current_id_reg)) begin
+        issue_id_clash = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_open_reg <= {R_SOURCES{1'b0}};
+    end else if (u_rresp.issue) begin
+      answer_open_reg[issue_source]  <= !issue_last;
+      answer_flush_reg[issue_source] <= issue_flush;
+      answer_id_reg[issue_source]    <= u_rresp.current_id_reg;
+      answer_resp_reg[issue_source]  <= u_rresp.current_resp_reg;
+      answer_left_reg[issue_source]  <= u_rresp.current_beats_reg - 9'd1;
+    end
+  end
+
+  a_r_interleave_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rresp.issue && (issue_others_open != 0) |-> issue_flush);
+
+  a_r_interleave_id :
+  assert property (@(posedge clk) disable iff (!rst_n) u_rresp.issue |-> !issue_id_clash);
+
+  a_r_one_open_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(answer_open_reg) <= 2);
+
+  a_r_answer_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rresp.issue && !issue_first |->
+                   (u_rresp.current_id_reg == answer_id_reg[issue_source]) &&
+                   (u_rresp.current_resp_reg == answer_resp_reg[issue_source]) &&
+                   (u_rresp.current_beats_reg == answer_left_reg[issue_source]));
+
+  // An answer can be paused before its first beat when R is held
+  a_r_paused_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rresp.paused_valid_reg && answer_open_reg[u_rresp.paused_source_reg] |->
+                   (u_rresp.paused_beats_reg == answer_left_reg[u_rresp.paused_source_reg]));
 
   // ==========================================================================
   // Per-port invariants

@@ -1150,6 +1150,85 @@ module trv_obreq_tb;
     end
   endtask
 
+  // Port 2 hangs with all its tags held by 4-byte reads of IDs 0 to 31. The
+  // link of port 2 goes down one cycle after the first R beat of a long
+  // answer of another ID (cycle 0), and the flush follows in cycle 1. Every
+  // held read must be answered with the port's error response by cycle 100,
+  // ahead of the rest of the long answer, which must then end whole.
+  localparam int FLUSH_PORT = 2;
+  localparam int FLUSH_BOUND = 100;
+
+  task automatic flush_behind_answer(input string what, input logic [7:0] long_id,
+                                     input logic [47:0] long_addr, input int long_size,
+                                     input int long_len, input bit long_local, input int mode);
+    read_result_t r;
+    read_result_t long_r;
+    longint start;
+    longint trigger;
+    longint first_flush;
+    longint last_flush;
+    program_config(mode, 8 * TIMEOUT);
+    rready_pct = 100;
+    hung_port = FLUSH_PORT;
+    for (int id = 0; id < TAGS; id++)
+    send_ar(8'(id), mem_base(FLUSH_PORT) + 48'h3000 + 48'(4 * id), 2, 0);
+    start = cycle;
+    while ((tag_pending[FLUSH_PORT*TAGS+:TAGS] != '1) && (cycle - start < 200)) @(posedge clk);
+    check(tag_pending[FLUSH_PORT*TAGS+:TAGS] == '1, {what, ": tags of the hung port not all held"});
+
+    // Trigger one cycle after the first beat of the long answer
+    send_ar(long_id, long_addr, long_size, long_len);
+    start = cycle;
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!(s_axi_rvalid && s_axi_rready && (s_axi_rid == long_id)) && (cycle - start < 2000));
+    @(negedge clk);
+    trigger = cycle;
+    @(negedge clk);
+    flush[FLUSH_PORT] = 1'b1;
+    port_running[FLUSH_PORT] = 1'b0;
+
+    // Flush answers
+    first_flush = 0;
+    last_flush = 0;
+    for (int id = 0; id < TAGS; id++) begin
+      wait_read(8'(id), r, 2000);
+      if (mode == 0) check_fill(r, 1, `TRV_AXI_RESP_SLVERR, 0, {what, ": flush answer"});
+      else check_fill(r, 1, `TRV_AXI_RESP_OKAY, 32'hffff_ffff, {what, ": flush answer"});
+      if ((first_flush == 0) || (r.last_cycle < first_flush)) first_flush = r.last_cycle;
+      if (r.last_cycle > last_flush) last_flush = r.last_cycle;
+    end
+    $display("  %s: flush answers from cycle %0d to cycle %0d after the trigger", what,
+             first_flush - trigger, last_flush - trigger);
+    check(last_flush - trigger <= FLUSH_BOUND, $sformatf(
+          "%s: last flush answer %0d cycles after the trigger", what, last_flush - trigger));
+
+    // The long answer resumes after the flush answers and ends whole
+    wait_read(long_id, long_r, 4000);
+    if (long_local)
+      check_fill(long_r, long_len + 1, `TRV_AXI_RESP_SLVERR, 0, {what, ": interrupted answer"});
+    else check_mem_read(long_r, long_addr, long_size, long_len, {what, ": interrupted answer"});
+    check(long_r.first_cycle < first_flush, {what, ": long answer began after the flush answers"});
+    check(long_r.last_cycle > last_flush, {what, ": long answer ended before the flush answers"});
+
+    // Clean up once the hung port has nothing left
+    start = cycle;
+    while (!idle[FLUSH_PORT] && (cycle - start < 500)) @(posedge clk);
+    check(idle[FLUSH_PORT], {what, ": hung port not idle after the flush"});
+    while (np_tlps[FLUSH_PORT].size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    flush[FLUSH_PORT] = 1'b0;
+    port_running[FLUSH_PORT] = 1'b1;
+    hung_port = -1;
+    program_config(0, TIMEOUT);
+    repeat (20) @(posedge clk);
+    check(idle == '1, {what, ": idle at the end"});
+    for (int id = 0; id < TAGS; id++)
+    check(read_results[id].size() == 0, $sformatf("%s: id %0d answered twice", what, id));
+    check(read_results[long_id].size() == 0, {what, ": long answer given twice"});
+  endtask
+
   // B results of one ID counted, and the cycle of the first one
   function automatic int b_count(input logic [7:0] id);
     return write_results[id].size();
@@ -1744,6 +1823,12 @@ module trv_obreq_tb;
       port_running[2] = 1'b1;
       hung_port = -1;
     end
+
+    $display("flush answers ahead of a long answer in progress");
+    flush_behind_answer("4 KB local answer of 64 beats", 8'd40, 48'h0000_0800_0000, 6, 63, 1, 0);
+    flush_behind_answer("4 KB local answer of 256 beats", 8'd40, 48'h0000_0800_0000, 4, 255, 1, 1);
+    flush_behind_answer("512-byte port read of 64 narrow beats", 8'd41, mem_base(0) + 48'h1018, 3,
+                        63, 0, 0);
 
     $display("header and local accesses parked behind a hung port");
     begin
