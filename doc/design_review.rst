@@ -861,7 +861,7 @@ The register stage on R and the tag table paths that leave one cycle
 after a release (Torrevieja-RC Microarchitecture, section 5.1) were
 reviewed in the same way, from the documents alone. The findings are given
 in the following table. R33 and R34 do not come from these changes, and
-neither has a fix.
+R34 has no fix.
 
 .. list-table::
    :header-rows: 1
@@ -881,10 +881,14 @@ neither has a fix.
        requirements ask for the 32 outstanding requests to be answered
        within 100 cycles.
      - high
-     - No fix. The bound holds only while no long answer is on R at the
-       trigger. A fix would let a flush answer take R between two beats
-       of the answer in progress, which AXI allows for different IDs.
-     - None, listed in the README known issues
+     - Flush answers take R after the beat in progress, and an answer of
+       another ID resumes after them (Interface Specification, section
+       10). The last of 32 flush answers is on R 67 cycles after cycle 0
+       with a 64-beat or 256-beat answer on R at the trigger. Two ports
+       contained with 64 R beats owed each still need 128 cycles of R,
+       which is listed in the README known issues.
+     - ``unit:trv_obreq_tb:1`` (flush answers ahead of a long answer in
+       progress), ``ctn_flush_behind_long_r``
    * - R34
      - A read's pool lines return to the port's room when its tag is
        retired, and they are freed as its R beats are issued. With RREADY

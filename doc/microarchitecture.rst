@@ -970,8 +970,8 @@ answer.
 
 trv_obreq_rresp takes one answer at a time from the heads of the port
 answer queues and the local answer queue, flush answers first, and sends
-all its beats before it takes the next. The beats pass the stages given in
-the following table.
+all its beats before it takes the next, except for a flush. The beats pass
+the stages given in the following table.
 
 =============  ===================================================================
 Stage          Contents
@@ -979,6 +979,8 @@ Stage          Contents
 Answer         The answer being sent, loaded from the granted queue head. It
                issues one beat a cycle and reads that beat's line from the port's
                pool in the same cycle.
+Paused answer  An answer set aside for flush answers, with its beat count, line
+               and offset after its last issued beat
 Pool output    The issued beat, whose data the pool holds until its next read
 Output queue   Two entries of whole beats, data included. The head drives R.
 =============  ===================================================================
@@ -994,6 +996,32 @@ finds the queue full waits at the pool output, and no read of the unit is
 issued until it moves. While ``s_axi_rready`` is high a beat is issued,
 moved into the queue and taken in every cycle. The first beat of an answer
 is on R three cycles after the answer reaches the head of its queue.
+
+An answer is an answer of a flush when it comes from the queue of a port
+whose ``flush`` is high. When such an answer waits and the answer being
+sent comes from another queue and is not one of a flush, the answer being
+sent moves to the paused stage at the end of that cycle, after the beat
+that it issues in the cycle, and the flush answer is loaded in its place. The paused answer stays
+at the head of its queue, so nothing is popped or freed for it. Only flush
+answers are taken while it waits, and it is loaded back, exactly where it
+stopped, in the first cycle in which the answer stage is empty and no
+flush answer waits. Its ID differs from theirs, because an ID owes
+responses to one source at a time until its last R beat is taken
+(Interface Specification, section 9.3). A flush answer is never paused,
+and at most one answer is paused at a time. The beats of the paused answer
+that were issued before it moved, up to three, leave R ahead of the flush
+answers.
+
+The next answer of one queue is seen only in the cycle after the pop of
+the one before, so single-beat flush answers of one port are taken every
+second cycle. In the unit testbench, with a local answer of 64 or 256
+beats or a 64-beat port read on R at the trigger, the last of 32 flush
+answers of a port is on R 67 cycles after containment cycle 0. The pause
+is decided from ``flush_any``, not from the grant, and the paused answer
+enters the answer registers behind the grant multiplexer, to keep both off
+the paths from ``rq_valid`` and ``pool_rd_data``. Yosys with generic gates
+gives these paths the same depth as before the change (30 and 6 gates).
+The unit has not been laid out again since then.
 
 5.2 Transmit queues and trv_fc
 ------------------------------

@@ -177,7 +177,7 @@ also listed in `dv/tests/known_failures.txt`.
 | `r6_unaligned_mps512` at 86.3 to 86.7 %, `r6_unaligned_mps512_spread` at 86.31 to 86.83 % over 20 seeds, and `r6_unaligned_mps512_alt` at 86.5 to 87.7 % over 12 seeds | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4), and at 87.1 to 87.3 % for reads at random DW offsets. Figures of 85.8 % (this case) and 87.7 % (the mix above) reported with alternating masters were not reproduced with DW offsets in these runs, nor were 86.0 % (this case) and 87.7 % (the mix above) reported for the evenly spread offsets, with read data 400 cycles after AR in the AR order of each master. A read latency spread over 400 to 600 cycles gives lower rates than the fixed 400 cycles of these tests. |
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
 | A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag, with no bound. `ob_cfgwr_busy_port` sends one into a stream of reads that keeps every tag of its port busy and measures 165 cycles from AW to B (Torrevieja-RC Design Review Record, section 9, R30). |
-| Containment answers behind a long R answer | An answer already on R is sent whole before the flush answers of a contained port, so a locally answered read of 256 beats on R at the trigger delays them by 256 cycles, and two ports contained together with 64 R beats owed each take 128 cycles, against the 100 cycles of the requirements. `ctn_target` and `ctn_window_loss` measure 97 cycles with R free at the trigger (Torrevieja-RC Design Review Record, section 10, R33). |
+| Containment answers of two ports at once | Two ports contained together with 64 R beats owed each take 128 cycles of R, against the 100 cycles of the requirements. `ctn_target` and `ctn_window_loss` measure 97 cycles with R free at the trigger (Torrevieja-RC Design Review Record, section 10, R33). |
 | Pool room returned before the lines are read | A read's lines return to its port's room when its tag is retired and are freed as its R beats are issued, so with RREADY held low in an answer, completions of new reads can wait for lines and hold `s_rx_ready` (Torrevieja-RC Design Review Record, section 10, R34). No test covers it. |
 | Order checks of `r3_parked_local` that cannot fail | The test compares the response cycles of the parked requests of one ID, which the CPU model matches to requests in ID order, so these comparisons hold by construction. The order of the three reads is still checked by their expected answers (error, header data and all-ones), which differ, but of the three writes only the DECERR of the decode miss differs from the others, so a swap of the first two B responses would pass. |
 | Requests behind a hung port take the side queue room of a healthy one | A parked request counts against every port that it can wait on, so a request whose ID owes responses to a hung port and that is sent to a healthy one takes the healthy port's room as well, and enough of them hold the address channel for that port until the hung port's timeout. Requests of one hung port alone hold it only from the ninth (Interface Specification, section 9.3, and `r3_side_queue_full`). |
