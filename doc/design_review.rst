@@ -797,18 +797,17 @@ of the failing case under the plan as it was reviewed.
        other destinations held the read address channel until the
        timeout.
      - high
-     - An entry counts against every port that it can wait on: the port
-       that its ID owes, when that is not its own destination, and its own
-       port for a read or configuration write to a running port. It counts
-       against the other destinations only when it can wait on no port,
-       and an entry behind a parked entry of its ID takes that entry's
-       classes. A request whose ID owes one port and that is sent to
-       another counts against both, so such requests behind a hung port
-       also take the room of the healthy one. That remains, and section
-       9.3 states it.
-     - ``probe_hung_local_ids``, ``r3_side_queue_full`` and ``trv_obreq_tb``
-       (reads that count against two classes),
-       the class assertions of the trv_obreq checker
+     - An entry counts against exactly one class: that of its ID's parked
+       entries, else the port that its ID owes when that is not its own
+       destination, else its own port for a read or configuration write to
+       a running port, else the other destinations (Interface
+       Specification, section 9.3). Requests whose IDs owe a hung port and
+       that are sent to a healthy one count against the hung port alone,
+       so 8 of them park and the healthy port keeps its own entries.
+     - ``probe_hung_local_ids``, ``probe_hung_owed_reads``,
+       ``probe_hung_owed_config_writes``, ``r3_side_queue_full`` and
+       ``trv_obreq_tb`` at 4 and 2 ports, the class assertions of the
+       trv_obreq checker
    * - R28
      - One AWID sends a configuration write, two held posted writes, a
        root port header write and one more held posted write. If the

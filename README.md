@@ -55,9 +55,9 @@ paths are shown below.
   outstanding request exactly once, and is released only by a software
   commit after link-up, while the other ports keep running. A drive that
   hangs with its link up delays only the IDs that it owes and the requests
-  sent to it, while at most 8 requests on each address channel wait on
-  it. The ninth holds that channel until the drive's timeout or
-  containment lets one of them leave.
+  sent to it. Up to 8 requests on each address channel park while they
+  wait on it, whatever their destination and ID. The ninth holds that
+  channel until the drive's timeout or containment lets one of them leave.
 - Proprietary APB4 registers whose windows, bus ranges, timeouts and
   enables are shadowed and committed atomically per port at a quiesce point
   while traffic runs, root port type-1 headers reached through ECAM, error
