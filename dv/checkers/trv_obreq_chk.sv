@@ -443,6 +443,7 @@ module trv_obreq_chk #(
   // the ID of an open answer. The beats of an answer keep its ID and RRESP,
   // and count down by one from its first beat, so none is lost or repeated.
   localparam R_SOURCES = NUM_PORTS + 1;
+  localparam SOURCE_W = PORT_W + 1;
 
   reg  [    R_SOURCES-1:0] answer_open_reg;
   reg  [    R_SOURCES-1:0] answer_flush_reg;
@@ -452,20 +453,24 @@ module trv_obreq_chk #(
   reg  [    R_SOURCES-1:0] issue_others_open;
   reg                      issue_id_clash;
   wire [              2:0] issue_source;
+  wire [     SOURCE_W-1:0] issue_index;
+  wire [     SOURCE_W-1:0] paused_index;
   wire                     issue_first;
   wire                     issue_last;
   wire                     issue_flush;
   integer                  r_source;
 
   assign issue_source = u_rresp.current_source_reg;
-  assign issue_first  = !answer_open_reg[issue_source];
+  assign issue_index  = issue_source[SOURCE_W-1:0];
+  assign paused_index = u_rresp.paused_source_reg[SOURCE_W-1:0];
+  assign issue_first  = !answer_open_reg[issue_index];
   assign issue_last   = (u_rresp.current_beats_reg == 9'd1);
   assign issue_flush  = issue_first ?
-      ((issue_source < NUM_PORTS) && flush[issue_source[1:0]]) : answer_flush_reg[issue_source];
+      ((issue_source < NUM_PORTS) && flush[issue_source[PORT_W-1:0]]) : answer_flush_reg[issue_index];
 
   always @* begin
     issue_others_open = answer_open_reg;
-    issue_others_open[issue_source] = 1'b0;
+    issue_others_open[issue_index] = 1'b0;
     issue_id_clash = 1'b0;
     for (r_source = 0; r_source < R_SOURCES; r_source = r_source + 1) begin
       if (issue_others_open[r_source] &&
@@ -479,11 +484,11 @@ module trv_obreq_chk #(
     if (!rst_n) begin
       answer_open_reg <= {R_SOURCES{1'b0}};
     end else if (u_rresp.issue) begin
-      answer_open_reg[issue_source]  <= !issue_last;
-      answer_flush_reg[issue_source] <= issue_flush;
-      answer_id_reg[issue_source]    <= u_rresp.current_id_reg;
-      answer_resp_reg[issue_source]  <= u_rresp.current_resp_reg;
-      answer_left_reg[issue_source]  <= u_rresp.current_beats_reg - 9'd1;
+      answer_open_reg[issue_index]  <= !issue_last;
+      answer_flush_reg[issue_index] <= issue_flush;
+      answer_id_reg[issue_index]    <= u_rresp.current_id_reg;
+      answer_resp_reg[issue_index]  <= u_rresp.current_resp_reg;
+      answer_left_reg[issue_index]  <= u_rresp.current_beats_reg - 9'd1;
     end
   end
 
@@ -500,15 +505,15 @@ module trv_obreq_chk #(
   a_r_answer_continues :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_rresp.issue && !issue_first |->
-                   (u_rresp.current_id_reg == answer_id_reg[issue_source]) &&
-                   (u_rresp.current_resp_reg == answer_resp_reg[issue_source]) &&
-                   (u_rresp.current_beats_reg == answer_left_reg[issue_source]));
+                   (u_rresp.current_id_reg == answer_id_reg[issue_index]) &&
+                   (u_rresp.current_resp_reg == answer_resp_reg[issue_index]) &&
+                   (u_rresp.current_beats_reg == answer_left_reg[issue_index]));
 
   // An answer can be paused before its first beat when R is held
   a_r_paused_left :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_rresp.paused_valid_reg && answer_open_reg[u_rresp.paused_source_reg] |->
-                   (u_rresp.paused_beats_reg == answer_left_reg[u_rresp.paused_source_reg]));
+                   u_rresp.paused_valid_reg && answer_open_reg[paused_index] |->
+                   (u_rresp.paused_beats_reg == answer_left_reg[paused_index]));
 
   // ==========================================================================
   // Per-port invariants

@@ -1163,7 +1163,7 @@ module trv_obreq_tb;
   // answer of another ID (cycle 0), and the flush follows in cycle 1. Every
   // held read must be answered with the port's error response by cycle 100,
   // ahead of the rest of the long answer, which must then end whole.
-  localparam int FLUSH_PORT = 2;
+  localparam int FLUSH_PORT = (P > 2) ? 2 : 1;
   localparam int FLUSH_BOUND = 100;
 
   task automatic flush_behind_answer(input string what, input logic [7:0] long_id,
