@@ -17,7 +17,7 @@ stopped and fails. A failing run listed in ``dv/tests/known_failures.txt``
 is reported as known, and a listed run that passes fails the target, so
 that the list is taken down when a failure is fixed.
 
-The list holds 132 runs of 104 tests. The tests are given by area in the
+The list holds 134 runs of 106 tests. The tests are given by area in the
 following table.
 
 =================================  ======================================================================
@@ -33,10 +33,11 @@ Inbound reads and read rate        ``ib_read``, ``ib_read_rate_aligned_0``, ``ib
                                    ``rd_share_resume``, ``r5_stuck_port``, ``r5_half_rate_port``,
                                    ``r5_stuck_after_fast``, ``r5_stuck_after_fast_alt``,
                                    ``r6_unaligned_mps512``, ``r6_unaligned_mps512_alt``,
-                                   ``r6_unaligned_mps512_spread``, ``r7_latency_spread``,
+                                   ``r6_unaligned_mps512_spread``,
+                                   ``r6_unaligned_mps512_spread_ooo``, ``r7_latency_spread``,
                                    ``r8_read_2k_unaligned``, ``r13_unaligned_mix``,
                                    ``r13_unaligned_mix_alt``, ``r13_unaligned_mix_spread``,
-                                   ``cov_mps_128``
+                                   ``r13_unaligned_mix_spread_ooo``, ``cov_mps_128``
 Ordering                           ``ord_cex_dest_return``, ``ord_cex_dest_return_ido``,
                                    ``ord_cex_dest_return_msi``, ``dr01_dest_flag``,
                                    ``dr02_ring_full_msi``, ``dr11_intx_after_write``, ``zero_len_flush``,

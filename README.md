@@ -88,8 +88,8 @@ prints the R demand of its mix.
 | The same writes without RO, default mode | none | Each W channel at least 90 % busy | 2.1 to 2.4 % when every write changes master, 26.1 to 30.4 % when the master changes every 4 KB, each change waiting for a B (Interface Specification, section 8) | miss | `make test`: `ib_write_no_ro_default:1` |
 | Read throughput, aligned 512-byte reads, 400-cycle latency, every MPS and RCB | Interface Specification, section 6.4 | At least 90 % of each link | 99.4 to 100.0 % | met | `make test`: `ib_read:1` to `ib_read:4`, `ib_read_rate_aligned_0:1` to `_2:1` |
 | Read throughput, unaligned 512-byte reads, mixes within the two R channels | Interface Specification, section 6.4 | At least 90 % of each link | 95.6 to 100.0 % on seed 1, 92.5 to 99.2 % on the five further seeds of the test list | met | `make test`: `ib_read_rate_unaligned_0:1` to `_2:1`, `ib_read_rate_unaligned_0` seeds 2002, 2006, 2018 and 2020, `ib_read_rate_unaligned_2:2014` |
-| Read throughput, unaligned 512-byte reads at MPS 512 on four ports | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 86.5 % | 86.3 to 86.7 %, 86.31 to 86.83 % over 20 seeds with every read changing master at the evenly spread offsets, and 86.5 to 87.7 % with every read changing master at a random DW offset (ceiling 87.1 to 87.3 % of that traffic) | miss | `make test`: `r6_unaligned_mps512:1`, `r6_unaligned_mps512_spread:1`, `r6_unaligned_mps512_alt:1`; seeds 1001 and 3001 to 3018 of the spread test and 1001 and 3001 to 3010 of the alt test by `make test-seed2` and `make test-sweep` |
-| Read throughput, unaligned 512-byte reads at MPS 512, 512, 512 and 256 | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 89.3 % | 88.4 to 89.9 %, 88.63 to 90.59 % over 20 seeds with every read changing master at the evenly spread offsets (MPS 512 ports 88.63 to 89.08 %), and 88.9 to 91.6 % with every read changing master at a random DW offset | miss | `make test`: `r13_unaligned_mix:1`, `r13_unaligned_mix_spread:1`, `r13_unaligned_mix_alt:1`; seeds 1001 and 3001 to 3018 of the spread test and 1001 and 3001 to 3010 of the alt test by `make test-seed2` and `make test-sweep` |
+| Read throughput, unaligned 512-byte reads at MPS 512 on four ports | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 86.5 % | 86.3 to 86.7 %, 86.15 to 86.85 % over 32 seeds with every read changing master at the evenly spread offsets and read data in the AR order of each master, 85.60 to 87.25 % with read data in random order, and 86.5 to 87.7 % with every read changing master at a random DW offset (ceiling 87.1 to 87.3 % of that traffic) | miss | `make test`: `r6_unaligned_mps512:1`, `r6_unaligned_mps512_spread:1`, `r6_unaligned_mps512_spread_ooo:1`, `r6_unaligned_mps512_alt:1`; seeds 1001 and 3001 to 3030 of both spread tests and 1001 and 3001 to 3010 of the alt test by `make test-seed2` and `make test-sweep` |
+| Read throughput, unaligned 512-byte reads at MPS 512, 512, 512 and 256 | Interface Specification, section 6.4 | At least 90 % of each link, where the R channels set a ceiling of 89.3 % | 88.4 to 89.9 %, 88.48 to 90.67 % over 32 seeds with every read changing master at the evenly spread offsets and read data in the AR order of each master (MPS 512 ports 88.48 to 89.17 %), 88.00 to 91.00 % with read data in random order (MPS 512 ports 88.00 to 89.61 %), and 88.9 to 91.6 % with every read changing master at a random DW offset | miss | `make test`: `r13_unaligned_mix:1`, `r13_unaligned_mix_spread:1`, `r13_unaligned_mix_spread_ooo:1`, `r13_unaligned_mix_alt:1`; seeds 1001 and 3001 to 3030 of both spread tests and 1001 and 3001 to 3010 of the alt test by `make test-seed2` and `make test-sweep` |
 | Read throughput beside a slow, stopped or half-rate port, or with latency spread over 300 to 520 cycles | Interface Specification, section 7 | At least 90 % of each healthy link | 96.6 to 100.0 % | met | `make test`: `dr08_slow_port_reads:1`, `r5_stuck_port:1`, `r5_half_rate_port:1`, `r7_latency_spread:1` |
 | Read throughput beside a port that stops after its link was fast, until the stall trigger contains it | Interface Specification, section 7 | At least 90 % of each healthy link | 75.5 to 76.8 % with reads in phase on the two masters, 66.9 to 69.5 % with every read changing master | miss | `make test`: `r5_stuck_after_fast:1`, `r5_stuck_after_fast_alt:1`, and seeds 1001 and 3001 to 3010 of the second |
 | Read throughput beside a port contained with reads queued, held by ARREADY or split | Interface Specification, section 11 | At least 90 % of each healthy link | 97.3 to 100.0 % | met | `make test`: `rd_contain_held_lines:1`, `rd_contain_deep_queue:1`, `r10_contain_ar_held:1`, `r11_contain_split_read:1` |
@@ -173,8 +173,8 @@ also listed in `dv/tests/known_failures.txt`.
 | Item | Reason |
 |---|---|
 | `r5_stuck_after_fast` at 75.5 to 76.8 %, and `r5_stuck_after_fast_alt` at 66.9 to 69.5 % over 12 seeds | A port that passed its share of one master while its link was fast keeps up to 32 reads there when its drive stops, until the transmit stall trigger contains it. When every read of each port changes master, every second read of the other ports needs one of the 32 slots of that master that are left, so they fall lower (Interface Specification, section 7, and Torrevieja-RC Design Review Record, section 4). |
-| `r13_unaligned_mix` at 88.4 to 89.9 % on seed 1 and 88.5 to 90.2 % on sweep seeds 2001 to 2004, `r13_unaligned_mix_spread` at 88.63 to 90.59 % over 20 seeds, and `r13_unaligned_mix_alt` at 88.9 to 91.6 % over 12 seeds | Unaligned reads at MPS 512, 512, 512 and 256 ask 2.017 R beats a cycle of two channels that carry 2.0, so the mix has a ceiling of 89.3 % (Interface Specification, section 6.4). With every read changing master at a random DW offset the mix asks 1.997 to 2.004 beats a cycle, and seeds 1001 and 3009 miss 90 % on some ports at a demand of 2.000 and 1.997, within the two channels. |
-| `r6_unaligned_mps512` at 86.3 to 86.7 %, `r6_unaligned_mps512_spread` at 86.31 to 86.83 % over 20 seeds, and `r6_unaligned_mps512_alt` at 86.5 to 87.7 % over 12 seeds | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4), and at 87.1 to 87.3 % for reads at random DW offsets. Figures of 85.8 % (this case) and 87.7 % (the mix above) reported with alternating masters were not reproduced with DW offsets in these runs, nor were 86.0 % (this case) and 87.7 % (the mix above) reported for the evenly spread offsets, with read data 400 cycles after AR in the AR order of each master. A read latency spread over 400 to 600 cycles gives lower rates than the fixed 400 cycles of these tests. |
+| `r13_unaligned_mix` at 88.4 to 89.9 % on seed 1 and 88.5 to 90.2 % on sweep seeds 2001 to 2004, `r13_unaligned_mix_spread` at 88.48 to 90.67 % and `r13_unaligned_mix_spread_ooo` at 88.00 to 91.00 % over 32 seeds, and `r13_unaligned_mix_alt` at 88.9 to 91.6 % over 12 seeds | Unaligned reads at MPS 512, 512, 512 and 256 ask 2.017 R beats a cycle of two channels that carry 2.0, so the mix has a ceiling of 89.3 % (Interface Specification, section 6.4). With every read changing master at a random DW offset the mix asks 1.997 to 2.004 beats a cycle, and seeds 1001 and 3009 miss 90 % on some ports at a demand of 2.000 and 1.997, within the two channels. |
+| `r6_unaligned_mps512` at 86.3 to 86.7 %, `r6_unaligned_mps512_spread` at 86.15 to 86.85 % and `r6_unaligned_mps512_spread_ooo` at 85.60 to 87.25 % over 32 seeds, and `r6_unaligned_mps512_alt` at 86.5 to 87.7 % over 12 seeds | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4), and at 87.1 to 87.3 % for reads at random DW offsets. Figures of 85.8 % (this case) and 87.7 % (the mix above) reported with alternating masters were not reproduced with DW offsets in these runs, At the evenly spread offsets, read data in random order takes this case down to 85.60 % and the mix to 88.00 %, and in the AR order of each master to 86.15 % and 88.48 %. A read latency spread over 400 to 600 cycles gives lower rates than the fixed 400 cycles of these tests. |
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
 | A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag, with no bound. `ob_cfgwr_busy_port` sends one into a stream of reads that keeps every tag of its port busy and measures 165 cycles from AW to B (Torrevieja-RC Design Review Record, section 9, R30). |
 | Containment answers of two ports at once | Two ports contained together with 64 R beats owed each take 128 cycles of R, against the 100 cycles of the requirements. `ctn_target` and `ctn_window_loss` measure 97 cycles with R free at the trigger (Torrevieja-RC Design Review Record, section 10, R33). |
