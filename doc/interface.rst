@@ -673,10 +673,11 @@ following that applies:
 Each class keeps 2 entries of its own, and the other 6 are shared. A
 request that parks takes an own entry of its class while the class counts
 fewer than 2, and a shared one otherwise, and it parks only while it finds
-that entry free. Up to 8 requests can therefore wait on one port, whatever
-their destination and ID, while every other class keeps its own 2. A
-parked request frees its entry in the cycle after it leaves the side
-queue. A held posted write joins the youngest entry of its ID when
+that entry free. Up to 8 requests can therefore count against one class,
+while every other class keeps its own 2. A read always counts against a
+port, so at most 14 reads park in the read side queue. A parked request
+frees its entry in the cycle after it leaves the side queue, and a request
+that parks can take it from the second cycle after. A held posted write joins the youngest entry of its ID when
 that entry holds held posted writes and fewer than 63 of them, and then
 takes no room. Requests of other IDs pass the parked ones, and a parked
 write does not hold the W channel.
@@ -693,10 +694,12 @@ that waits on it, and then until a parked request of the hung port leaves,
 which is when the containment flush or the completion timeout answers a
 request of the port. Without containment on a timeout, a timed-out tag is
 not reused for one further period (section 10), so a read that waits for
-room can wait up to two periods. A request sent to a hung port whose ID
-also owes responses from another port counts against that other port
-(rule 2), and keeps its entry there while it waits for room at the hung
-port. A second hung drive has its own 2 entries once the first takes the
+room can wait up to two and a half periods. A request sent to a hung port
+whose ID also owes responses from another port counts against that other
+port (rule 2), and keeps its entry there while it waits for room at the
+hung port. Up to 8 such requests can therefore fill the class of a healthy
+port, and a request of that class then holds its address channel until the
+hung port frees room. A second hung drive has its own 2 entries once the first takes the
 shared ones.
 
 At most 32 posted writes can wait for their TLPs to be queued. A posted
@@ -845,8 +848,10 @@ Processed TLPs keep their normal outcome, except that completions toward the
 port are dropped. A completion whose tag was expected when its eop beat was
 accepted is not logged as unexpected, even when it is processed after the
 trigger. Every outbound request that holds a tag of the port is answered
-with the port's error response within 100 cycles of cycle 0, and these
-answers take priority on R and B. This includes a read whose last
+with the port's error response within 100 cycles of cycle 0, while
+``s_axi_rready`` and ``s_axi_bready`` are high and no other port is
+answering a containment of its own, and these answers take priority on R
+and B. A request is answered by the last beat of its R answer or by its B. This includes a read whose last
 completion has been received and waits for earlier writes. The B of a
 configuration write whose W beat has not yet been taken waits for its W
 handshake, as AXI requires. Requests queued toward the port are dropped and
