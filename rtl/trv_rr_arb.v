@@ -12,21 +12,48 @@ module trv_rr_arb #(
     output wire [N-1:0] grant
 );
 
-  reg  [  N-1:0] priority_reg;
-  wire [2*N-1:0] double_request;
-  wire [2*N-1:0] double_grant;
+  reg     [N-1:0] mask_reg;
+  wire    [N-1:0] masked_request;
+  reg     [N-1:0] masked_grant;
+  reg     [N-1:0] plain_grant;
+  reg     [N-1:0] above_grant;
+  reg             masked_seen;
+  reg             plain_seen;
+  reg             grant_seen;
+  integer         bit_index;
 
-  // Rotate, pick lowest set bit above the pointer, rotate back
-  assign double_request = {request, request};
-  assign double_grant   = double_request & ~(double_request - {{N{1'b0}}, priority_reg});
-  assign grant          = double_grant[N-1:0] | double_grant[2*N-1:N];
+  // Lowest request at or above the pointer, else the lowest request
+  assign masked_request = request & mask_reg;
 
-  // The pointer moves past the winner when the grant is used
+  always @* begin
+    masked_seen = 1'b0;
+    plain_seen  = 1'b0;
+    for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+      masked_grant[bit_index] = masked_request[bit_index] && !masked_seen;
+      plain_grant[bit_index]  = request[bit_index] && !plain_seen;
+      masked_seen             = masked_seen || masked_request[bit_index];
+      plain_seen              = plain_seen || request[bit_index];
+    end
+  end
+
+  assign grant = (masked_request != {N{1'b0}}) ? masked_grant : plain_grant;
+
+  // Pointer moves past the winner
+  always @* begin
+    grant_seen = 1'b0;
+    for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+      above_grant[bit_index] = grant_seen;
+      grant_seen             = grant_seen || grant[bit_index];
+    end
+  end
+
+  // The mask is left empty after the top request wins. No request is then
+  // masked in, and the plain pick starts from bit 0 as the pointer would.
   always @(posedge clk) begin
     if (!rst_n) begin
-      priority_reg <= {{(N - 1) {1'b0}}, 1'b1};
+      mask_reg <= {N{1'b1}};
     end else if (advance && (request != {N{1'b0}})) begin
-      priority_reg <= {grant[N-2:0], grant[N-1]};
+      mask_reg <= above_grant;
     end
   end
 

@@ -79,10 +79,20 @@ gold-nomatch u_bresp.u_arb.request
 gate-nomatch u_bresp.u_arb.request
 gold-nomatch u_bresp.u_arb.grant
 gate-nomatch u_bresp.u_arb.grant
-gold-nomatch u_bresp.u_arb.double_request
-gate-nomatch u_bresp.u_arb.double_request
-gold-nomatch u_bresp.u_arb.double_grant
-gate-nomatch u_bresp.u_arb.double_grant
+gold-nomatch u_bresp.u_arb.masked_request
+gate-nomatch u_bresp.u_arb.masked_request
+gold-nomatch u_bresp.u_arb.masked_grant
+gate-nomatch u_bresp.u_arb.masked_grant
+gold-nomatch u_bresp.u_arb.plain_grant
+gate-nomatch u_bresp.u_arb.plain_grant
+gold-nomatch u_bresp.u_arb.above_grant
+gate-nomatch u_bresp.u_arb.above_grant
+gold-nomatch u_bresp.u_arb.masked_seen
+gate-nomatch u_bresp.u_arb.masked_seen
+gold-nomatch u_bresp.u_arb.plain_seen
+gate-nomatch u_bresp.u_arb.plain_seen
+gold-nomatch u_bresp.u_arb.grant_seen
+gate-nomatch u_bresp.u_arb.grant_seen
 
 # SAT induction settles the partitions cut at matched registers, and PDR,
 # which needs no depth, the ones that hold the pick and the turn flag
