@@ -591,8 +591,51 @@ module trv_obreq_tags (
     end
   end
 
-  assign bq_valid     = bq_has && answered_reg[bq_index] &&
-      !(w_due_reg && (w_due_index_reg == bq_index));
+  // The B offer comes from a flop, loaded each cycle with what the head of
+  // the next cycle will show, which is the head itself or, when the head
+  // leaves, the write queued behind it. The FIFO shows only its head, so
+  // every write tag records the one queued after it. w_due_index_reg always
+  // holds the last write queued.
+  reg  [IDX_W-1:0] bq_behind_reg   [0:TAGS-1];
+  reg              bq_valid_reg;
+  reg  [ TAGS-1:0] answered_next;
+  wire [IDX_W-1:0] bq_behind_index;
+  wire             w_due_stays;
+  wire             bq_head_next;
+  wire             bq_behind_next;
+
+  // The entry of the last write is written in every cycle, not only on a
+  // push, to keep alloc_fire off its enables. It is first read once the next
+  // write is queued, and from then on it is no longer written.
+  always @(posedge clk) begin
+    bq_behind_reg[w_due_index_reg] <= free_index;
+  end
+
+  // Queued tags are allocated, so the clear of a new allocation never
+  // reaches them
+  always @* begin
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      answered_next[tag] = answered_reg[tag] || (flush && alloc_reg[tag]) || tag_timeout[tag] ||
+          (rel_update[tag] && rel_last);
+    end
+  end
+
+  assign bq_behind_index = bq_behind_reg[bq_index];
+  assign w_due_stays = w_due_reg && !cfg_queued && !(alloc_fire && alloc_write);
+  assign bq_head_next = bq_has && answered_next[bq_index] &&
+      !(w_due_stays && (w_due_index_reg == bq_index));
+  assign bq_behind_next = (bq_count > 1) && answered_next[bq_behind_index] &&
+      !(w_due_stays && (w_due_index_reg == bq_behind_index));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bq_valid_reg <= 1'b0;
+    end else begin
+      bq_valid_reg <= bq_pop ? bq_behind_next : bq_head_next;
+    end
+  end
+
+  assign bq_valid = bq_valid_reg;
   assign bq_id = id_reg[bq_index];
   assign bq_resp = resp_reg[bq_index];
 

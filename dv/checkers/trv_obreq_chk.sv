@@ -471,6 +471,15 @@ module trv_obreq_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.bq_pop |-> g_port[port].u_tags.bq_valid);
 
+      // The registered B offer shows the answer state of the head
+      a_write_order_offer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.bq_valid ==
+                       (g_port[port].u_tags.bq_has &&
+                        g_port[port].u_tags.answered_reg[g_port[port].u_tags.bq_index] &&
+                        !(g_port[port].u_tags.w_due_reg &&
+                          (g_port[port].u_tags.w_due_index_reg == g_port[port].u_tags.bq_index))));
+
       a_pool_count :
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_pool.free_count_reg <= `TRV_CP_LINES);

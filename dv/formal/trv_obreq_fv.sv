@@ -375,6 +375,25 @@ module trv_obreq_fv #(
       if (watch_reg && watch_w_due_reg) begin
         assert (w_due_reg && (u_dut.w_due_index_reg == watch_index_reg) && !watch_read_reg);
       end
+      assert (u_dut.bq_valid == (u_dut.bq_has && u_dut.answered_reg[u_dut.bq_index] &&
+                                 !(u_dut.w_due_reg && (u_dut.w_due_index_reg == u_dut.bq_index))));
+      if (write_count != 0) begin
+        assert (u_dut.w_due_index_reg == u_dut.u_write_order.mem[write_wr-1'b1]);
+      end
+    end
+  end
+
+  // Each queued write records the write queued after it
+  integer link;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (link = 0; link < TAGS; link = link + 1) begin
+        if (({1'b0, link[IDX_W-1:0] - write_rd} + 1) < write_count) begin
+          assert (u_dut.bq_behind_reg[u_dut.u_write_order.mem[link]] ==
+                  u_dut.u_write_order.mem[link[IDX_W-1:0]+1'b1]);
+        end
+      end
     end
   end
 
