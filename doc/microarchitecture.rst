@@ -732,13 +732,14 @@ trv_obreq_bresp    B channel, flush answers first
 ================== ==============================================================
 
 The first decode stage compares the ECAM bus with each port's secondary bus
-and with the range above it up to the subordinate bus. The second stage
+and with the range above it up to the subordinate bus. In the same cycle it
 picks the lowest port that claims the bus by either compare, and only then
 chooses between a type 0 request (bus equal to that port's secondary bus,
 device 0), an all-ones answer (that secondary bus, another device) and a
 type 1 request. A higher port whose secondary bus lies inside a lower port's
 range therefore receives no request for a bus of that range. The bound
-assertion ``a_cfg_lowest_port`` checks the claim.
+assertion ``a_cfg_lowest_port`` checks the claim. The second stage holds the
+decoded request in flops.
 
 Each decoder is followed by a queue of decoded requests, which the issue
 stage reads ahead of the decoder output when it is not empty. The second

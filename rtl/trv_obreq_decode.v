@@ -171,60 +171,7 @@ module trv_obreq_decode #(
   assign lbe = (dw_span == 16'd1) ? 4'b0000 : last_be;
 
   // ==========================================================================
-  // Stage 2: registered decode inputs
-  // ==========================================================================
-  reg [  `TRV_S_ID_W-1:0] s2_id_reg;
-  reg [`TRV_S_ADDR_W-1:0] s2_addr_reg;
-  reg [              7:0] s2_len_reg;
-  reg [              2:0] s2_size_reg;
-  reg                     s2_ecam_reg;
-  reg                     s2_bus_zero_reg;
-  reg                     s2_dev_zero_reg;
-  reg                     s2_own_header_reg;
-  reg [    NUM_PORTS-1:0] s2_sec_equal_reg;
-  reg [    NUM_PORTS-1:0] s2_sub_inside_reg;
-  reg [    NUM_PORTS-1:0] s2_window_hit_reg;
-  reg                     s2_illegal_reg;
-  reg                     s2_too_large_reg;
-  reg [              3:0] s2_fbe_reg;
-  reg [              3:0] s2_lbe_reg;
-  reg [              7:0] s2_lendw_reg;
-  reg [              3:0] s2_nblocks_reg;
-  reg [              9:0] s2_bytes_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-    end else if (s2_advance) begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_advance) begin
-      s2_id_reg         <= s1_id_reg;
-      s2_addr_reg       <= s1_addr_reg;
-      s2_len_reg        <= s1_len_reg;
-      s2_size_reg       <= s1_size_reg;
-      s2_ecam_reg       <= ecam_hit;
-      s2_bus_zero_reg   <= (bus == 8'd0);
-      s2_dev_zero_reg   <= (device == 5'd0);
-      s2_own_header_reg <= (device < NUM_PORTS[4:0]) && (function_number == 3'd0);
-      s2_sec_equal_reg  <= sec_equal;
-      s2_sub_inside_reg <= sub_inside;
-      s2_window_hit_reg <= window_hit;
-      s2_illegal_reg    <= illegal;
-      s2_too_large_reg  <= too_large;
-      s2_fbe_reg        <= fbe;
-      s2_lbe_reg        <= lbe;
-      s2_lendw_reg      <= dw_span[7:0];
-      s2_nblocks_reg    <= block_span[3:0];
-      s2_bytes_reg      <= byte_count[9:0];
-    end
-  end
-
-  // ==========================================================================
-  // Stage 2 resolution
+  // Stage 1 resolution
   // ==========================================================================
   reg [`TRV_OB_KIND_W-1:0] kind;
   reg [               1:0] target;
@@ -246,12 +193,12 @@ module trv_obreq_decode #(
     bus_port      = 2'd0;
     window_port   = 2'd0;
     for (index = NUM_PORTS - 1; index >= 0; index = index - 1) begin
-      if (s2_sec_equal_reg[index] || s2_sub_inside_reg[index]) begin
+      if (sec_equal[index] || sub_inside[index]) begin
         bus_found     = 1'b1;
-        bus_secondary = s2_sec_equal_reg[index];
+        bus_secondary = sec_equal[index];
         bus_port      = index[1:0];
       end
-      if (s2_window_hit_reg[index]) begin
+      if (window_hit[index]) begin
         window_found = 1'b1;
         window_port  = index[1:0];
       end
@@ -262,20 +209,20 @@ module trv_obreq_decode #(
     kind   = `TRV_OB_KIND_ONES;
     target = 2'd0;
     resp   = `TRV_AXI_RESP_OKAY;
-    if (s2_illegal_reg) begin
+    if (illegal) begin
       kind = `TRV_OB_KIND_ERR;
       resp = `TRV_AXI_RESP_SLVERR;
-    end else if (s2_ecam_reg) begin
-      if (s2_len_reg != 8'd0) begin
+    end else if (ecam_hit) begin
+      if (s1_len_reg != 8'd0) begin
         kind = `TRV_OB_KIND_ERR;
         resp = `TRV_AXI_RESP_SLVERR;
-      end else if (s2_bus_zero_reg) begin
-        if (s2_own_header_reg) begin
+      end else if (bus == 8'd0) begin
+        if ((device < NUM_PORTS[4:0]) && (function_number == 3'd0)) begin
           kind   = `TRV_OB_KIND_REGS;
-          target = s2_addr_reg[16:15];
+          target = s1_addr_reg[16:15];
         end
       end else if (bus_found && bus_secondary) begin
-        if (s2_dev_zero_reg) begin
+        if (device == 5'd0) begin
           kind   = `TRV_OB_KIND_CFG0;
           target = bus_port;
         end
@@ -283,7 +230,7 @@ module trv_obreq_decode #(
         kind   = `TRV_OB_KIND_CFG1;
         target = bus_port;
       end
-    end else if (s2_too_large_reg) begin
+    end else if (too_large) begin
       kind = `TRV_OB_KIND_ERR;
       resp = `TRV_AXI_RESP_SLVERR;
     end else if (window_found) begin
@@ -295,7 +242,9 @@ module trv_obreq_decode #(
     end
   end
 
-  // Payloads above 512 bytes are split at 512 whatever the programmed size
+  // Payloads above 512 bytes are split at 512 whatever the programmed size.
+  // The size is taken one cycle before the request leaves, which is exact
+  // because a commit waits for both decoders to empty.
   always @* begin
     port_mps = port_cfg[target[PORT_W-1:0]][`TRV_CFG_MPS];
     if (port_mps > `TRV_MPS_512) begin
@@ -303,22 +252,67 @@ module trv_obreq_decode #(
     end
   end
 
+  // ==========================================================================
+  // Stage 2: decoded request
+  // ==========================================================================
+  reg [   `TRV_S_ID_W-1:0] s2_id_reg;
+  reg [`TRV_OB_KIND_W-1:0] s2_kind_reg;
+  reg [               1:0] s2_target_reg;
+  reg [ `TRV_S_ADDR_W-1:0] s2_addr_reg;
+  reg [               7:0] s2_len_reg;
+  reg [               2:0] s2_size_reg;
+  reg [               1:0] s2_resp_reg;
+  reg [               3:0] s2_fbe_reg;
+  reg [               3:0] s2_lbe_reg;
+  reg [               7:0] s2_lendw_reg;
+  reg [               3:0] s2_nblocks_reg;
+  reg [               8:0] s2_nbeats_reg;
+  reg [               1:0] s2_mps_reg;
+  reg [               9:0] s2_bytes_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else if (s2_advance) begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_advance) begin
+      s2_id_reg      <= s1_id_reg;
+      s2_kind_reg    <= kind;
+      s2_target_reg  <= target;
+      s2_addr_reg    <= s1_addr_reg;
+      s2_len_reg     <= s1_len_reg;
+      s2_size_reg    <= s1_size_reg;
+      s2_resp_reg    <= resp;
+      s2_fbe_reg     <= fbe;
+      s2_lbe_reg     <= lbe;
+      s2_lendw_reg   <= dw_span[7:0];
+      s2_nblocks_reg <= block_span[3:0];
+      s2_nbeats_reg  <= beat_count;
+      s2_mps_reg     <= port_mps[1:0];
+      s2_bytes_reg   <= byte_count[9:0];
+    end
+  end
+
   always @* begin
     out_cmd                      = {`TRV_OB_CMD_W{1'b0}};
     out_cmd[`TRV_OB_CMD_ID]      = s2_id_reg;
-    out_cmd[`TRV_OB_CMD_KIND]    = kind;
-    out_cmd[`TRV_OB_CMD_PORT]    = target;
+    out_cmd[`TRV_OB_CMD_KIND]    = s2_kind_reg;
+    out_cmd[`TRV_OB_CMD_PORT]    = s2_target_reg;
     out_cmd[`TRV_OB_CMD_ADDR]    = s2_addr_reg;
     out_cmd[`TRV_OB_CMD_LEN]     = s2_len_reg;
     out_cmd[`TRV_OB_CMD_SIZE]    = s2_size_reg;
-    out_cmd[`TRV_OB_CMD_RESP]    = resp;
+    out_cmd[`TRV_OB_CMD_RESP]    = s2_resp_reg;
     out_cmd[`TRV_OB_CMD_FBE]     = s2_fbe_reg;
     out_cmd[`TRV_OB_CMD_LBE]     = s2_lbe_reg;
     out_cmd[`TRV_OB_CMD_LENDW]   = s2_lendw_reg;
     out_cmd[`TRV_OB_CMD_NBLOCKS] = s2_nblocks_reg;
     out_cmd[`TRV_OB_CMD_BYTES]   = s2_bytes_reg;
-    out_cmd[`TRV_OB_CMD_NBEATS]  = {1'b0, s2_len_reg} + 9'd1;
-    out_cmd[`TRV_OB_CMD_MPS]     = port_mps[1:0];
+    out_cmd[`TRV_OB_CMD_NBEATS]  = s2_nbeats_reg;
+    out_cmd[`TRV_OB_CMD_MPS]     = s2_mps_reg;
   end
 
   assign out_valid = s2_valid_reg;

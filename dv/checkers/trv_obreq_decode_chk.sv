@@ -11,13 +11,12 @@ module trv_obreq_decode_chk #(
     input wire                            clk,
     input wire                            rst_n,
     input wire [NUM_PORTS*`TRV_CFG_W-1:0] cfg_all,
-    input wire                            s2_valid_reg,
-    input wire                            s2_ecam_reg,
-    input wire                            s2_illegal_reg,
-    input wire [                     7:0] s2_len_reg,
-    input wire                            s2_bus_zero_reg,
+    input wire                            s1_valid_reg,
+    input wire                            ecam_hit,
+    input wire                            illegal,
+    input wire [                     7:0] s1_len_reg,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [       `TRV_S_ADDR_W-1:0] s2_addr_reg,
+    input wire [       `TRV_S_ADDR_W-1:0] s1_addr_reg,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [      `TRV_OB_KIND_W-1:0] kind,
     input wire [                     1:0] target
@@ -41,8 +40,8 @@ module trv_obreq_decode_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
     logic [           7:0] sec;
     logic [           7:0] sub;
-    bus              = s2_addr_reg[27:20];
-    device           = s2_addr_reg[19:15];
+    bus              = s1_addr_reg[27:20];
+    device           = s1_addr_reg[19:15];
     lowest_secondary = 1'b0;
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
       one = cfg_all[p*`TRV_CFG_W+:`TRV_CFG_W];
@@ -59,23 +58,23 @@ module trv_obreq_decode_chk #(
   wire ecam_config;
   wire cfg_kind;
 
-  assign ecam_config = s2_valid_reg && s2_ecam_reg && !s2_illegal_reg && (s2_len_reg == 8'd0) &&
-                       !s2_bus_zero_reg;
+  assign ecam_config = s1_valid_reg && ecam_hit && !illegal && (s1_len_reg == 8'd0) &&
+                       (bus != 8'd0);
   assign cfg_kind = (kind == `TRV_OB_KIND_CFG0) || (kind == `TRV_OB_KIND_CFG1);
 
   // Configuration requests
   a_cfg_lowest_port :
   assert property (disable iff (!rst_n)
-                   s2_valid_reg && cfg_kind |-> claim[target] && ((claim & below_target) == '0));
+                   s1_valid_reg && cfg_kind |-> claim[target] && ((claim & below_target) == '0));
 
   a_cfg0_secondary :
   assert property (disable iff (!rst_n)
-                   s2_valid_reg && (kind == `TRV_OB_KIND_CFG0) |->
+                   s1_valid_reg && (kind == `TRV_OB_KIND_CFG0) |->
                    secondary[target] && (device == 5'd0));
 
   a_cfg1_above_secondary :
   assert property (disable iff (!rst_n)
-                   s2_valid_reg && (kind == `TRV_OB_KIND_CFG1) |-> range_above[target]);
+                   s1_valid_reg && (kind == `TRV_OB_KIND_CFG1) |-> range_above[target]);
 
   // Local answers to claimed buses
   a_claimed_ones :
