@@ -372,6 +372,7 @@ module trv_obreq_tb;
   cpl_kind_t next_kind           [P];
   int        rel_delay_max = 6;
   int        hung_port = -1;
+  bit        hold_new          [P];
   int        answered_tlps = 0;
 
   function automatic int lead_bytes(input logic [3:0] be);
@@ -483,15 +484,17 @@ module trv_obreq_tb;
       logic [7:0] fmt_type;
       logic [7:0] tag;
       cpl_kind_t kind;
+      bit held;
       while (np_tlps[p].size() == 0) @(posedge clk);
       t = np_tlps[p].pop_front();
+      held = hold_new[p];
       repeat ($urandom_range(8, 2) + ((p == slow_port) ? 60 : 0) + extra_delay[p]) @(posedge clk);
       fmt_type = t.dw[0][31:24];
       tag = t.dw[1][15:8];
       kind = next_kind[p];
       next_kind[p] = CPL_NORMAL;
       answered_tlps++;
-      if ((kind == CPL_DROP) || (p == hung_port)) continue;
+      if ((kind == CPL_DROP) || (p == hung_port) || held) continue;
       if (fmt_type[4:0] == `TRV_TYPE_MEM) begin
         logic [63:0] a;
         int len;
@@ -1237,6 +1240,199 @@ module trv_obreq_tb;
     check(read_results[long_id].size() == 0, {what, ": long answer given twice"});
   endtask
 
+  // Port 1 answers a long read of ID 0x29 while it holds own_reads more
+  // 4-byte reads of IDs 0x40 up unanswered, and port 2 hangs with all its
+  // tags. Port 2 is contained after ten beats of the long answer, which is
+  // paused for its flush answers, and port 1 is contained offset cycles after
+  // port 2, so its flush finds the paused answer at the head of its own
+  // queue. RREADY falls for hold cycles at the second trigger. The long
+  // answer was decided at its last completion, before both triggers, so it
+  // must end whole with its data, exactly once. Each held read gets exactly
+  // one error answer, within the bound of its own port's trigger when RREADY
+  // stays high.
+  localparam int OWN_PORT = 1;
+  localparam logic [7:0] PAUSED_ID = 8'h29;
+  localparam logic [7:0] OWN_ID = 8'h40;
+  localparam int PAUSE_BEATS = 10;
+
+  // Second trigger before, during and after the flush answers of port 2
+  int own_offsets[7] = '{-6, 0, 3, 12, 20, 40, 75};
+
+  task automatic paused_port_flush(input string what, input int long_size, input int long_len,
+                                   input int own_reads, input int offset, input int hold);
+    read_result_t r;
+    read_result_t long_r;
+    logic [47:0] long_addr;
+    longint start;
+    longint first_beat;
+    longint trigger;
+    longint own_trigger;
+    longint last_flush;
+    longint last_own;
+    int sent_before;
+    program_config(0, 8 * TIMEOUT);
+    rready_pct = 100;
+    hung_port = FLUSH_PORT;
+    for (int id = 0; id < TAGS; id++)
+    send_ar(8'(id), mem_base(FLUSH_PORT) + 48'h3000 + 48'(4 * id), 2, 0);
+    start = cycle;
+    while ((tag_pending[FLUSH_PORT*TAGS+:TAGS] != '1) && (cycle - start < 200)) @(posedge clk);
+    check(tag_pending[FLUSH_PORT*TAGS+:TAGS] == '1, {what, ": tags of the hung port not all held"});
+
+    // Long read first in the answer queue of port 1, its completions held
+    // back until the reads behind it are sent
+    long_addr = mem_base(OWN_PORT) + 48'h1000 + 48'(1 << long_size);
+    sent_before = np_count[OWN_PORT];
+    extra_delay[OWN_PORT] = 60 + 4 * own_reads;
+    send_ar(PAUSED_ID, long_addr, long_size, long_len);
+    start = cycle;
+    while (((np_count[OWN_PORT] == sent_before) || (np_tlps[OWN_PORT].size() != 0)) &&
+           (cycle - start < 200))
+      @(posedge clk);
+    hold_new[OWN_PORT] = 1'b1;
+    extra_delay[OWN_PORT] = 0;
+    for (int k = 0; k < own_reads; k++)
+    send_ar(8'(OWN_ID + k), mem_base(OWN_PORT) + 48'h6000 + 48'(64 * k), 2, 0);
+
+    // Both triggers, counted from the first beat of the long answer
+    start = cycle;
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!(s_axi_rvalid && s_axi_rready && (s_axi_rid == PAUSED_ID)) && (cycle - start < 2000));
+    first_beat = cycle;
+    check($countones(tag_pending[OWN_PORT*TAGS+:TAGS]) == own_reads, $sformatf(
+          "%s: %0d reads of port 1 held at the long answer, expected %0d", what,
+          $countones(tag_pending[OWN_PORT*TAGS+:TAGS]), own_reads));
+    trigger = first_beat + PAUSE_BEATS;
+    own_trigger = trigger + offset;
+    while ((cycle <= trigger) || (cycle <= own_trigger)) begin
+      @(negedge clk);
+      if (cycle == trigger + 1) begin
+        flush[FLUSH_PORT] = 1'b1;
+        port_running[FLUSH_PORT] = 1'b0;
+      end
+      if (cycle == own_trigger + 1) begin
+        flush[OWN_PORT] = 1'b1;
+        port_running[OWN_PORT] = 1'b0;
+        if (hold != 0) rready_pct = 0;
+      end
+    end
+    if (hold != 0) begin
+      repeat (hold) @(negedge clk);
+      rready_pct = 100;
+    end
+
+    // Error answers of both ports
+    last_flush = 0;
+    for (int id = 0; id < TAGS; id++) begin
+      wait_read(8'(id), r, 2000);
+      check_fill(r, 1, `TRV_AXI_RESP_SLVERR, 0, {what, ": flush answer of port 2"});
+      if (r.last_cycle > last_flush) last_flush = r.last_cycle;
+    end
+    last_own = 0;
+    for (int k = 0; k < own_reads; k++) begin
+      wait_read(8'(OWN_ID + k), r, 2000);
+      check_fill(r, 1, `TRV_AXI_RESP_SLVERR, 0, {what, ": flush answer of port 1"});
+      if (r.last_cycle > last_own) last_own = r.last_cycle;
+    end
+
+    // The paused answer ends whole
+    wait_read(PAUSED_ID, long_r, 2000);
+    check_mem_read(long_r, long_addr, long_size, long_len, {what, ": paused answer"});
+    if (own_reads != 0)
+      $display("  %s: last answers %0d cycles after the trigger of port 2, %0d after port 1", what,
+               last_flush - trigger, last_own - own_trigger);
+    else
+      $display("  %s: last answer %0d cycles after the trigger of port 2, paused answer ends at %0d",
+               what, last_flush - trigger, long_r.last_cycle - trigger);
+    if (hold == 0) begin
+      check(last_flush - trigger <= FLUSH_BOUND, $sformatf(
+            "%s: last flush answer of port 2 %0d cycles after its trigger", what,
+            last_flush - trigger));
+      if (own_reads != 0)
+        check(last_own - own_trigger <= FLUSH_BOUND, $sformatf(
+              "%s: last flush answer of port 1 %0d cycles after its trigger", what,
+              last_own - own_trigger));
+    end
+
+    // Both ports empty, and nothing answered twice
+    start = cycle;
+    while ((!idle[FLUSH_PORT] || !idle[OWN_PORT]) && (cycle - start < 500)) @(posedge clk);
+    check(idle[FLUSH_PORT] && idle[OWN_PORT], {what, ": contained ports not idle"});
+    while ((np_tlps[FLUSH_PORT].size() != 0) || (np_tlps[OWN_PORT].size() != 0)) @(posedge clk);
+    repeat (100) @(posedge clk);
+    flush[FLUSH_PORT] = 1'b0;
+    flush[OWN_PORT] = 1'b0;
+    port_running[FLUSH_PORT] = 1'b1;
+    port_running[OWN_PORT] = 1'b1;
+    hold_new[OWN_PORT] = 1'b0;
+    hung_port = -1;
+    program_config(0, TIMEOUT);
+    repeat (20) @(posedge clk);
+    check(idle == '1, {what, ": idle at the end"});
+    for (int id = 0; id < TAGS; id++)
+    check(read_results[id].size() == 0, $sformatf("%s: id %0d answered twice", what, id));
+    for (int k = 0; k < own_reads; k++)
+    check(read_results[OWN_ID+k].size() == 0, $sformatf(
+          "%s: id %0d answered twice", what, OWN_ID + k));
+    check(read_results[PAUSED_ID].size() == 0, {what, ": paused answer given twice"});
+  endtask
+
+  // One port holds 31 reads of one beat and one of 33 beats, the most R
+  // beats its budget allows, and is contained with RREADY high. The flush
+  // rises flush_delay cycles after the trigger, 1 for a link-down and 3 for
+  // an error message or a malformed TLP.
+  task automatic flush_full_budget(input string what, input bit long_first, input int flush_delay);
+    read_result_t r;
+    logic [47:0] long_addr;
+    longint start;
+    longint trigger;
+    longint last_answer;
+    int long_index;
+    program_config(0, 8 * TIMEOUT);
+    rready_pct = 100;
+    hung_port = FLUSH_PORT;
+    long_addr = mem_base(FLUSH_PORT) + 48'h5000;
+    long_index = long_first ? 0 : TAGS - 1;
+    for (int k = 0; k < TAGS; k++) begin
+      if (k == long_index) send_ar(8'(k), long_addr, 3, 32);
+      else send_ar(8'(k), mem_base(FLUSH_PORT) + 48'h3000 + 48'(4 * k), 2, 0);
+    end
+    start = cycle;
+    while ((tag_pending[FLUSH_PORT*TAGS+:TAGS] != '1) && (cycle - start < 200)) @(posedge clk);
+    check(tag_pending[FLUSH_PORT*TAGS+:TAGS] == '1, {what, ": tags of the hung port not all held"});
+
+    @(negedge clk);
+    trigger = cycle;
+    repeat (flush_delay) @(negedge clk);
+    flush[FLUSH_PORT] = 1'b1;
+    port_running[FLUSH_PORT] = 1'b0;
+    last_answer = 0;
+    for (int k = 0; k < TAGS; k++) begin
+      wait_read(8'(k), r, 2000);
+      check_fill(r, (k == long_index) ? 33 : 1, `TRV_AXI_RESP_SLVERR, 0, {what, ": flush answer"});
+      if (r.last_cycle > last_answer) last_answer = r.last_cycle;
+    end
+    $display("  %s: last RLAST %0d cycles after the trigger", what, last_answer - trigger);
+    check(last_answer - trigger <= FLUSH_BOUND, $sformatf(
+          "%s: last flush answer %0d cycles after the trigger", what, last_answer - trigger));
+
+    start = cycle;
+    while (!idle[FLUSH_PORT] && (cycle - start < 500)) @(posedge clk);
+    check(idle[FLUSH_PORT], {what, ": contained port not idle"});
+    while (np_tlps[FLUSH_PORT].size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    flush[FLUSH_PORT] = 1'b0;
+    port_running[FLUSH_PORT] = 1'b1;
+    hung_port = -1;
+    program_config(0, TIMEOUT);
+    repeat (20) @(posedge clk);
+    check(idle == '1, {what, ": idle at the end"});
+    for (int k = 0; k < TAGS; k++)
+    check(read_results[k].size() == 0, $sformatf("%s: id %0d answered twice", what, k));
+  endtask
+
   // B results of one ID counted, and the cycle of the first one
   function automatic int b_count(input logic [7:0] id);
     return write_results[id].size();
@@ -1393,6 +1589,7 @@ module trv_obreq_tb;
     for (int p = 0; p < P; p++) begin
       next_kind[p] = CPL_NORMAL;
       extra_delay[p] = 0;
+      hold_new[p] = 1'b0;
     end
     program_config(0, TIMEOUT);
     repeat (5) @(posedge clk);
@@ -1984,6 +2181,22 @@ module trv_obreq_tb;
     flush_behind_answer("4 KB local answer of 256 beats", 8'd40, 48'h0000_0800_0000, 4, 255, 1, 1);
     flush_behind_answer("512-byte port read of 64 narrow beats", 8'd41, mem_base(0) + 48'h1018, 3,
                         63, 0, 0);
+
+    $display("paused answer whose own port is contained");
+    foreach (own_offsets[k])
+    paused_port_flush($sformatf("64-beat answer, port 1 at %0d", own_offsets[k]), 3, 63, 0,
+                      own_offsets[k], 0);
+    foreach (own_offsets[k])
+    paused_port_flush($sformatf("33-beat answer and 31 reads, port 1 at %0d", own_offsets[k]), 3, 32,
+                      31, own_offsets[k], 0);
+    paused_port_flush("64-beat answer, port 1 at 12, RREADY low", 3, 63, 0, 12, 6);
+    paused_port_flush("33-beat answer and 31 reads, port 1 at 12, RREADY low", 3, 32, 31, 12, 6);
+
+    $display("flush of a full R beat budget");
+    flush_full_budget("33-beat read first, link-down", 1, 1);
+    flush_full_budget("33-beat read last, link-down", 0, 1);
+    flush_full_budget("33-beat read first, error message", 1, 3);
+    flush_full_budget("33-beat read last, error message", 0, 3);
 
     $display("header and local accesses parked behind a hung port");
     begin
