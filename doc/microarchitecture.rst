@@ -1004,27 +1004,70 @@ An answer is an answer of a flush when it comes from the queue of a port
 whose ``flush`` is high. When such an answer waits and the answer being
 sent comes from another queue and is not one of a flush, the answer being
 sent moves to the paused stage at the end of that cycle, after the beat
-that it issues in the cycle, and the flush answer is loaded in its place. The paused answer stays
-at the head of its queue, so nothing is popped or freed for it. Only flush
-answers are taken while it waits, and it is loaded back, exactly where it
-stopped, in the first cycle in which the answer stage is empty and no
-flush answer waits. Its ID differs from theirs, because an ID owes
-responses to one source at a time until its last R beat is taken
-(Interface Specification, section 9.3). A flush answer is never paused,
-and at most one answer is paused at a time. The beats of the paused answer
-that were issued before it moved, up to three, leave R ahead of the flush
-answers.
+that it issues in the cycle, and the flush answer is loaded in its place.
+An answer that issues its last beat in that cycle is not paused. It is
+popped as usual and the flush answer is loaded through the normal grant, so
+no answer is ever paused with no beats left. An answer can be paused before
+its first beat when R is held. The paused answer stays at the head of its
+queue, so nothing is popped or freed for it, and its queue is left out of
+the grant until it is loaded back (``a_r_paused_not_granted``). Only flush
+answers are taken while it waits. It is loaded back, exactly where it
+stopped, in any cycle in which the answer stage is empty or ends its answer
+and no flush answer waits. Single-beat flush answers of one port leave such
+a cycle between them, so the paused answer sends one beat in every second
+cycle while they run and is paused again after each. Its ID differs from
+theirs, because an ID owes responses to one source at a time until its last
+R beat is taken (Interface Specification, section 9.3). A flush answer is
+never paused, and at most one answer is paused at a time.
+
+The flush rises one cycle before its answers are seen at the queue heads,
+so the answer being sent issues beats in that cycle and in the cycle in
+which it is paused. Beats are issued only while the stages hold fewer than
+three, so at most three beats of the paused answer are still in the pool
+output and the output queue when it moves, and they leave R ahead of the
+first flush answer.
+
+The port of the paused answer can be contained while it waits. Its flush
+changes nothing for the paused answer, whose answer was decided at its last
+completion, before the trigger, and which ends with its data and its RLAST
+in place. The flush answers of that port follow it in the queue and are
+taken as soon as it ends. The same holds when the port is contained first,
+while its own answer is being sent, and another port is contained later.
 
 The next answer of one queue is seen only in the cycle after the pop of
-the one before, so single-beat flush answers of one port are taken every
-second cycle. In the unit testbench, with a local answer of 64 or 256
-beats or a 64-beat port read on R at the trigger, the last of 32 flush
-answers of a port is on R 67 cycles after containment cycle 0. The pause
-is decided from ``flush_any``, not from the grant, and the paused answer
-enters the answer registers behind the grant multiplexer, to keep both off
-the paths from ``rq_valid`` and ``pool_rd_data``. Yosys with generic gates
-gives these paths the same depth as before the change (30 and 6 gates).
-The unit has not been laid out again since then.
+the one before, so single-beat answers of one port are taken every second
+cycle, and the same cycle is lost after a longer answer. A pop in the cycle
+of the grant would make ``rq_pop`` depend on ``rq_valid`` within the cycle,
+so back-to-back answers of one queue need the answer queue of the tag table
+to show the entry behind its head. The pause and the resume are decided
+from ``flush_any``, not from the grant, and the paused answer enters the
+answer registers behind the grant multiplexer, to keep both off the paths
+from ``rq_valid`` and ``pool_rd_data``. Yosys with generic gates gave these
+paths a depth of 30 and 6 gates when the pause was added. The resume in the
+cycle that ends an answer adds only a term from flops and has not been
+measured again, and the unit has not been laid out again since then.
+
+The unit testbench gives the figures in the following table, with
+``s_axi_rready`` high, counted in cycles from containment cycle 0 of the
+port named. The flush rises in cycle 1 (surprise link-down) unless stated.
+In the paused cases port 2 is contained after ten beats of an answer of
+port 1, and port 1 is contained the given number of cycles after port 2.
+
+============================================================ ======== ==========
+Case                                                         Port     Last RLAST
+============================================================ ======== ==========
+32 one-beat reads behind a 64 or 256-beat answer             Flushed  67
+31 one-beat reads and one of 33 beats                        Flushed  99
+31 one-beat reads and one of 33 beats, flush in cycle 3      Flushed  101
+64-beat answer paused, port 1 at -6 to 75                    Port 2   67
+64-beat answer paused, port 1 at -6 to 75, end of the answer Port 2   85
+33-beat answer and 31 reads paused, port 1 at 3 to 75        Port 1   65 to 99
+33-beat answer and 31 reads paused, port 1 at -6 and 0       Port 1   108, 102
+============================================================ ======== ==========
+
+The cases above 100 cycles miss the bound of the Interface Specification,
+section 11. Each is bounded by the single-beat answers of one queue,
+which take two cycles each.
 
 5.2 Transmit queues and trv_fc
 ------------------------------

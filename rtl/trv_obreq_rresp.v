@@ -174,7 +174,7 @@ module trv_obreq_rresp #(
   assign preempt   = flush_any && current_valid_reg && !finishing && !current_flush_reg &&
       !paused_valid_reg;
   assign load = ((!current_valid_reg || finishing) && (request != {SOURCES{1'b0}})) || preempt;
-  assign resume = paused_valid_reg && !current_valid_reg && !flush_any;
+  assign resume = paused_valid_reg && (!current_valid_reg || finishing) && !flush_any;
 
   trv_rr_arb #(
       .N(SOURCES)

@@ -509,6 +509,12 @@ module trv_obreq_chk #(
                    (u_rresp.current_resp_reg == answer_resp_reg[issue_index]) &&
                    (u_rresp.current_beats_reg == answer_left_reg[issue_index]));
 
+  // A paused answer stays at the head of its queue and is only resumed
+  a_r_paused_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rresp.paused_valid_reg && u_rresp.load |->
+                   (u_rresp.grant_index != u_rresp.paused_source_reg));
+
   // An answer can be paused before its first beat when R is held
   a_r_paused_left :
   assert property (@(posedge clk) disable iff (!rst_n)
