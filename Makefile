@@ -51,9 +51,10 @@ lint:
 # Unit testbenches of the hardest units
 # ----------------------------------------------------------------------------
 UNIT_TESTS := unit:trv_ord_tb:1 unit:trv_ord_tb_e4:1 unit:trv_tlrx_tb:1 unit:trv_obreq_tb:1 \
-              unit:trv_obreq_tb_p2:1
+              unit:trv_obreq_tb_p2:1 unit:trv_obreq_tb_edge:1
 UNIT_BINS  := $(BUILD)/unit/trv_ord_tb/Vsim $(BUILD)/unit/trv_ord_tb_e4/Vsim $(BUILD)/unit/trv_tlrx_tb/Vsim \
-              $(BUILD)/unit/trv_obreq_tb/Vsim $(BUILD)/unit/trv_obreq_tb_p2/Vsim
+              $(BUILD)/unit/trv_obreq_tb/Vsim $(BUILD)/unit/trv_obreq_tb_p2/Vsim \
+              $(BUILD)/unit/trv_obreq_tb_edge/Vsim
 UNIT_CHK   := dv/checkers/trv_fifo_chk.sv dv/checkers/trv_fifo_bind.sv \
               dv/checkers/trv_ram_1r1w_chk.sv dv/checkers/trv_ram_1r1w_bind.sv
 BLOCKS     := rtl/trv_ram_1r1w.v rtl/trv_fifo.v rtl/trv_rr_arb.v rtl/trv_first_set.v
@@ -132,6 +133,13 @@ $(BUILD)/unit/trv_obreq_tb_p2/Vsim: FORCE
 	@echo "verilator: building trv_obreq_tb at 2 ports, log in $(@D)/build.log"
 	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_obreq_tb \
 	  +define+TRV_TB_PORTS=2 $(OBREQ_DEFINES) --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
+
+# The outbound request bench on its flush cases at the edge of the R channel
+$(BUILD)/unit/trv_obreq_tb_edge/Vsim: FORCE
+	@mkdir -p $(@D)
+	@echo "verilator: building trv_obreq_tb on its edge cases, log in $(@D)/build.log"
+	@$(VERILATOR) --binary --timing --assert -Wall -Irtl -j $(JOBS) --top-module trv_obreq_tb \
+	  +define+TRV_TB_EDGE $(OBREQ_DEFINES) --Mdir $(@D)/obj -o ../Vsim $(OBREQ_SRC) >$(@D)/build.log 2>&1 || { grep -E '%Error|%Warning|error:' $(@D)/build.log | head -40; exit 1; }
 
 golden-check:
 	@bash dv/scripts/golden_check.sh $(BUILD)/golden
