@@ -12,12 +12,12 @@ set output_min     50
 
 # Smallest and largest clock insertion delay that clock tree synthesis built
 # at each corner in the layout runs: at WC 62.92 ps (trv_ctn, 2432c17, make
-# pnr) and 459.37 ps (trv_tlrx_port0, 15bcfef, make pnr-insertion), at BC
-# 31.99 ps (trv_ctn) and 333.04 ps (trv_tlrx_port0)
+# pnr) and 469.49 ps (trv_tlrx_port0, fa98e4b, make pnr-insertion), at BC
+# 31.99 ps (trv_ctn) and 342.30 ps (trv_tlrx_port0)
 set insertion_wc_early 62.92
-set insertion_wc_late  459.37
+set insertion_wc_late  469.49
 set insertion_bc_early 31.99
-set insertion_bc_late  333.04
+set insertion_bc_late  342.30
 
 create_clock -name clk -period $clock_period [get_ports clk]
 create_clock -name clk_port -period $clock_period
