@@ -764,7 +764,9 @@ one destination. A decoded request that would break this is pushed
 into its side queue instead of being admitted, whatever its kind. The side
 queue picks its oldest entry that is the oldest of its ID and whose
 destination matches, registers the pick, and offers that entry in the next
-cycle ahead of the decoder, after checking it again. The decoder waits in
+cycle ahead of the decoder, after checking it again. The check is made for
+the port of the pick both running and stopped, and ``port_running`` selects
+between the two last. The decoder waits in
 every cycle in which the side queue has a turn, so the address ready and
 the decoder's own admission never depend on the side queue's search. A pop
 moves entries, so no turn follows a pop directly. A root port header read
@@ -784,17 +786,19 @@ marked (``starved_reg``) until it leaves. While a marked entry, or one
 without room, is free to leave by its ID, decoded reads to its port are
 parked as well (``port_waiting``). The decoder sees a freed tag one cycle
 before the side queue's turn, and without this rule a stream of new reads
-would take every freed tag while the parked read waits. Each port's room is
-compared with the entries of that port alone for this rule, so the room
-inputs reach the admission without the port select of each entry. An entry parked
+would take every freed tag while the parked read waits. For this rule the
+entries that would be free while their port runs are found from flops, and
+the port's room is compared only with the largest block and beat needs among
+them, so the room inputs and ``port_running`` reach the admission through one
+compare. An entry parked
 only for its ID that finds room holds back no decoded read, so it does not
 draw the reads behind it to its port through the side queue.
 
 Each side queue entry keeps the wait class that it counts against
 (Torrevieja-RC Interface Specification, section 9.3) as a one-hot mask of
 five bits, decided at the push from the same lookup and checks that decide
-the push. An ID with parked entries gives their class (``check_parked``
-returns the OR of their masks with the hit). Otherwise the class is the
+the push. An ID with parked entries gives their class (``check_mask``).
+Otherwise the class is the
 owed port when it differs from the request's destination, then the
 request's own port for a read or configuration write to a running port,
 then the other destinations. trv_obreq_parkroom counts the entries of each
@@ -819,7 +823,20 @@ only while no older entry to the same port that is free by its ID lacks
 room, so a large read is not passed over by smaller reads behind it.
 
 The count table of a channel (trv_obreq_idord) is looked up once a cycle,
-for the decoded request. Each side queue entry keeps its own copy of its
+one cycle ahead, for the request that the channel offers next. trv_obreq
+gives its ID (``next_id``), which is the second queued request when two are
+queued, the decoder output behind a queued head, and otherwise the request
+in the first decode stage. While a request is offered and not taken, its
+own state is kept instead. Either follows the table's updates of the cycle,
+so the admission reads the state of its ID from flops (``check_busy``,
+``check_dest``). The side queue entries are compared with the same ID one
+cycle ahead, and the result follows the push and the pop of the cycle, so
+whether the ID is parked (``check_parked``) and its class come from flops as
+well. The write side queue keeps the place of the ID's youngest entry
+instead of the class, and reads the class, the room and the merge from that
+entry. The bound assertions ``a_read_offered_state`` and
+``a_write_offered_state`` compare these flops with the table and the
+entries. Each side queue entry keeps its own copy of its
 ID's state (owed responses or none, and their destination), taken from that
 lookup when the entry is pushed and updated in every cycle from the table's
 own updates: an admission of the ID sets it, and the response that leaves
@@ -832,7 +849,9 @@ therefore start from flops.
 Configuration writes and reads share each port's tag table. A configuration
 write claims its port one cycle before it takes a tag there (``wr_claim_reg``),
 and reads to that port wait while the claim stands, so neither channel's
-admission depends on the other's request in the same cycle.
+admission depends on the other's request in the same cycle. A write needs no
+pool lines or R beats, so its tag request is ready on the port's
+``write_free`` alone.
 
 A configuration write takes its tag before its CfgWr is queued toward the
 port. From the decoder it takes the tag before its W beat, which goes

@@ -210,6 +210,14 @@ module trv_obreq #(
   // the decoder and its queue together and limited to two, as before.
   reg                      ar_stage1_reg;
   reg                      aw_stage1_reg;
+  reg  [  `TRV_S_ID_W-1:0] ar_stage1_id_reg;
+  reg  [  `TRV_S_ID_W-1:0] aw_stage1_id_reg;
+  reg  [  `TRV_S_ID_W-1:0] ar_tail_id_reg;
+  reg  [  `TRV_S_ID_W-1:0] aw_tail_id_reg;
+  wire [  `TRV_S_ID_W-1:0] ar_next_id;
+  wire [  `TRV_S_ID_W-1:0] aw_next_id;
+  wire                     ar_queue_push;
+  wire                     aw_queue_push;
   wire [              2:0] ar_held;
   wire [              2:0] aw_held;
   wire                     ar_held_full;
@@ -237,6 +245,15 @@ module trv_obreq #(
     end
   end
 
+  always @(posedge clk) begin
+    if (s_axi_arvalid && s_axi_arready) begin
+      ar_stage1_id_reg <= s_axi_arid;
+    end
+    if (s_axi_awvalid && s_axi_awready) begin
+      aw_stage1_id_reg <= s_axi_awid;
+    end
+  end
+
   // The address ready comes from the held counts alone and never waits for
   // the issue side's take of the cycle, whose admission checks are far too
   // deep to reach a port. A stream is therefore taken at two requests in
@@ -254,6 +271,26 @@ module trv_obreq #(
   assign aw_cmd_valid = aw_queued_valid || aw_decoded_valid;
   assign aw_cmd = aw_queued_valid ? aw_queued : aw_decoded;
 
+  assign ar_queue_push = ar_decoded_valid && (ar_queued_valid || !ar_cmd_ready);
+  assign aw_queue_push = aw_decoded_valid && (aw_queued_valid || !aw_cmd_ready);
+
+  // ID of the request that the issue side sees once the head is taken, so
+  // that it can look the order state up one cycle ahead. With two queued,
+  // the second is the newest push, and nothing is in the decoder then.
+  always @(posedge clk) begin
+    if (ar_queue_push) begin
+      ar_tail_id_reg <= ar_decoded[`TRV_OB_CMD_ID];
+    end
+    if (aw_queue_push) begin
+      aw_tail_id_reg <= aw_decoded[`TRV_OB_CMD_ID];
+    end
+  end
+
+  assign ar_next_id = (ar_queued_count == 2'd2) ? ar_tail_id_reg :
+      (ar_queued_valid && ar_decoded_valid) ? ar_decoded[`TRV_OB_CMD_ID] : ar_stage1_id_reg;
+  assign aw_next_id = (aw_queued_count == 2'd2) ? aw_tail_id_reg :
+      (aw_queued_valid && aw_decoded_valid) ? aw_decoded[`TRV_OB_CMD_ID] : aw_stage1_id_reg;
+
   trv_fifo #(
       .WIDTH  (`TRV_OB_CMD_W),
       .DEPTH  (2),
@@ -262,7 +299,7 @@ module trv_obreq #(
   ) u_ar_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ar_decoded_valid && (ar_queued_valid || !ar_cmd_ready)),
+      .in_valid (ar_queue_push),
       .in_ready (ar_queue_ready),
       .in_data  (ar_decoded),
       .out_valid(ar_queued_valid),
@@ -279,7 +316,7 @@ module trv_obreq #(
   ) u_aw_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_decoded_valid && (aw_queued_valid || !aw_cmd_ready)),
+      .in_valid (aw_queue_push),
       .in_ready (aw_queue_ready),
       .in_data  (aw_decoded),
       .out_valid(aw_queued_valid),
@@ -321,7 +358,9 @@ module trv_obreq #(
   // channel's ready waits for the other channel's request.
   assign rd_alloc_ready = alloc_ready[rd_alloc_port[PORT_W-1:0]] &&
       !wr_owns[rd_alloc_port[PORT_W-1:0]];
-  assign wr_alloc_ready = alloc_ready[wr_alloc_port[PORT_W-1:0]] &&
+  // A write needs no pool lines or R beats, so its ready is the port's free
+  // tag alone and never waits for the read's request fields
+  assign wr_alloc_ready = write_free[wr_alloc_port[PORT_W-1:0]] &&
       wr_owns[wr_alloc_port[PORT_W-1:0]];
 
   always @(posedge clk) begin
@@ -364,6 +403,7 @@ module trv_obreq #(
       .cmd_valid    (ar_cmd_valid),
       .cmd_ready    (ar_cmd_ready),
       .cmd          (ar_cmd),
+      .next_id      (ar_next_id),
       .alloc_valid  (rd_alloc_valid),
       .alloc_port   (rd_alloc_port),
       .alloc_ready  (rd_alloc_ready),
@@ -439,6 +479,7 @@ module trv_obreq #(
       .cmd_valid    (aw_cmd_valid),
       .cmd_ready    (aw_cmd_ready),
       .cmd          (aw_cmd),
+      .next_id      (aw_next_id),
       .s_axi_wdata  (s_axi_wdata),
       .s_axi_wstrb  (s_axi_wstrb),
       .s_axi_wvalid (s_axi_wvalid),

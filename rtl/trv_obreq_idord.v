@@ -9,10 +9,11 @@ module trv_obreq_idord (
     input wire clk,
     input wire rst_n,
 
-    // Bucket state of the decoded request
+    // Bucket state of the request offered next, from flops
+    input  wire                        check_load,
     input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
-    output wire                        check_busy,
-    output wire [  `TRV_OB_DEST_W-1:0] check_dest,
+    output reg                         check_busy,
+    output reg  [  `TRV_OB_DEST_W-1:0] check_dest,
 
     // Request admitted
     input wire                        add_valid,
@@ -55,8 +56,6 @@ module trv_obreq_idord (
     end
   end
 
-  // The side queue keeps its own copy of the state of each held bucket, so
-  // one lookup serves the channel
   reg     [BUCKETS-1:0] busy;
   integer               index;
 
@@ -66,8 +65,46 @@ module trv_obreq_idord (
     end
   end
 
-  assign check_busy  = busy[check_bucket];
-  assign check_dest  = dest_reg[check_bucket];
   assign remove_last = remove_valid && (count_reg[remove_bucket] == 8'd1);
+
+  // ==========================================================================
+  // State of the next request
+  // ==========================================================================
+  // The table is read one cycle ahead, for the request that the channel
+  // offers next (check_load), or the state of the request still offered is
+  // kept. Either follows the updates of the cycle, like the side queue's
+  // copies, so the admission reads its bucket state from flops and never
+  // waits for the lookup.
+  reg  [`TRV_OB_BUCKET_W-1:0] held_bucket_reg;
+  wire                        load_added;
+  wire                        load_busy;
+  wire [  `TRV_OB_DEST_W-1:0] load_dest;
+  wire                        held_added;
+  wire                        held_busy;
+  wire [  `TRV_OB_DEST_W-1:0] held_dest;
+
+  assign load_added = add_valid && (add_bucket == check_bucket);
+  assign load_busy  = load_added ||
+      (busy[check_bucket] && !(remove_last && (remove_bucket == check_bucket)));
+  assign load_dest  = load_added ? add_dest : dest_reg[check_bucket];
+  assign held_added = add_valid && (add_bucket == held_bucket_reg);
+  assign held_busy  = held_added ||
+      (check_busy && !(remove_last && (remove_bucket == held_bucket_reg)));
+  assign held_dest  = held_added ? add_dest : check_dest;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_bucket_reg <= {`TRV_OB_BUCKET_W{1'b0}};
+      check_busy      <= 1'b0;
+      check_dest      <= {`TRV_OB_DEST_W{1'b0}};
+    end else if (check_load) begin
+      held_bucket_reg <= check_bucket;
+      check_busy      <= load_busy;
+      check_dest      <= load_dest;
+    end else begin
+      check_busy <= held_busy;
+      check_dest <= held_dest;
+    end
+  end
 
 endmodule

@@ -20,6 +20,8 @@ module trv_obreq_rdissue #(
     // Write-only fields of the shared request layout
     input  wire [`TRV_OB_CMD_W-1:0] cmd,
     // verilator lint_on UNUSEDSIGNAL
+    // ID of the request offered once cmd is taken or while none is offered
+    input  wire [  `TRV_S_ID_W-1:0] next_id,
 
     // Tag allocation at the target port
     output wire                  alloc_valid,
@@ -134,7 +136,6 @@ module trv_obreq_rdissue #(
   // ==========================================================================
   wire [`TRV_OB_KIND_W-1:0] new_kind;
   wire [               1:0] new_port;
-  wire [`TRV_OB_BUCKET_W-1:0] new_bucket;
   wire                      new_to_tag;
   wire [`TRV_OB_DEST_W-1:0] new_dest;
   wire [`TRV_OB_DEST_W-1:0] dest;
@@ -148,7 +149,6 @@ module trv_obreq_rdissue #(
 
   assign new_kind = cmd[`TRV_OB_CMD_KIND];
   assign new_port = cmd[`TRV_OB_CMD_PORT];
-  assign new_bucket = cmd[`TRV_OB_BUCKET_W-1:0];
   assign new_to_tag = port_running[new_port[PORT_W-1:0]] &&
       ((new_kind == `TRV_OB_KIND_MEM) || (new_kind == `TRV_OB_KIND_CFG0) ||
        (new_kind == `TRV_OB_KIND_CFG1));
@@ -178,10 +178,17 @@ module trv_obreq_rdissue #(
   assign park_mask = bucket_parked ? parked_mask : owed_port ? owed_mask :
       new_to_tag ? own_mask : OTHER_MASK;
 
+  // The bucket state of the decoded read comes from flops, looked up one
+  // cycle ahead for the request that follows
+  wire check_load;
+
+  assign check_load = !cmd_valid || cmd_ready;
+
   trv_obreq_idord u_order (
       .clk          (clk),
       .rst_n        (rst_n),
-      .check_bucket (new_bucket),
+      .check_load   (check_load),
+      .check_bucket (next_id[`TRV_OB_BUCKET_W-1:0]),
       .check_busy   (check_busy),
       .check_dest   (check_dest),
       .add_valid    (fire),
@@ -214,7 +221,8 @@ module trv_obreq_rdissue #(
       .push_starved(new_no_room),
       .push_ready  (park_ready),
       .push_mask   (park_mask),
-      .check_bucket(new_bucket),
+      .check_load  (check_load),
+      .check_bucket(next_id[`TRV_OB_BUCKET_W-1:0]),
       .check_parked(bucket_parked),
       .check_mask  (parked_mask),
       .keep        (use_park && cfg_valid && !cfg_ready),

@@ -34,7 +34,9 @@ module trv_obreq_rdpark #(
     input  wire                      push_starved,
     input  wire [     NUM_PORTS:0] push_mask,
 
-    // Parked reads of one bucket, and their wait class
+    // Parked reads of the bucket of the request offered next, and their wait
+    // class, from flops
+    input  wire                        check_load,
     input  wire [`TRV_OB_BUCKET_W-1:0] check_bucket,
     output reg                         check_parked,
     output reg  [       NUM_PORTS:0] check_mask,
@@ -147,16 +149,22 @@ module trv_obreq_rdpark #(
     // A read that waits for room at its port and is free to go sends the
     // decoder's reads to that port into the side queue as well. Otherwise
     // each freed tag would go to the newest read, because the decoder sees
-    // the room one cycle before the side queue's turn. Each port's room is
-    // compared here with the entries of that port only, so that the room
+    // the room one cycle before the side queue's turn. The entries of each
+    // port that would be free while it runs are found from flops, and each
+    // port's room is compared with those entries alone, so that the room
     // inputs reach the decoder's admission without the port select of every
-    // entry.
+    // entry and port_running comes last.
     for (target = 0; target < NUM_PORTS; target = target + 1) begin
       waiting_marked = 1'b0;
       waiting_free   = 1'b0;
       waiting_short  = 1'b0;
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        if (entry_free[entry] && (entry_dest[entry] == target[DEST_W-1:0])) begin
+        kind = cmd_reg[entry][`TRV_OB_CMD_KIND];
+        port = cmd_reg[entry][`TRV_OB_CMD_PORT];
+        if (valid_reg[entry] && !older_same[entry] && ({1'b0, port} == target[DEST_W-1:0]) &&
+            ((kind == `TRV_OB_KIND_MEM) || (kind == `TRV_OB_KIND_CFG0) ||
+             (kind == `TRV_OB_KIND_CFG1)) &&
+            (!busy_reg[entry] || (bucket_dest_reg[entry] == target[DEST_W-1:0]))) begin
           waiting_free = 1'b1;
           if (starved_reg[entry]) begin
             waiting_marked = 1'b1;
@@ -167,8 +175,8 @@ module trv_obreq_rdpark #(
           end
         end
       end
-      port_waiting[target] = waiting_marked || waiting_short ||
-          (waiting_free && !port_free[target]);
+      port_waiting[target] = port_running[target] &&
+          (waiting_marked || waiting_short || (waiting_free && !port_free[target]));
     end
 
     pick_found = 1'b0;
@@ -180,16 +188,30 @@ module trv_obreq_rdpark #(
       end
     end
 
-    // Every parked entry of one bucket has the same class, so the hits are
-    // simply ORed
-    check_parked = 1'b0;
-    check_mask   = {(NUM_PORTS + 1) {1'b0}};
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (valid_reg[entry] && (entry_bucket[entry] == check_bucket)) begin
-        check_parked = 1'b1;
-        check_mask   = check_mask | mask_reg[entry];
-      end
-    end
+  end
+
+  // The turn is checked again on the picked entry alone, for the port
+  // running and stopped, so that port_running passes one select and not the
+  // check of every entry
+  reg [`TRV_OB_KIND_W-1:0] pick_kind;
+  reg [               1:0] pick_port;
+  reg                      pick_to_port;
+  reg                      pick_ready_running;
+  reg                      pick_ready_stopped;
+  reg                      pick_entry_free;
+
+  always @* begin
+    pick_kind    = cmd_reg[pick_reg][`TRV_OB_CMD_KIND];
+    pick_port    = cmd_reg[pick_reg][`TRV_OB_CMD_PORT];
+    pick_to_port = (pick_kind == `TRV_OB_KIND_MEM) || (pick_kind == `TRV_OB_KIND_CFG0) ||
+        (pick_kind == `TRV_OB_KIND_CFG1);
+    pick_ready_running = valid_reg[pick_reg] && !older_same[pick_reg] &&
+        (!busy_reg[pick_reg] ||
+         (bucket_dest_reg[pick_reg] == (pick_to_port ? {1'b0, pick_port} : DEST_LOCAL)));
+    pick_ready_stopped = valid_reg[pick_reg] && !older_same[pick_reg] &&
+        (!busy_reg[pick_reg] || (bucket_dest_reg[pick_reg] == DEST_LOCAL));
+    pick_entry_free = port_running[pick_port[PORT_W-1:0]] ? pick_ready_running :
+        pick_ready_stopped;
   end
 
   // The pick is registered, so the admission and the address ready see the
@@ -197,7 +219,7 @@ module trv_obreq_rdpark #(
   // pop moves entries, so no turn follows it directly.
   assign pick       = pick_reg;
   assign out_turn   = turn_reg;
-  assign out_valid  = turn_reg && entry_free[pick_reg];
+  assign out_valid  = turn_reg && pick_entry_free;
   assign out_cmd    = cmd_reg[pick_reg];
 
   always @(posedge clk) begin
@@ -316,6 +338,62 @@ module trv_obreq_rdpark #(
       if (push_valid && (entry[COUNT_W-1:0] == push_slot)) begin
         cmd_reg[entry] <= push_cmd;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Bucket of the next request
+  // ==========================================================================
+  // The entries are compared one cycle ahead with the bucket of the request
+  // that the channel offers next (check_load), or with that of the request
+  // still offered, and the result follows this cycle's push and pop.
+  reg  [BUCKET_W-1:0] held_bucket_reg;
+  reg  [   DEPTH-1:0] load_hit;
+  reg  [   DEPTH-1:0] held_hit;
+  reg  [ NUM_PORTS:0] load_mask;
+  reg  [ NUM_PORTS:0] held_mask;
+  wire [   DEPTH-1:0] pick_bit;
+  wire                load_pushed;
+  wire                held_pushed;
+  wire                load_parked;
+  wire                held_parked;
+
+  always @* begin
+    load_mask = {(NUM_PORTS + 1) {1'b0}};
+    held_mask = {(NUM_PORTS + 1) {1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      load_hit[entry] = valid_reg[entry] && (entry_bucket[entry] == check_bucket);
+      held_hit[entry] = valid_reg[entry] && (entry_bucket[entry] == held_bucket_reg);
+      if (load_hit[entry]) begin
+        load_mask = load_mask | mask_reg[entry];
+      end
+      if (held_hit[entry]) begin
+        held_mask = held_mask | mask_reg[entry];
+      end
+    end
+  end
+
+  // A pop empties the bucket when the pick is its only entry
+  assign pick_bit    = {{(DEPTH - 1) {1'b0}}, 1'b1} << pick_reg;
+  assign load_pushed = push && (push_bucket == check_bucket);
+  assign held_pushed = push && (push_bucket == held_bucket_reg);
+  assign load_parked = load_pushed ||
+      ((load_hit != {DEPTH{1'b0}}) && !(pop && (load_hit == pick_bit)));
+  assign held_parked = held_pushed ||
+      ((held_hit != {DEPTH{1'b0}}) && !(pop && (held_hit == pick_bit)));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_bucket_reg <= {BUCKET_W{1'b0}};
+      check_parked    <= 1'b0;
+      check_mask      <= {(NUM_PORTS + 1) {1'b0}};
+    end else if (check_load) begin
+      held_bucket_reg <= check_bucket;
+      check_parked    <= load_parked;
+      check_mask      <= load_pushed ? push_mask : load_mask;
+    end else begin
+      check_parked <= held_parked;
+      check_mask   <= held_pushed ? push_mask : held_mask;
     end
   end
 

@@ -21,6 +21,8 @@ module trv_obreq_wr #(
     // Read-only fields of the shared request layout
     input  wire [`TRV_OB_CMD_W-1:0] cmd,
     // verilator lint_on UNUSEDSIGNAL
+    // ID of the request offered once cmd is taken or while none is offered
+    input  wire [  `TRV_S_ID_W-1:0] next_id,
 
     // s_axi W
     input  wire [`TRV_DATA_W-1:0] s_axi_wdata,
@@ -159,6 +161,7 @@ module trv_obreq_wr #(
   wire [                         NUM_PORTS:0] class_room;
   wire                                        order_ok;
   wire                                        idle;
+  wire                                        check_load;
 
   assign bucket   = id[`TRV_OB_BUCKET_W-1:0];
   assign dest     = is_mem ? DEST_POSTED : to_port ? {1'b0, port} : DEST_LOCAL;
@@ -247,7 +250,8 @@ module trv_obreq_wr #(
       .remove_bucket (b_done_bucket),
       .push_busy     (held_busy_reg),
       .push_dest     (held_dest_reg),
-      .check_id      (id),
+      .check_load    (check_load),
+      .check_id      (next_id),
       .check_parked  (bucket_parked),
       .check_mask    (parked_mask),
       .check_room    (parked_room),
@@ -377,10 +381,15 @@ module trv_obreq_wr #(
   assign add_bucket = side_turn ? side_id[`TRV_OB_BUCKET_W-1:0] : bucket;
   assign add_dest   = side_turn ? (side_running ? {1'b0, side_port} : DEST_LOCAL) : dest;
 
+  // The order state of the decoded write comes from flops, looked up one
+  // cycle ahead for the request that follows
+  assign check_load = !cmd_valid || cmd_ready;
+
   trv_obreq_idord u_order (
       .clk          (clk),
       .rst_n        (rst_n),
-      .check_bucket (bucket),
+      .check_load   (check_load),
+      .check_bucket (next_id[`TRV_OB_BUCKET_W-1:0]),
       .check_busy   (check_busy),
       .check_dest   (check_dest),
       .add_valid    (add_valid),

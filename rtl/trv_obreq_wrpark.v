@@ -24,12 +24,14 @@ module trv_obreq_wrpark #(
     input wire                      push_busy,
     input wire [`TRV_OB_DEST_W-1:0] push_dest,
 
-    // Checks of the decoded write
+    // Checks of the decoded write, made one cycle ahead for the ID of the
+    // request offered next
+    input  wire                   check_load,
     input  wire [`TRV_S_ID_W-1:0] check_id,
     output reg                    check_parked,
-    output reg  [    NUM_PORTS:0] check_mask,
+    output wire [    NUM_PORTS:0] check_mask,
     output wire                   check_room,
-    output reg                    check_merge,
+    output wire                   check_merge,
 
     // Room of every wait class, from flops
     output wire [NUM_PORTS:0] class_room,
@@ -131,13 +133,11 @@ module trv_obreq_wrpark #(
   reg                       credit_found;
   reg     [    INDEX_W-1:0] merge_index;
   reg                       run_merge;
-  reg     [   BUCKET_W-1:0] check_bucket;
   reg     [   BUCKET_W-1:0] run_bucket;
   integer                   entry;
   integer                   other;
 
   always @* begin
-    check_bucket = check_id[BUCKET_W-1:0];
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       entry_bucket[entry] = id_reg[entry][BUCKET_W-1:0];
       entry_dest[entry]   = ((kind_reg[entry] == `TRV_OB_PARK_KIND_PORT) &&
@@ -193,22 +193,6 @@ module trv_obreq_wrpark #(
           (pending_reg[entry] != {RUN_W{1'b0}})) begin
         credit_found = 1'b1;
         credit_index = entry[INDEX_W-1:0];
-      end
-    end
-
-    // A new posted write joins the youngest entry of its bucket when that is
-    // a run of the same ID with room
-    check_parked = 1'b0;
-    check_mask   = {(NUM_PORTS + 1) {1'b0}};
-    check_merge  = 1'b0;
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (valid_reg[entry] && (entry_bucket[entry] == check_bucket)) begin
-        check_parked = 1'b1;
-        check_mask   = check_mask | mask_reg[entry];
-        if (!younger_same[entry]) begin
-          check_merge = run_reg[entry] && (id_reg[entry] == check_id) &&
-              ((pending_reg[entry] + ready_reg[entry]) != RUN_FULL);
-        end
       end
     end
 
@@ -436,5 +420,80 @@ module trv_obreq_wrpark #(
       .ask_room  (check_room),
       .class_room(class_room)
   );
+
+  // ==========================================================================
+  // ID of the next write
+  // ==========================================================================
+  // The entries are compared one cycle ahead with the ID of the write that
+  // the channel offers next (check_load), or with that of the write still
+  // offered. Only whether the ID is parked and the place of its youngest
+  // entry are kept, and both follow this cycle's removal and append, so the
+  // class, the room and the merge are read from flops.
+  reg  [`TRV_S_ID_W-1:0] held_id_reg;
+  reg  [    INDEX_W-1:0] youngest_reg;
+  reg  [      DEPTH-1:0] load_hit;
+  reg  [      DEPTH-1:0] held_hit;
+  reg  [    INDEX_W-1:0] load_youngest;
+  reg  [    INDEX_W-1:0] held_youngest;
+  reg  [    INDEX_W-1:0] append_index;
+  wire [      DEPTH-1:0] pick_bit;
+  wire                   load_appended;
+  wire                   held_appended;
+  wire                   load_parked;
+  wire                   held_parked;
+  wire [    INDEX_W-1:0] load_place;
+  wire [    INDEX_W-1:0] held_place;
+
+  always @* begin
+    load_youngest = {INDEX_W{1'b0}};
+    held_youngest = {INDEX_W{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      load_hit[entry] = valid_reg[entry] && (entry_bucket[entry] == check_id[BUCKET_W-1:0]);
+      held_hit[entry] = valid_reg[entry] && (entry_bucket[entry] == held_id_reg[BUCKET_W-1:0]);
+      if (load_hit[entry]) begin
+        load_youngest = entry[INDEX_W-1:0];
+      end
+      if (held_hit[entry]) begin
+        held_youngest = entry[INDEX_W-1:0];
+      end
+    end
+    append_index = remove ? slot_moved[INDEX_W-1:0] : slot_kept[INDEX_W-1:0];
+  end
+
+  // A removal empties the ID when the pick is its only entry, and moves the
+  // youngest entry down when the pick is older
+  assign pick_bit      = {{(DEPTH - 1) {1'b0}}, 1'b1} << pick;
+  assign load_appended = append && (push_bucket == check_id[BUCKET_W-1:0]);
+  assign held_appended = append && (push_bucket == held_id_reg[BUCKET_W-1:0]);
+  assign load_parked   = load_appended ||
+      ((load_hit != {DEPTH{1'b0}}) && !(remove && (load_hit == pick_bit)));
+  assign held_parked   = held_appended ||
+      ((held_hit != {DEPTH{1'b0}}) && !(remove && (held_hit == pick_bit)));
+  assign load_place    = load_appended ? append_index :
+      (remove && (pick < load_youngest)) ? (load_youngest - 1'b1) : load_youngest;
+  assign held_place    = held_appended ? append_index :
+      (remove && (pick < held_youngest)) ? (held_youngest - 1'b1) : held_youngest;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_id_reg  <= {`TRV_S_ID_W{1'b0}};
+      check_parked <= 1'b0;
+      youngest_reg <= {INDEX_W{1'b0}};
+    end else if (check_load) begin
+      held_id_reg  <= check_id;
+      check_parked <= load_parked;
+      youngest_reg <= load_place;
+    end else begin
+      check_parked <= held_parked;
+      youngest_reg <= held_place;
+    end
+  end
+
+  // Every entry of one ID has the same class. A new posted write joins the
+  // youngest entry of its ID when that is a run of the same ID with room.
+  assign check_mask  = check_parked ? mask_reg[youngest_reg] : {(NUM_PORTS + 1) {1'b0}};
+  assign check_merge = check_parked && run_reg[youngest_reg] &&
+      (id_reg[youngest_reg] == held_id_reg) &&
+      ((pending_reg[youngest_reg] + ready_reg[youngest_reg]) != RUN_FULL);
 
 endmodule

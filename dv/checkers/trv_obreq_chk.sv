@@ -825,11 +825,11 @@ module trv_obreq_chk #(
 
   a_write_check_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_wr.u_park.check_parked |-> u_wr.u_park.check_mask == write_check_mask);
+                   u_wr.cmd_valid && u_wr.u_park.check_parked |-> u_wr.u_park.check_mask == write_check_mask);
 
   a_write_check_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_wr.u_park.check_parked |->
+                   u_wr.cmd_valid && u_wr.u_park.check_parked |->
                    u_wr.u_park.check_room == write_room_for(write_check_mask));
 
   // The room flops that the admission reads directly match the entries
@@ -950,7 +950,8 @@ module trv_obreq_chk #(
     read_check_mask = {READ_CLASSES{1'b0}};
     for (read_entry = 0; read_entry < `TRV_OB_PARK_DEPTH; read_entry = read_entry + 1) begin
       if (u_rdissue.u_park.valid_reg[read_entry] &&
-          (u_rdissue.u_park.entry_bucket[read_entry] == u_rdissue.u_park.check_bucket)) begin
+          (u_rdissue.u_park.entry_bucket[read_entry] ==
+           u_rdissue.cmd[`TRV_OB_BUCKET_W-1:0])) begin
         read_check_mask = u_rdissue.u_park.mask_reg[read_entry];
       end
       read_older_short[read_entry] = 1'b0;
@@ -1008,7 +1009,7 @@ module trv_obreq_chk #(
 
   a_read_check_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_rdissue.u_park.check_parked |->
+                   u_rdissue.cmd_valid && u_rdissue.u_park.check_parked |->
                    u_rdissue.u_park.check_mask == read_check_mask);
 
   a_read_shared_count :
@@ -1097,6 +1098,50 @@ module trv_obreq_chk #(
                    u_wr.run_push_reg |->
                    u_wr.held_busy_reg ==
                    (u_wr.u_order.count_reg[u_wr.id_reg[`TRV_OB_BUCKET_W-1:0]] != 8'd0));
+
+  // The order state of an offered request, looked up one cycle ahead and
+  // kept in flops, equals the order table and the side queue entries
+  reg read_parked_now;
+  reg write_parked_now;
+  reg write_merge_now;
+
+  always @* begin
+    read_parked_now  = 1'b0;
+    write_parked_now = 1'b0;
+    write_merge_now  = 1'b0;
+    for (read_entry = 0; read_entry < `TRV_OB_PARK_DEPTH; read_entry = read_entry + 1) begin
+      if (u_rdissue.u_park.valid_reg[read_entry] &&
+          (u_rdissue.u_park.entry_bucket[read_entry] == u_rdissue.cmd[`TRV_OB_BUCKET_W-1:0])) begin
+        read_parked_now = 1'b1;
+      end
+      if (u_wr.u_park.valid_reg[read_entry] &&
+          (u_wr.u_park.entry_bucket[read_entry] == u_wr.bucket)) begin
+        write_parked_now = 1'b1;
+        write_merge_now  = u_wr.u_park.run_reg[read_entry] &&
+            (u_wr.u_park.id_reg[read_entry] == u_wr.id) &&
+            ((u_wr.u_park.pending_reg[read_entry] + u_wr.u_park.ready_reg[read_entry]) !=
+             {`TRV_OB_RUN_W{1'b1}});
+      end
+    end
+  end
+
+  a_read_offered_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_rdissue.cmd_valid |->
+                   (u_rdissue.check_busy ==
+                    (u_rdissue.u_order.count_reg[u_rdissue.cmd[`TRV_OB_BUCKET_W-1:0]] != 8'd0)) &&
+                   (!u_rdissue.check_busy || (u_rdissue.check_dest ==
+                    u_rdissue.u_order.dest_reg[u_rdissue.cmd[`TRV_OB_BUCKET_W-1:0]])) &&
+                   (u_rdissue.bucket_parked == read_parked_now));
+
+  a_write_offered_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_wr.cmd_valid |->
+                   (u_wr.check_busy == (u_wr.u_order.count_reg[u_wr.bucket] != 8'd0)) &&
+                   (!u_wr.check_busy ||
+                    (u_wr.check_dest == u_wr.u_order.dest_reg[u_wr.bucket])) &&
+                   (u_wr.bucket_parked == write_parked_now) &&
+                   (!u_wr.bucket_parked || (u_wr.run_merge == write_merge_now)));
 
   // The run of a held posted write is pushed alone, before any other write
   // is decided
