@@ -169,8 +169,14 @@ module trv_obreq_rdpark #(
           if (starved_reg[entry]) begin
             waiting_marked = 1'b1;
           end
-          if ((port_blocks[target*7+:7] < {3'd0, entry_blocks[entry]}) ||
-              ({2'b00, port_beats[target*7+:7]} < entry_beats[entry])) begin
+          // Compares split in high and low parts, because the room comes late
+          have_blocks = port_blocks[target*7+:7];
+          have_beats  = port_beats[target*7+:7];
+          if (((have_blocks[6:4] == 3'd0) && (have_blocks[3:0] < entry_blocks[entry])) ||
+              (entry_beats[entry][8:7] != 2'd0) ||
+              (have_beats[6:4] < entry_beats[entry][6:4]) ||
+              ((have_beats[6:4] == entry_beats[entry][6:4]) &&
+               (have_beats[3:0] < entry_beats[entry][3:0]))) begin
             waiting_short = 1'b1;
           end
         end
