@@ -17,7 +17,7 @@ stopped and fails. A failing run listed in ``dv/tests/known_failures.txt``
 is reported as known, and a listed run that passes fails the target, so
 that the list is taken down when a failure is fixed.
 
-The list holds 134 runs of 106 tests. The tests are given by area in the
+The list holds 140 runs of 112 tests. The tests are given by area in the
 following table.
 
 =================================  ======================================================================
@@ -52,7 +52,9 @@ Outbound requests and completions  ``ob_write``, ``ob_read``, ``ob_cfgwr_b_after
                                    ``probe_hung_config_writes``, ``probe_hung_read_limit``,
                                    ``probe_two_hung_ports``, ``probe_hung_random``,
                                    ``probe_hung_local_ids``, ``probe_hung_owed_reads``,
-                                   ``probe_hung_owed_config_writes``, ``ob_held_posted_b_order``,
+                                   ``probe_hung_owed_config_writes``, ``probe_hung_owed_then_full``,
+                                   ``probe_hung_owed_then_full_config_writes``,
+                                   ``ob_held_posted_b_order``, ``ob_held_posted_join_edge``,
                                    ``ob_large_read_room_order``, ``ob_cfgwr_busy_port``
 Receive checks and credits         ``rx_reserved_fmt_credit``, ``rx_check_priority``,
                                    ``np_malformed_credits``, ``dr03_long_credit_run``
@@ -66,7 +68,9 @@ Containment                        ``ctn_linkdown_split_read``, ``ctn_target``, 
                                    ``probe_multi_contain``, ``probe_commit_contain``,
                                    ``probe_link_flap``, ``cov_trigger_containing``,
                                    ``cov_linkdown_contained``, ``cov_stall_containing``,
-                                   ``ctn_flush_behind_long_r``, ``ctn_flush_behind_long_r_narrow``
+                                   ``ctn_flush_behind_long_r``, ``ctn_flush_behind_long_r_narrow``,
+                                   ``ctn_paused_port_contained``, ``ctn_multi_beat_flush``,
+                                   ``ctn_four_ports_at_once``
 Commit and reset                   ``commit_queued_old_window``, ``reset_mid_traffic``,
                                    ``reset_first_cycle``
 Random traffic                     ``main_mix``, ``main_mix_errors``, ``commit_random``, ``ctn_random``

@@ -30,6 +30,8 @@ package trv_tb_pkg;
   `include "trv_tb_tests_probe.svh"
   `include "trv_tb_tests_hung.svh"
   `include "trv_tb_tests_hung2.svh"
+  `include "trv_tb_tests_hung3.svh"
+  `include "trv_tb_tests_ctn4.svh"
   `include "trv_tb_tests_side.svh"
   `include "trv_tb_tests_rx.svh"
   `include "trv_tb_tests_tx.svh"

@@ -858,11 +858,13 @@ class trv_scoreboard;
       end
     end
     if (req.exp_resp != `TRV_AXI_RESP_OKAY) return;
+
+    // A narrow burst carries one transfer a beat, each in its address lanes
     for (bit [63:0] a = req.span_start(); a < req.span_end(); a++) begin
       int beat;
       bit [7:0] got;
       bit [7:0] want;
-      beat = int'((a >> 6) - (req.span_start() >> 6));
+      beat = int'((a >> req.size) - (req.span_start() >> req.size));
       if (beat >= req.rdata.size()) break;
       got = req.rdata[beat][8*int'(a[5:0])+:8];
       if (req.exp_all_ones) want = 8'hFF;
