@@ -743,7 +743,10 @@ is therefore seen by the device in that order.
 =======================
 
 A read is answered when its last completion has been received and every
-earlier write of that port is complete (completions obey section 8). R data
+earlier write of that port is complete (completions obey section 8). Each
+port answers its reads in the order in which they were sent to it, so a
+read whose last completion has been received also waits for every earlier
+read of its port, whatever their IDs. R data
 is in address lanes, one beat per 64-byte block of the AXI transfer. Each
 completion must carry the byte count still owed and the lower address
 (bits 6:0) of the next byte owed, which for a configuration request are 4
