@@ -972,6 +972,14 @@ has arrived and waits in trv_ord for earlier writes. Its completions are
 still counted as expected and are freed at their release without an
 answer.
 
+Read answers leave a port in allocation order through a queue of tag
+indexes, and the tag table shows the read behind the head beside the head
+(``rq_next_valid``, ``rq_next``). Like every write tag, every read tag
+records the read queued after it, and ``rq_second_reg`` holds the read
+behind the head. A pop loads it from the record of the read it replaces,
+or from the allocated tag when that tag joins a queue left with one entry.
+``a_read_order_second`` checks it against the queue.
+
 trv_obreq_rresp takes one answer at a time from the heads of the port
 answer queues and the local answer queue, flush answers first, and sends
 all its beats before it takes the next, except for a flush. The beats pass
@@ -980,9 +988,9 @@ the stages given in the following table.
 =============  ===================================================================
 Stage          Contents
 =============  ===================================================================
-Answer         The answer being sent, loaded from the granted queue head. It
-               issues one beat a cycle and reads that beat's line from the port's
-               pool in the same cycle.
+Answer         The answer being sent, loaded from the granted queue head or the
+               read behind it. It issues one beat a cycle and reads that beat's
+               line from the port's pool in the same cycle.
 Paused answer  An answer set aside for flush answers, with its beat count, line
                and offset after its last issued beat
 Pool output    The issued beat, whose data the pool holds until its next read
@@ -1014,9 +1022,7 @@ queue, so nothing is popped or freed for it, and its queue is left out of
 the grant until it is loaded back (``a_r_paused_not_granted``). Only flush
 answers are taken while it waits. It is loaded back, exactly where it
 stopped, in any cycle in which the answer stage is empty or ends its answer
-and no flush answer waits. Single-beat flush answers of one port leave such
-a cycle between them, so the paused answer sends one beat in every second
-cycle while they run and is paused again after each. Its ID differs from
+and no flush answer waits. Its ID differs from
 theirs, because an ID owes responses to one source at a time until its last
 R beat is taken (Interface Specification, section 9.3). A flush answer is
 never paused, and at most one answer is paused at a time.
@@ -1035,18 +1041,22 @@ in place. The flush answers of that port follow it in the queue and are
 taken as soon as it ends. The same holds when the port is contained first,
 while its own answer is being sent, and another port is contained later.
 
-The next answer of one queue is seen only in the cycle after the pop of
-the one before, so single-beat answers of one port are taken every second
-cycle, and the same cycle is lost after a longer answer. A pop in the cycle
-of the grant would make ``rq_pop`` depend on ``rq_valid`` within the cycle,
-so back-to-back answers of one queue need the answer queue of the tag table
-to show the entry behind its head. The pause and the resume are decided
+In the cycle in which the answer being sent ends, its port offers the read
+behind the head instead of the head, which is popped in that cycle. The
+answers of one queue therefore follow each other with no cycle between
+them, one beat slot each for single-beat answers, while ``rq_pop`` still
+comes from flops. A pop in the cycle of the grant would have made
+``rq_pop`` depend on ``rq_valid`` within the cycle. Flops pick the head or
+the read behind it for each port ahead of the grant multiplexer, so the
+grant does not wait for the pick. The pause and the resume are decided
 from ``flush_any``, not from the grant, and the paused answer enters the
 answer registers behind the grant multiplexer, to keep both off the paths
 from ``rq_valid`` and ``pool_rd_data``. Yosys with generic gates gave these
 paths a depth of 30 and 6 gates when the pause was added. The resume in the
-cycle that ends an answer adds only a term from flops and has not been
-measured again, and the unit has not been laid out again since then.
+cycle that ends an answer adds only a term from flops. The offer of the read
+behind the head replaces the mask of the current port by a multiplexer that
+flops select. Neither has been measured again, and the unit has not been
+laid out again since then.
 
 The unit testbench gives the figures in the following table, with
 ``s_axi_rready`` high, counted in cycles from containment cycle 0 of the
@@ -1057,18 +1067,14 @@ port 1, and port 1 is contained the given number of cycles after port 2.
 ============================================================ ======== ==========
 Case                                                         Port     Last RLAST
 ============================================================ ======== ==========
-32 one-beat reads behind a 64 or 256-beat answer             Flushed  67
-31 one-beat reads and one of 33 beats                        Flushed  99
-31 one-beat reads and one of 33 beats, flush in cycle 3      Flushed  101
-64-beat answer paused, port 1 at -6 to 75                    Port 2   67
+32 one-beat reads behind a 64 or 256-beat answer             Flushed  36
+31 one-beat reads and one of 33 beats                        Flushed  68
+31 one-beat reads and one of 33 beats, flush in cycle 3      Flushed  70
+64-beat answer paused, port 1 at -6 to 75                    Port 2   36
 64-beat answer paused, port 1 at -6 to 75, end of the answer Port 2   85
-33-beat answer and 31 reads paused, port 1 at 3 to 75        Port 1   65 to 99
-33-beat answer and 31 reads paused, port 1 at -6 and 0       Port 1   108, 102
+33-beat answer and 31 reads paused, port 1 at 3 to 75        Port 1   35 to 82
+33-beat answer and 31 reads paused, port 1 at -6 and 0       Port 1   91, 85
 ============================================================ ======== ==========
-
-The cases above 100 cycles miss the bound of the Interface Specification,
-section 11. Each is bounded by the single-beat answers of one queue,
-which take two cycles each.
 
 5.2 Transmit queues and trv_fc
 ------------------------------

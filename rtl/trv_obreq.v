@@ -549,6 +549,8 @@ module trv_obreq #(
   wire [             NUM_PORTS*3-1:0] rq_size;
   wire [             NUM_PORTS*6-1:0] rq_offset;
   wire [               NUM_PORTS-1:0] rq_pop;
+  wire [               NUM_PORTS-1:0] rq_next_valid;
+  wire [  NUM_PORTS*`TRV_OB_RQ_W-1:0] rq_next;
   wire [               NUM_PORTS-1:0] bq_valid;
   wire [   NUM_PORTS*`TRV_S_ID_W-1:0] bq_id;
   wire [             NUM_PORTS*2-1:0] bq_resp;
@@ -647,6 +649,8 @@ module trv_obreq #(
           .rq_size         (rq_size[port*3+:3]),
           .rq_offset       (rq_offset[port*6+:6]),
           .rq_pop          (rq_pop[port]),
+          .rq_next_valid   (rq_next_valid[port]),
+          .rq_next         (rq_next[port*`TRV_OB_RQ_W+:`TRV_OB_RQ_W]),
           .bq_valid        (bq_valid[port]),
           .bq_id           (bq_id[port*`TRV_S_ID_W+:`TRV_S_ID_W]),
           .bq_resp         (bq_resp[port*2+:2]),
@@ -715,6 +719,8 @@ module trv_obreq #(
       .rq_size         (rq_size),
       .rq_offset       (rq_offset),
       .rq_pop          (rq_pop),
+      .rq_next_valid   (rq_next_valid),
+      .rq_next         (rq_next),
       .local_valid     (rd_local_valid),
       .local_id        (rd_local_id),
       .local_resp      (rd_local_resp),

@@ -52,6 +52,19 @@
 `define TRV_OB_MODE_POOL_DW0    2'd1
 `define TRV_OB_MODE_FILL        2'd2
 
+// Read answer behind the head of a port, in one bundle
+`define TRV_OB_RQ_W             48
+`define TRV_OB_RQ_ID            7:0
+`define TRV_OB_RQ_RESP          9:8
+`define TRV_OB_RQ_MODE          11:10
+`define TRV_OB_RQ_ONES          12
+`define TRV_OB_RQ_HEAD          18:13
+`define TRV_OB_RQ_TAIL          24:19
+`define TRV_OB_RQ_NLINES        31:25
+`define TRV_OB_RQ_NBEATS        38:32
+`define TRV_OB_RQ_SIZE          41:39
+`define TRV_OB_RQ_OFFSET        47:42
+
 // ----------------------------------------------------------------------------
 // Response order per ID
 // ----------------------------------------------------------------------------

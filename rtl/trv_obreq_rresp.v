@@ -26,6 +26,10 @@ module trv_obreq_rresp #(
     input  wire [             NUM_PORTS*6-1:0] rq_offset,
     output reg  [               NUM_PORTS-1:0] rq_pop,
 
+    // Read answers queued behind the heads
+    input wire [             NUM_PORTS-1:0] rq_next_valid,
+    input wire [NUM_PORTS*`TRV_OB_RQ_W-1:0] rq_next,
+
     // Local answers
     input  wire                   local_valid,
     input  wire [`TRV_S_ID_W-1:0] local_id,
@@ -133,26 +137,33 @@ module trv_obreq_rresp #(
   // ==========================================================================
   // Source selection
   // ==========================================================================
-  reg     [SOURCES-1:0] ready_sources;
-  reg     [SOURCES-1:0] flush_sources;
-  wire    [SOURCES-1:0] request;
-  wire    [SOURCES-1:0] grant;
-  reg     [        2:0] grant_index;
-  integer               source;
+  reg     [  SOURCES-1:0] ready_sources;
+  reg     [  SOURCES-1:0] flush_sources;
+  reg     [NUM_PORTS-1:0] port_current;
+  reg     [NUM_PORTS-1:0] port_offer;
+  wire    [  SOURCES-1:0] request;
+  wire    [  SOURCES-1:0] grant;
+  reg     [          2:0] grant_index;
+  integer                 source;
 
+  // The answer being sent is still at the head of its queue. Its port offers
+  // the read queued behind it instead, only in the cycle that ends the answer,
+  // so that rq_pop stays a decision from flops.
   always @* begin
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
-      ready_sources[source] = rq_valid[source];
-      flush_sources[source] = rq_valid[source] && flush[source];
+      port_current[source] = current_valid_reg && (current_source_reg == source[2:0]);
+      port_offer[source] = port_current[source] ? (finishing && rq_next_valid[source]) :
+          rq_valid[source];
+      ready_sources[source] = port_offer[source];
+      flush_sources[source] = port_offer[source] && flush[source];
     end
-    ready_sources[LOCAL] = local_valid;
+    ready_sources[LOCAL] = local_valid && !(current_valid_reg && (current_source_reg == LOCAL[2:0]));
     flush_sources[LOCAL] = 1'b0;
 
-    // The answers being sent or paused are still at the head of their queues,
-    // and only flush answers start while one is paused
+    // The paused answer is still at the head of its queue, and only flush
+    // answers start while it waits
     for (source = 0; source < SOURCES; source = source + 1) begin
-      if ((current_valid_reg && (current_source_reg == source[2:0])) ||
-          (paused_valid_reg && (paused_source_reg == source[2:0]))) begin
+      if (paused_valid_reg && (paused_source_reg == source[2:0])) begin
         ready_sources[source] = 1'b0;
         flush_sources[source] = 1'b0;
       end
@@ -195,6 +206,29 @@ module trv_obreq_rresp #(
     end
   end
 
+  // Answer offered by each port, picked by flops ahead of the grant
+  reg [NUM_PORTS*`TRV_OB_RQ_W-1:0] port_answer;
+  reg [          `TRV_OB_RQ_W-1:0] head_answer;
+  reg [          `TRV_OB_RQ_W-1:0] granted_answer;
+
+  always @* begin
+    for (source = 0; source < NUM_PORTS; source = source + 1) begin
+      head_answer[`TRV_OB_RQ_ID]     = rq_id[source*`TRV_S_ID_W+:`TRV_S_ID_W];
+      head_answer[`TRV_OB_RQ_RESP]   = rq_resp[source*2+:2];
+      head_answer[`TRV_OB_RQ_MODE]   = rq_mode[source*`TRV_OB_MODE_W+:`TRV_OB_MODE_W];
+      head_answer[`TRV_OB_RQ_ONES]   = rq_ones[source];
+      head_answer[`TRV_OB_RQ_HEAD]   = rq_head[source*LINE_W+:LINE_W];
+      head_answer[`TRV_OB_RQ_TAIL]   = rq_tail[source*LINE_W+:LINE_W];
+      head_answer[`TRV_OB_RQ_NLINES] = rq_nlines[source*7+:7];
+      head_answer[`TRV_OB_RQ_NBEATS] = rq_nbeats[source*7+:7];
+      head_answer[`TRV_OB_RQ_SIZE]   = rq_size[source*3+:3];
+      head_answer[`TRV_OB_RQ_OFFSET] = rq_offset[source*6+:6];
+      port_answer[source*`TRV_OB_RQ_W+:`TRV_OB_RQ_W] = port_current[source] ?
+          rq_next[source*`TRV_OB_RQ_W+:`TRV_OB_RQ_W] : head_answer;
+    end
+    granted_answer = port_answer[grant_index*`TRV_OB_RQ_W+:`TRV_OB_RQ_W];
+  end
+
   // Narrow beats stay on one line until the address leaves the 64-byte block
   wire [6:0] size_bytes;
   wire [6:0] aligned_offset;
@@ -215,7 +249,7 @@ module trv_obreq_rresp #(
       current_line_reg;
 
   // ==========================================================================
-  // Load the granted answer
+  // Load the granted_answer answer
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -256,17 +290,17 @@ module trv_obreq_rresp #(
         current_size_reg   <= 3'd6;
         current_offset_reg <= 6'd0;
       end else begin
-        current_id_reg     <= rq_id[grant_index*`TRV_S_ID_W+:`TRV_S_ID_W];
-        current_resp_reg   <= rq_resp[grant_index*2+:2];
-        current_mode_reg   <= rq_mode[grant_index*`TRV_OB_MODE_W+:`TRV_OB_MODE_W];
-        current_fill_reg   <= (rq_ones[grant_index*1+:1] != 1'b0) ? 32'hffff_ffff : 32'h0000_0000;
-        current_beats_reg  <= {2'b00, rq_nbeats[grant_index*7+:7]};
-        current_line_reg   <= rq_head[grant_index*LINE_W+:LINE_W];
-        current_head_reg   <= rq_head[grant_index*LINE_W+:LINE_W];
-        current_tail_reg   <= rq_tail[grant_index*LINE_W+:LINE_W];
-        current_nlines_reg <= rq_nlines[grant_index*7+:7];
-        current_size_reg   <= rq_size[grant_index*3+:3];
-        current_offset_reg <= rq_offset[grant_index*6+:6];
+        current_id_reg     <= granted_answer[`TRV_OB_RQ_ID];
+        current_resp_reg   <= granted_answer[`TRV_OB_RQ_RESP];
+        current_mode_reg   <= granted_answer[`TRV_OB_RQ_MODE];
+        current_fill_reg   <= granted_answer[`TRV_OB_RQ_ONES] ? 32'hffff_ffff : 32'h0000_0000;
+        current_beats_reg  <= {2'b00, granted_answer[`TRV_OB_RQ_NBEATS]};
+        current_line_reg   <= granted_answer[`TRV_OB_RQ_HEAD];
+        current_head_reg   <= granted_answer[`TRV_OB_RQ_HEAD];
+        current_tail_reg   <= granted_answer[`TRV_OB_RQ_TAIL];
+        current_nlines_reg <= granted_answer[`TRV_OB_RQ_NLINES];
+        current_size_reg   <= granted_answer[`TRV_OB_RQ_SIZE];
+        current_offset_reg <= granted_answer[`TRV_OB_RQ_OFFSET];
       end
     end else if (resume) begin
       current_source_reg <= paused_source_reg;

@@ -79,6 +79,10 @@ module trv_obreq_tags (
     output wire [               5:0] rq_offset,
     input  wire                      rq_pop,
 
+    // Read answer queued behind the head
+    output wire                      rq_next_valid,
+    output wire [  `TRV_OB_RQ_W-1:0] rq_next,
+
     // Configuration write answer at the head of the port
     output wire                   bq_valid,
     output wire [`TRV_S_ID_W-1:0] bq_id,
@@ -104,6 +108,8 @@ module trv_obreq_tags (
   localparam [6:0] BEAT_BUDGET = `TRV_R_BEAT_BUDGET;
   localparam COUNT_W = IDX_W + 1;
   localparam BYTES_W = 10;
+  localparam [COUNT_W-1:0] ONE_ENTRY = 1;
+  localparam [COUNT_W-1:0] TWO_ENTRIES = 2;
 
   // ==========================================================================
   // Tag table
@@ -569,6 +575,53 @@ module trv_obreq_tags (
   assign rq_nbeats = nbeats_reg[rq_index];
   assign rq_size   = size_reg[rq_index];
   assign rq_offset = offset_reg[rq_index];
+
+  // The read behind the head is kept in rq_second_reg, so that the R stage
+  // can load it in the cycle that pops the head. As for writes, every read
+  // tag records the read queued after it, and rq_last_reg holds the last
+  // read queued.
+  reg  [IDX_W-1:0] rq_behind_reg   [0:TAGS-1];
+  reg  [IDX_W-1:0] rq_last_reg;
+  reg  [IDX_W-1:0] rq_second_reg;
+  wire             rq_push;
+  wire             rq_second_push;
+
+  assign rq_push = alloc_fire && !alloc_write;
+
+  always @(posedge clk) begin
+    rq_behind_reg[rq_last_reg] <= free_index;
+  end
+
+  // A push becomes the second entry when exactly one entry stays ahead of it
+  assign rq_second_push = rq_push && (rq_count == (rq_pop ? TWO_ENTRIES : ONE_ENTRY));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_last_reg   <= {IDX_W{1'b0}};
+      rq_second_reg <= {IDX_W{1'b0}};
+    end else begin
+      if (rq_push) begin
+        rq_last_reg <= free_index;
+      end
+      if (rq_second_push) begin
+        rq_second_reg <= free_index;
+      end else if (rq_pop) begin
+        rq_second_reg <= rq_behind_reg[rq_second_reg];
+      end
+    end
+  end
+
+  assign rq_next_valid = (rq_count > ONE_ENTRY) && answered_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_ID]     = id_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_RESP]   = resp_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_MODE]   = mode_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_ONES]   = ones_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_HEAD]   = head_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_TAIL]   = tail_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_NLINES] = nlines_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_NBEATS] = nbeats_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_SIZE]   = size_reg[rq_second_reg];
+  assign rq_next[`TRV_OB_RQ_OFFSET] = offset_reg[rq_second_reg];
 
   // A configuration write takes its tag a cycle or more before its CfgWr
   // is queued, and before its W beat when it comes from the decoder. Until

@@ -556,6 +556,14 @@ module trv_obreq_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.rq_pop |-> g_port[port].u_tags.rq_has);
 
+      // The read shown behind the head is the second of the read order
+      a_read_order_second :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_port[port].u_tags.rq_count > 1 |->
+                       g_port[port].u_tags.rq_second_reg ==
+                       g_port[port].u_tags.u_read_order.mem[
+                           g_port[port].u_tags.u_read_order.rd_ptr_reg + 1'b1]);
+
       a_write_order_pop :
       assert property (@(posedge clk) disable iff (!rst_n)
                        g_port[port].u_tags.bq_pop |-> g_port[port].u_tags.bq_valid);

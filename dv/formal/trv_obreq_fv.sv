@@ -124,6 +124,8 @@ module trv_obreq_fv #(
       .rq_size         (),
       .rq_offset       (),
       .rq_pop          (rq_pop),
+      .rq_next_valid   (),
+      .rq_next         (),
       .bq_valid        (bq_valid),
       .bq_id           (),
       .bq_resp         (),
@@ -393,6 +395,28 @@ module trv_obreq_fv #(
           assert (u_dut.bq_behind_reg[u_dut.u_write_order.mem[link]] ==
                   u_dut.u_write_order.mem[link[IDX_W-1:0]+1'b1]);
         end
+      end
+    end
+  end
+
+  // Each queued read records the read queued after it, and the read behind
+  // the head and the last read queued are kept beside the queue
+  integer read_link;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (read_link = 0; read_link < TAGS; read_link = read_link + 1) begin
+        if (({1'b0, read_link[IDX_W-1:0] - read_rd} + 1) < read_count) begin
+          assert (u_dut.rq_behind_reg[u_dut.u_read_order.mem[read_link]] ==
+                  u_dut.u_read_order.mem[read_link[IDX_W-1:0]+1'b1]);
+        end
+      end
+      if (read_count != 0) begin
+        assert (u_dut.rq_last_reg == u_dut.u_read_order.mem[read_wr-1'b1]);
+      end
+      if (read_count > 1) begin
+        assert (u_dut.rq_second_reg == u_dut.u_read_order.mem[read_rd+1'b1]);
+        assert (u_dut.rq_next_valid == answered_state[u_dut.rq_second_reg]);
       end
     end
   end

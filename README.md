@@ -177,7 +177,7 @@ also listed in `dv/tests/known_failures.txt`.
 | `r6_unaligned_mps512` at 86.3 to 86.7 %, `r6_unaligned_mps512_spread` at 86.15 to 86.85 % and `r6_unaligned_mps512_spread_ooo` at 85.60 to 87.25 % over 32 seeds, and `r6_unaligned_mps512_alt` at 86.5 to 87.7 % over 12 seeds | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4), and at 87.1 to 87.3 % for reads at random DW offsets. Figures of 85.8 % (this case) and 87.7 % (the mix above) reported with alternating masters were not reproduced with DW offsets in these runs, At the evenly spread offsets, read data in random order takes this case down to 85.60 % and the mix to 88.00 %, and in the AR order of each master to 86.15 % and 88.48 %. A read latency spread over 400 to 600 cycles gives lower rates than the fixed 400 cycles of these tests. |
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
 | A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag, with no bound. `ob_cfgwr_busy_port` sends one into a stream of reads that keeps every tag of its port busy and measures 165 cycles from AW to B (Torrevieja-RC Design Review Record, section 9, R30). |
-| Containment answers of two ports at once | Two ports contained together with 64 R beats owed each take 128 cycles of R, against the 100 cycles of the requirements. `ctn_target` and `ctn_window_loss` measure 97 cycles with R free at the trigger (Torrevieja-RC Design Review Record, section 10, R33). `trv_obreq_tb_edge` measures 101 cycles for one port with 31 one-beat reads and one of 33 beats when the flush rises in cycle 3, and 102 and 108 cycles for a port whose paused answer has 31 reads behind it, contained together with the port that paused it or 6 cycles before. Single-beat answers of one port take two cycles each. |
+| Containment answers of two ports at once | Two ports contained together with 64 R beats owed each take 128 cycles of R, against the 100 cycles of the requirements. `ctn_target` and `ctn_window_loss` measure 97 cycles with R free at the trigger (Torrevieja-RC Design Review Record, section 10, R33). |
 | Pool room returned before the lines are read | A read's lines return to its port's room when its tag is retired and are freed as its R beats are issued, so with RREADY held low in an answer, completions of new reads can wait for lines and hold `s_rx_ready` (Torrevieja-RC Design Review Record, section 10, R34). No test covers it. |
 | Order checks of `r3_parked_local` that cannot fail | The test compares the response cycles of the parked requests of one ID, which the CPU model matches to requests in ID order, so these comparisons hold by construction. The order of the three reads is still checked by their expected answers (error, header data and all-ones), which differ, but of the three writes only the DECERR of the decode miss differs from the others, so a swap of the first two B responses would pass. |
 | Unit timing of trv_obreq_rdissue and trv_obreq_wr | `make unit-sta` misses setup at WC by up to 216.5 ps (rdissue) and 211.3 ps (wr) on paths from the decoded request `cmd` to `cmd_ready`, `alloc_valid` and `cfg_valid`, which pass the 256-entry order table lookup within the unit port budget of 903 ps. The block timing of `make synth` times these paths across the units. |
