@@ -216,6 +216,12 @@ L7    While a pick is registered, ``expired_pick_reg`` is the one-hot of
       ``expired_index_reg`` and the copies of the bytes owed and the next
       address equal the entry of the pick, and without a pick
       ``expired_pick_reg`` is zero.
+L8    Every tag in an order queue but the last records the tag queued after
+      it (``bq_behind_reg``, ``rq_behind_reg``), and ``w_due_index_reg`` and
+      ``rq_last_reg`` hold the last tag queued. While two or more reads are
+      queued, ``rq_second_reg`` is the second of the read order and
+      ``rq_next_valid`` is its answered state. The second entry is also
+      checked in simulation (``a_read_order_second``).
 ====  ========================================================================
 
 The cover run of the tag harness goes to depth 18, so that it also reaches
