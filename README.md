@@ -97,7 +97,7 @@ prints the R demand of its mix.
 | MMIO latency, 4-byte read, AR to first TLP beat | none | At most 10 cycles | 7 cycles | met | `make test`: `ob_read:1` |
 | MMIO latency, 4-byte read, last completion beat to R | Interface Specification, section 10 | At most 8 cycles | 8 cycles | met | `make test`: `ob_read:1` |
 | Containment, transmit stop | Interface Specification, section 11 | No TLP beat after cycle 3 of the trigger but the nullified eop | Last beat in cycle 1, and every trigger kind with and without a TLP in progress passes | met | `make test`: `ctn_target:1`, `ctn_trigger_cycles:1` |
-| Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger | 97 cycles | met | `make test`: `ctn_target:1`, `ctn_window_loss:1` |
+| Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger, one port at a time | 66 cycles with R free at the trigger, 36 cycles behind a 64-beat or 256-beat answer already on R, 68 and 70 cycles for 31 one-beat reads and one of 33 beats, 24 to 79 cycles for a port contained 5 to 60 cycles after another | met | `make test`: `ctn_target:1`, `ctn_flush_behind_long_r:1`, `ctn_flush_behind_long_r_narrow:1`, `ctn_multi_beat_flush:1`, `ctn_paused_port_contained:1` |
 | Re-enable after containment with a late link-down | Interface Specification, section 11 | CONTAINED only once `link_up` is low, full transmit credit windows after recovery | No CONTAINED read with the link up, posted and non-posted windows 4 of 4 | met | `make test`: `ctn_reenable_link_late:1` |
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | -464.4 ps of setup slack at WC before placement on main commit c2a8de1 (1,021,482 cells), from a tag table register of port 1 through the admission of a parked configuration write to the room flops of the write side queue, 54 cells. Main commit 9fa1bb1 feeds push and pop to those flops only as a final select, and `make unit-sta STA_RUN=trv_obreq` then gives -197.6 ps on this path and -234.5 ps in all (`port_running[1]` to `cfg_req_valid` within the unit port budget). The block has not been synthesized and timed again since | miss | `make synth`, `make unit-sta` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
@@ -177,10 +177,12 @@ also listed in `dv/tests/known_failures.txt`.
 | `r6_unaligned_mps512` at 86.3 to 86.7 %, `r6_unaligned_mps512_spread` at 86.15 to 86.85 % and `r6_unaligned_mps512_spread_ooo` at 85.60 to 87.25 % over 32 seeds, and `r6_unaligned_mps512_alt` at 86.5 to 87.7 % over 12 seeds | The two R channels cap unaligned 512-byte reads at MPS 512 on four ports at 86.5 % (Interface Specification, section 6.4), and at 87.1 to 87.3 % for reads at random DW offsets. Figures of 85.8 % (this case) and 87.7 % (the mix above) reported with alternating masters were not reproduced with DW offsets in these runs, At the evenly spread offsets, read data in random order takes this case down to 85.60 % and the mix to 88.00 %, and in the AR order of each master to 86.15 % and 88.48 %. A read latency spread over 400 to 600 cycles gives lower rates than the fixed 400 cycles of these tests. |
 | `ib_write_no_ro_default` at 2.1 to 2.4 % W busy when every write changes master and 26.1 to 30.4 % when the master changes every 4 KB | In the default mode a strongly ordered write to the other master than the write before it waits for the B responses of the earlier writes (Interface Specification, section 8). The 90 % target is met with RO (`ib_write`) and with the port in relaxed mode (`ib_write_no_ro_relaxed`), where the SoC keeps the order of the two masters. |
 | A parked configuration write can wait behind reads for a tag | A read can take a tag freed in the cycle before a parked configuration write claims it, so with a steady stream of reads to its port the write waits for a later tag, with no bound. `ob_cfgwr_busy_port` sends one into a stream of reads that keeps every tag of its port busy and measures 165 cycles from AW to B (Torrevieja-RC Design Review Record, section 9, R30). |
-| Containment answers of two ports at once | Two ports contained together with 64 R beats owed each take 128 cycles of R, against the 100 cycles of the requirements. `ctn_target` and `ctn_window_loss` measure 97 cycles with R free at the trigger (Torrevieja-RC Design Review Record, section 10, R33). |
+| Containment answers of several ports at once | The flush answers of ports contained together share one R channel. With the links of all four ports down in one cycle and 32 one-beat reads owed by each, the last answers of ports 0 to 3 come 129 to 132 cycles after the trigger (`ctn_four_ports_at_once`), and two ports with 64 R beats owed each need 128 cycles of R, against the 100 cycles of the requirements (Interface Specification, section 11, and Torrevieja-RC Design Review Record, section 10, R33). |
+| Requests waiting on a hung port can fill a healthy port's class | A request sent to a hung port whose ID owes a healthy port counts against the healthy port's class and keeps that entry while it waits for room at the hung port (Interface Specification, section 9.3). With 8 such requests parked, a request of that class holds its address channel until the healthy port answers its ID. `probe_hung_owed_then_full` measures the read channel held until that answer, 55 cycles after issue, and 109 cycles from issue to the slowest answer of the other IDs. |
+| A drive that holds one read delays the later reads of its port | Each port answers its reads in the order sent to it, so a read whose completion has arrived waits for every earlier read of the port, whatever their IDs, until that read is answered or times out (Interface Specification, section 10). Found by a probe, no test. |
 | Pool room returned before the lines are read | A read's lines return to its port's room when its tag is retired and are freed as its R beats are issued, so with RREADY held low in an answer, completions of new reads can wait for lines and hold `s_rx_ready` (Torrevieja-RC Design Review Record, section 10, R34). No test covers it. |
 | Order checks of `r3_parked_local` that cannot fail | The test compares the response cycles of the parked requests of one ID, which the CPU model matches to requests in ID order, so these comparisons hold by construction. The order of the three reads is still checked by their expected answers (error, header data and all-ones), which differ, but of the three writes only the DECERR of the decode miss differs from the others, so a swap of the first two B responses would pass. |
-| Unit timing of trv_obreq_rdissue and trv_obreq_wr | `make unit-sta` misses setup at WC by up to 216.5 ps (rdissue) and 211.3 ps (wr) on paths from the decoded request `cmd` to `cmd_ready`, `alloc_valid` and `cfg_valid`, which pass the 256-entry order table lookup within the unit port budget of 903 ps. The block timing of `make synth` times these paths across the units. |
+| Unit timing of the trv_obreq_rdissue run | `make unit-sta STA_RUN=trv_obreq_rdissue` on commit 3db165d misses setup at WC by 234.3 ps from `port_beats` to `alloc_valid`, a path from an input to an output under the 700 ps budgets of the run's own ports. In the trv_obreq unit both ends are registers of the tag table, and the path has 601.7 ps of slack there. From the decoded request to `cmd_ready` the run has 201.8 ps of slack, and the trv_obreq_wr run 337.2 ps. |
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | Core clock missed before placement | The side queue admission reaches the room flops of both side queues after the tag search of a port (about 2,070 ps at WC), so the block misses 425 MHz by 464.4 ps at commit c2a8de1, and by 197.6 ps in the unit timing of main commit 9fa1bb1. Closing it needs the room to be freed one cycle after an entry leaves, or the admission to read registered tag state. The gate-level runs (`make gls`, `make gls-reset`) have not been run on any netlist since main commit 3674270. |
