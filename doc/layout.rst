@@ -33,8 +33,8 @@ Platform                ASAP7, RVT cells
 Clock                   ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
 Port delays             maximum 700 ps and minimum 50 ps on every port but
                         ``clk``, from the port clock ``clk_port``
-Port clock latency      62.92 ps to 430.68 ps for setup (WC), 31.99 ps to
-                        308.37 ps for hold (BC), section 2
+Port clock latency      62.92 ps to 469.49 ps for setup (WC), 31.99 ps to
+                        342.30 ps for hold (BC), section 2
 Port drive and load     inputs driven by a BUFx2, 4.0 fF on every output,
                         320 ps transition limit, 92.16 fF on an input
 Corners                 WC (SS) and BC (FF), both loaded in every step
@@ -109,12 +109,11 @@ trv_tlrx_port0     8a36bb0   ``make pnr PNR_RUNS=trv_tlrx_port0``   249.64      
 The runs of section 6 were measured in the same way by
 ``make pnr-insertion`` (``syn/insertion.tcl``), as the following table
 shows. The tree of trv_tlrx_port0 with its present floorplan (section 3),
-on a core of 18,029 um2, reaches 430.68 ps at WC and 308.37 ps at BC at
-commit 53d06f1, above every other figure, so the late figures of the
-constraint file are these two. In its run with these figures, at commit
-15bcfef, the same tree reached 459.37 ps at WC and 333.04 ps at BC
-(section 6). The figures were not raised to these, because the runs of
-section 6 were made with the present ones, and this is listed as a miss.
+on a core of 18,029 um2, is the longest of every run. It reached 430.68 ps
+at WC and 308.37 ps at BC at commit 53d06f1, 459.37 ps and 333.04 ps at
+commit 15bcfef, and 469.49 ps and 342.30 ps at commit fa98e4b, each in a
+run whose constraint file carried the figures of the run before it. The
+late figures of the constraint file are those of commit fa98e4b.
 
 =======================  ===========  ===========  ===========  ===========
 Run                      WC min (ps)  WC max (ps)  BC min (ps)  BC max (ps)
@@ -124,11 +123,13 @@ trv_obreq_bresp          73.54        77.96        38.66        40.99
 trv_fc                   137.32       165.09       74.82        91.84
 trv_obreq_decode_read    103.18       142.43       67.95        101.81
 trv_obreq_decode_write   104.10       136.32       66.83        94.88
-trv_tlrx_port0           316.35       430.68       209.52       308.37
+trv_tlrx_port0 (53d06f1) 316.35       430.68       209.52       308.37
+trv_tlrx_port0 (15bcfef) 327.68       459.37       217.76       333.04
+trv_tlrx_port0 (fa98e4b) 328.18       469.49       218.93       342.30
 =======================  ===========  ===========  ===========  ===========
 
-The figures of each corner are therefore 62.92 ps early and 430.68 ps late
-at WC, and 31.99 ps early and 308.37 ps late at BC. OpenSTA keeps one set
+The figures of each corner are therefore 62.92 ps early and 469.49 ps late
+at WC, and 31.99 ps early and 342.30 ps late at BC. OpenSTA keeps one set
 of constraints for both corners, which the flow loads together in every
 step, and ``set_clock_latency`` has no corner option. The corner that binds
 is WC for setup and BC for hold, so the constraint file gives the WC figures
@@ -584,29 +585,38 @@ either.
 6 Results
 =========
 
-The runs of this section were made with the present constraint file, whose
-port clock carries 62.92 ps to 430.68 ps at WC and 31.99 ps to 308.37 ps at
-BC (section 2), by ``make pnr`` in a copy of the repository, one to three
-runs at a time on the eight cores of the build machine. The flow settings
-are those of section 2. The commit of each run is given in the following
-table and its command in section 7. The figures are those printed by
+The runs of this section were made by ``make pnr`` in a copy of the
+repository, one to three runs at a time on the eight cores of the build
+machine, with the flow settings of section 2. The late figures of the port
+clock that each run was made with are given in its row (WC and BC, in ps),
+and its command in section 7. The figures are those printed by
 ``syn/pnr_report.py``. Slacks are in ps at 425 MHz, the minutes are the sum
 of the flow's step times, and the memory is the peak of any step. No run
-has a capacitance limit violation, and only trv_obreq_tags has transition
-limit violations (6).
+has a capacitance limit violation. trv_tlrx_port0 at commit fa98e4b has 29
+transition limit violations and trv_obreq_tags 6, and the others none.
 
-=======================  ========  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
-Run                      Commit    Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Hold     Minutes  Memory (GB)
-                                   cells               (um2)                                               buffers
-=======================  ========  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
-trv_ctn                  15bcfef   78          359     130.4      0         0    67.60 WC     -60.92 BC    163      3.5      1.1
-trv_obreq_bresp          15bcfef   284         608     223.7      0         0    20.09 WC     -135.22 BC   112      6.6      1.1
-trv_fc                   15bcfef   2,495       3,624   1,688.7    0         0    17.13 WC     -147.74 BC   569      21.0     2.0
-trv_obreq_decode_read    15bcfef   2,353       4,306   1,917.9    0         0    32.87 WC     -60.34 BC    909      34.1     2.8
-trv_obreq_decode_write   15bcfef   2,195       4,199   1,808.4    0         0    8.55 WC      -64.90 BC    935      33.2     2.1
-trv_obreq_rresp          5779363   n/r         21,103  18,983.6   n/r       n/r  -26.01 WC    -21.37 BC    7,204    113.0    11.0
-trv_obreq_tags           0e37e07   22,233      29,189  7,302.5    0         0    -64.09 WC    -72.99 BC    6,363    36.6     9.0
-=======================  ========  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
+=======================  ========  ===============  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
+Run                      Commit    Late figures     Synthesis   Cells   Core       Unrouted  DRC  Setup (ps)   Hold (ps)    Hold     Minutes  Memory (GB)
+                                   (ps)             cells               (um2)                                               buffers
+=======================  ========  ===============  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
+trv_obreq_decode_read    f4bdb28   469.49, 342.30   2,496       4,578   2,042.8    0         0    24.13 WC     -105.10 BC   1,025    15.9     2.5
+trv_obreq_decode_write   f4bdb28   469.49, 342.30   2,541       4,600   2,069.8    0         0    44.18 WC     -112.84 BC   1,013    16.0     2.6
+trv_tlrx_port0           fa98e4b   459.37, 333.04   26,233      40,808  18,028.7   0         0    -229.43 WC   -178.35 BC   8,881    172.1    13.6
+trv_ctn                  15bcfef   430.68, 308.37   78          359     130.4      0         0    67.60 WC     -60.92 BC    163      3.5      1.1
+trv_obreq_bresp          15bcfef   430.68, 308.37   284         608     223.7      0         0    20.09 WC     -135.22 BC   112      6.6      1.1
+trv_fc                   15bcfef   430.68, 308.37   2,495       3,624   1,688.7    0         0    17.13 WC     -147.74 BC   569      21.0     2.0
+trv_obreq_rresp          5779363   430.68, 308.37   n/r         21,103  18,983.6   n/r       n/r  -26.01 WC    -21.37 BC    7,204    113.0    11.0
+trv_obreq_tags           0e37e07   430.68, 308.37   22,233      29,189  7,302.5    0         0    -64.09 WC    -72.99 BC    6,363    36.6     9.0
+=======================  ========  ===============  ==========  ======  =========  ========  ===  ===========  ===========  =======  =======  ===========
+
+The runs of commits f4bdb28 and fa98e4b hold the present RTL of their
+modules, apart from trv_tlrx_port0, whose RTL is unchanged since. The
+decoder runs of commit 15bcfef, on the RTL before the decoder resolved its
+request in its first stage, gave -60.34 ps and -64.90 ps of hold. The
+trv_tlrx_port0 run of commit fa98e4b misses setup from ``ibd_ready`` to
+``cpl_arrive_desc[170]`` and hold from ``pb_rd_en`` to
+``pb_peer_rd_grant``, both paths from an input to an output, and both
+decoder runs miss hold from ``out_ready`` to ``in_ready``.
 
 The synthesis cells, unrouted nets and DRC count of the trv_obreq_rresp
 run were not kept with its other figures (n/r). Its clock tree reaches
@@ -615,29 +625,43 @@ run were not kept with its other figures (n/r). Its clock tree reaches
 Every run of the table routes with no DRC violation and misses hold on a
 path from an input to an output: ``trig_fatal`` to ``tx_stop`` in trv_ctn,
 ``bq_valid[0]`` to ``bq_pop[0]`` in trv_obreq_bresp, ``link_up`` to
-``tx_ok_cpl`` in trv_fc, ``cfg_all`` to ``out_cmd[104]`` in both decoder
-runs, ``s_axi_rdata[350]`` to an output in trv_obreq_rresp and
-``arrive_desc[133]`` to ``trig_cto`` in trv_obreq_tags. Such a path is
-launched by the port clock at its early figure and captured at its late
-one, so at BC it must take at least 226.38 ps of the 308.37 ps spread less
-the two 50 ps port delays and the 50 ps uncertainty (308.37 - 31.99 - 50),
-and the repair aims 40 ps above that. At WC the same path has 535.24 ps for
-all its logic and buffers (2353 - 50 - 700 - 700 - 430.68 + 62.92). The
-delay that a hold buffer adds at WC is about twice what it adds at BC, so
-the buffers that give a path its 266 ps at BC take nearly all of its WC
+``tx_ok_cpl`` in trv_fc, ``out_ready`` to ``in_ready`` in both decoder
+runs, ``s_axi_rdata[350]`` to an output in trv_obreq_rresp,
+``arrive_desc[133]`` to ``trig_cto`` in trv_obreq_tags and ``pb_rd_en`` to
+``pb_peer_rd_grant`` in trv_tlrx_port0. Such a path is launched by the port
+clock at its early figure and captured at its late one, so with the
+present figures at BC it must take at least 260.31 ps of the 342.30 ps
+spread less the two 50 ps port delays and the 50 ps uncertainty (342.30 -
+31.99 - 50), and the repair aims 40 ps above that. At WC the same path has
+496.43 ps for all its logic and buffers (2353 - 50 - 700 - 700 - 469.49 +
+62.92). The delay that a hold buffer adds at WC is about twice what it adds
+at BC, so the buffers that give a path its 300 ps at BC take all of its WC
 budget, and each run ends with its setup slack spent and its hold unmet.
 With the earlier late figures (340.84 ps and 228.82 ps) the same runs
-passed (section 6.2). No flow setting closes such a path, because it needs
-a register stage in the RTL or a port clock model with a smaller spread.
+passed (section 6.2). No flow setting closes such a path. It needs a
+register stage in the RTL or a port clock model with a smaller spread.
+
+A register stage does not fit every such path. A search of the RTL of each
+run for paths from an input to an output, with Yosys on the run's module
+and parameters, finds them in 22 of the 29 runs. Several carry the stated
+cycle figures that have no cycle to spare: the path from a released
+completion to R (``rel_valid`` to ``chain_pop`` in trv_obreq_tags, the
+release ready of trv_obreq and the completion events of trv_tlrx) carries
+the 8 cycles of Torrevieja-RC Interface Specification, section 10, which
+the block meets exactly, and the receive discard and the cycles from which
+a contained port is no longer RUNNING are stated to the cycle (section
+11). The MMIO figure of 10 cycles from AR to the first TLP beat has 3
+cycles spare, for five paths that would each take one. A smaller spread
+needs a clock tree of the block balanced to the insertion delays of the
+units, which no run of the flow here builds or measures. The misses stand,
+and are listed in the README.
 
 The trv_tlrx_port0 run of commit 15bcfef was ended in detailed routing by
 the build machine's memory limit, after 2 h 0 min and with 1,900
 violations left in the router's second optimization pass. Its global
-routing step gives -185.12 ps of setup and -111.01 ps of hold. Its clock
-tree, measured by ``make pnr-insertion`` on its ``4_cts.odb``, reaches
-327.68 ps to 459.37 ps at WC and 217.76 ps to 333.04 ps at BC, above the
-late figures of the constraint file, which were taken from the run of
-commit 53d06f1 (section 2).
+routing step gave -185.12 ps of setup and -111.01 ps of hold. The run of
+commit fa98e4b, with no other run beside it, routed in 172 minutes of step
+time at 13.6 GB.
 
 The trv_obreq_rresp and trv_obreq_tags runs also miss setup, on paths from
 an input to a register. In trv_obreq_rresp it is ``rq_valid[2]`` to the
@@ -648,9 +672,9 @@ about 480 ps of the path's 1,428 ps. The path from ``arrive_desc`` to
 ``trig_cto`` that missed setup by 159.01 ps after global routing at commit
 7a16a9b misses hold in this run and is not its worst setup path.
 
-Every output of a run is captured by the port clock as late as 308.37 ps
+Every output of a run is captured by the port clock as late as 342.30 ps
 after the edge at BC, so a path from a register to an output needs about
-270 ps of hold delay, which the hold repair adds at each output bit, and
+300 ps of hold delay, which the hold repair adds at each output bit, and
 every input of a run whose clock tree is longer than the early figure
 needs its own delay as well. The runs of the run table that this section
 does not name have not been laid out with the present constraint file
