@@ -751,8 +751,8 @@ clock spread, as the path that trv_obreq_rresp missed above did.
 
 The runs with port drives and loads were made by the commands of the
 following table, each in a copy of the repository at the commit given,
-one to four at a time. The rows of commit 15bcfef and later have the
-present late figures of the port clock, and the rows before them the
+one to four at a time. The rows of commit 15bcfef and later have the late
+figures of the port clock given in section 6, and the rows before them the
 earlier ones (340.84 ps and 228.82 ps). The runs at commits ab6061c to 3674270 had neither the hold
 buffer cells nor the repeated repairs of section 2. Their figures are
 given in the table and no longer stand for the flow. The copy that ran the
@@ -811,6 +811,13 @@ Make target                                                                     
 ``make pnr PNR_RUNS=trv_obreq_rresp``                                                                                                                   5779363  routed, setup -26.01 ps and hold -21.37 ps
 ``make pnr PNR_RUNS=trv_obreq_tags JOBS=4``                                                                                                             0e37e07  routed, setup -64.09 ps and hold -72.99 ps,
                                                                                                                                                                  6 transition limit violations
+``make pnr PNR_RUNS=trv_tlrx_port0 JOBS=4``                                                                                                             fa98e4b  routed, setup -229.43 ps and hold
+                                                                                                                                                                 -178.35 ps, 29 transition limit
+                                                                                                                                                                 violations
+``make pnr-insertion PNR_RUNS=trv_tlrx_port0 JOBS=2``                                                                                                   fa98e4b  328.18 to 469.49 ps at WC, 218.93 to
+                                                                                                                                                                 342.30 ps at BC
+``make pnr PNR_RUNS="trv_obreq_decode_read trv_obreq_decode_write" JOBS=3``                                                                             f4bdb28  both routed, hold -105.10 and
+                                                                                                                                                                 -112.84 ps
 ======================================================================================================================================================  =======  ============================================
 
 The earlier runs of the following table were made in a copy of the
