@@ -102,7 +102,7 @@ prints the R demand of its mix.
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | -464.4 ps of setup slack at WC before placement on main commit c2a8de1 (1,021,482 cells), from a tag table register of port 1 through the admission of a parked configuration write to the room flops of the write side queue, 54 cells. Main commit 9fa1bb1 feeds push and pop to those flops only as a final select, and `make unit-sta STA_RUN=trv_obreq` then gives -197.6 ps on this path and -234.5 ps in all (`port_running[1]` to `cfg_req_valid` within the unit port budget). The block has not been synthesized and timed again since | miss | `make synth`, `make unit-sta` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
 | Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -48.6 ps at BC, from a register of trv_tlrx straight to a completion pool macro of trv_obreq, and -42.1 ps from `s_axi_wdata` to the write buffer macro, with ideal clocks, on main commit 3674270 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
-| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the present port clock figures (62.92 ps to 430.68 ps at WC, 31.99 ps to 308.37 ps at BC), trv_ctn, trv_obreq_bresp, trv_fc, trv_obreq_decode_read and trv_obreq_decode_write route with no DRC violation and miss hold by 60.34 ps to 147.74 ps, each on a path from an input to an output. trv_obreq_rresp (main commit 5779363) misses setup by 26.01 ps and hold by 21.37 ps, and trv_obreq_tags (main commit 0e37e07) routes with no DRC violation and misses setup by 64.09 ps and hold by 72.99 ps. trv_tlrx_port0 was ended in detailed routing by the memory limit, with -185.12 ps of setup and -111.01 ps of hold after global routing. The other runs of the table have not been laid out with these figures | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the present port clock figures (62.92 ps to 469.49 ps at WC, 31.99 ps to 342.30 ps at BC), trv_obreq_decode_read and trv_obreq_decode_write (main commit f4bdb28) route with no DRC violation and miss hold by 105.10 ps and 112.84 ps from `out_ready` to `in_ready`. trv_tlrx_port0 (main commit fa98e4b, late figures 459.37 ps and 333.04 ps) routes with no DRC violation and misses setup by 229.43 ps and hold by 178.35 ps, with 29 transition limit violations. The runs of earlier commits with lower figures miss hold on paths from an input to an output (Torrevieja-RC Layout, section 6), and the other runs of the table have not been laid out with the present figures | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of main commit 3674270 (994,173 cells, every unit in gates), 46 min 42 s from an empty build folder on a shared machine, 5.27 GB peak | met on 3674270, not run since | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | All 25 control outputs at their reset values over 8 cycles in reset and known for 200 after, on the whole netlist of main commit 3674270 (994,173 cells, every unit in gates), 2 min 31 s to compile at 9.22 GB and 3 min 17 s to run | met on 3674270, not run since | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
 | Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.3 % of lines, 98.8 % of branches, 36 of 36 cover points, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
@@ -187,6 +187,6 @@ also listed in `dv/tests/known_failures.txt`.
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | Core clock missed before placement | The side queue admission reaches the room flops of both side queues after the tag search of a port (about 2,070 ps at WC), so the block misses 425 MHz by 464.4 ps at commit c2a8de1, and by 197.6 ps in the unit timing of main commit 9fa1bb1. Closing it needs the room to be freed one cycle after an entry leaves, or the admission to read registered tag state. The gate-level runs (`make gls`, `make gls-reset`) have not been run on any netlist since main commit 3674270. |
 | Hold at BC before layout, -48.6 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
-| Layout runs not passed | With the present port clock figures, a path from an input to an output must take at least 226.38 ps at BC, and the repair aims 40 ps above that, within 535.24 ps of setup budget at WC. A hold buffer adds about twice as much delay at WC as at BC, so no run with such a path closes: trv_ctn misses hold by 60.92 ps (`trig_fatal` to `tx_stop`), trv_obreq_bresp by 135.22 ps (`bq_valid[0]` to `bq_pop[0]`), trv_fc by 147.74 ps (`link_up` to `tx_ok_cpl`), the two decoder runs by 60.34 ps and 64.90 ps (`cfg_all` to `out_cmd[104]`), trv_obreq_rresp by 21.37 ps and trv_obreq_tags by 72.99 ps (`arrive_desc[133]` to `trig_cto`). trv_obreq_rresp and trv_obreq_tags also miss setup by 26.01 ps and 64.09 ps on paths from an input to a register, where the hold buffers of the input take part of the budget. With the earlier late figures (340.84 ps and 228.82 ps) these five runs passed. Closing them needs a register stage on every such path in the RTL or a port clock model with a smaller spread. trv_tlrx_port0 was ended in detailed routing by the memory limit of the build machine, with -185.12 ps of setup and -111.01 ps of hold after global routing. trv_obreq_pool, trv_obreq_rdissue, trv_obreq_wr, trv_dmar_issue, trv_dmar_rob, the four trv_dmar_cpl runs, trv_regs, trv_tlrx_port1 to trv_tlrx_port3, trv_dmaw_master, trv_ord_peer, trv_ord_tx, trv_ord_rx and the four parent runs have not been laid out with these figures, because a run of 20,000 to 45,000 cells takes one to two hours on the 8-core build machine (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout runs not passed | With the present port clock figures, a path from an input to an output must take at least 260.31 ps at BC, and the repair aims 40 ps above that, within 496.43 ps of setup budget at WC. A hold buffer adds about twice as much delay at WC as at BC, so no run with such a path closes: the two decoder runs miss hold by 105.10 ps and 112.84 ps (`out_ready` to `in_ready`), and trv_tlrx_port0 misses setup by 229.43 ps (`ibd_ready` to `cpl_arrive_desc[170]`) and hold by 178.35 ps (`pb_rd_en` to `pb_peer_rd_grant`). The runs of earlier commits, with lower late figures, miss hold in the same way (trv_ctn, trv_obreq_bresp, trv_fc, trv_obreq_rresp, trv_obreq_tags). Such paths are in 22 of the 29 runs, and a register stage does not fit on all of them, because the 8 cycles from the last completion to R and the containment cycles of Interface Specification, sections 10 and 11, have no cycle to spare. A port clock with a smaller spread needs a block clock tree balanced to the units, which no run here builds. The runs not named here have not been laid out with the present figures, because a run of 20,000 to 45,000 cells takes one to three hours on the build machine (Torrevieja-RC Layout, sections 6 and 7) |
 | The trv_dmaw parent has not been laid out on the present RTL | Its macro run routes and misses hold by 3.09 ps (above). The parent run over its views was stopped in global placement to leave the machine to shorter runs, with no figures. The path from `rst_n` through both write masters that failed setup in the earlier parent runs is not in the present RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1) |
-| Port clock figures below the measured tree of trv_tlrx_port0 | The late figures of the constraint file (430.68 ps at WC and 308.37 ps at BC) are those of the clock tree of trv_tlrx_port0 at commit 53d06f1. In its run with these figures the same tree reached 459.37 ps at WC and 333.04 ps at BC. The figures have been raised once and were not raised again, and every run would have to be laid out again with higher ones (Torrevieja-RC Layout, section 2). |
+| Port clock figures and the tree of trv_tlrx_port0 | The late figures of the constraint file (469.49 ps at WC and 342.30 ps at BC) are those of the clock tree of trv_tlrx_port0 in its run of main commit fa98e4b, which was made with the figures before them (459.37 ps and 333.04 ps). Each of its three runs has grown the tree above the figures that it was made with, and no run of trv_tlrx_port0 with the present figures has been made (Torrevieja-RC Layout, section 2). |
