@@ -822,6 +822,7 @@ class trv_scoreboard;
 
   function void cpu_response(trv_cpu_req req);
     string name;
+    string problem;
     name = $sformatf("s_axi %s id %02x at %h (%s)", req.kind(), req.id, req.addr,
                      req.note);
     cpu_checked++;
@@ -834,30 +835,30 @@ class trv_scoreboard;
     end
     claim_twin_request(req);
     if (answered_either(req)) return;
-    if (!req.exp_known) begin
-      tb_error($sformatf("%s answered before its TLP was seen", name));
-      return;
-    end
-    tb_check(req.resp == req.exp_resp,
-             $sformatf("%s response %0d, expected %0d", name, req.resp, req.exp_resp));
+    problem = answer_problem(req);
+    if (problem != "") tb_error($sformatf("%s %s", name, problem));
+  endfunction
+
+  // First way in which an answer departs from what is credited to its request
+  function string answer_problem(trv_cpu_req req);
+    if (!req.exp_known) return "answered before its TLP was seen";
+    if (req.resp != req.exp_resp)
+      return $sformatf("response %0d, expected %0d", req.resp, req.exp_resp);
     if (req.last_cpl != null) begin
-      tb_check(req.last_cpl.last_cycle != 0 && req.first_resp_cycle > req.last_cpl.last_cycle,
-               $sformatf("%s answered before its last completion arrived", name));
-      check_barrier(req.port, req.last_cpl.seq, req.last_cpl, req.first_resp_cycle,
-                    "completion");
+      if (req.last_cpl.last_cycle == 0 || req.first_resp_cycle <= req.last_cpl.last_cycle)
+        return "answered before its last completion arrived";
+      if (!barrier_met(req.port, req.last_cpl, req.first_resp_cycle))
+        return $sformatf("completion %0d released before an earlier write of port %0d had its B",
+                         req.last_cpl.seq, req.port);
     end
-    if (req.write) return;
-    tb_check(req.rdata.size() == req.beats(),
-             $sformatf("%s returned %0d beats, expected %0d", name, req.rdata.size(),
-                       req.beats()));
+    if (req.write) return "";
+    if (req.rdata.size() != req.beats())
+      return $sformatf("returned %0d beats, expected %0d", req.rdata.size(), req.beats());
     foreach (req.rresp[i]) begin
-      if (req.rresp[i] != req.exp_resp) begin
-        tb_error($sformatf("%s beat %0d RRESP %0d, expected %0d", name, i, req.rresp[i],
-                           req.exp_resp));
-        break;
-      end
+      if (req.rresp[i] != req.exp_resp)
+        return $sformatf("beat %0d RRESP %0d, expected %0d", i, req.rresp[i], req.exp_resp);
     end
-    if (req.exp_resp != `TRV_AXI_RESP_OKAY) return;
+    if (req.exp_resp != `TRV_AXI_RESP_OKAY) return "";
 
     // A narrow burst carries one transfer a beat, each in its address lanes
     for (bit [63:0] a = req.span_start(); a < req.span_end(); a++) begin
@@ -870,21 +871,20 @@ class trv_scoreboard;
       if (req.exp_all_ones) want = 8'hFF;
       else if (req.exp_bytes.exists(a)) want = req.exp_bytes[a];
       else continue;
-      if (got != want) begin
-        tb_error($sformatf("%s byte %h is %02x, expected %02x", name, a, got, want));
-        break;
-      end
+      if (got != want) return $sformatf("byte %h is %02x, expected %02x", a, got, want);
     end
+    return "";
   endfunction
 
   // Two open reads with equal headers and different IDs may send their TLPs in
-  // either order, so the TLP credited to the older one changes owner when the
-  // other read is answered first.
+  // either order, so the TLP credited to one of them changes owner when the
+  // answer fits only the completion of the other.
   function void claim_twin_request(trv_cpu_req req);
     trv_ob_read own;
     trv_ob_read twin;
     trv_cpu_req other;
     bit own_tlp;
+    bit own_arrived;
     int index;
     int slot;
     index = -1;
@@ -898,12 +898,16 @@ class trv_scoreboard;
     own = obr_open[index];
     obr_open.delete(index);
     own_tlp = own.sent != null || req.exp_known;
-    if (own_tlp && arrived(req)) return;
+    own_arrived = own_tlp && arrived(req);
+    if (own_arrived && (answer_problem(req) == "" || either_accepts(req))) return;
 
     // A request whose own TLP is still unanswered takes a twin whose last
-    // completion has arrived, because the block pairs identical TLPs freely
+    // completion has arrived, and one whose own TLP has arrived takes only a
+    // twin whose completion its answer matches
+    slot = -1;
     foreach (obr_open[i]) begin
       trv_ob_read candidate;
+      bit fits;
       candidate = obr_open[i];
       if (candidate.port != own.port || candidate.sent == null || candidate.req.done ||
           candidate.req.id == req.id || candidate.req.write != req.write)
@@ -911,9 +915,15 @@ class trv_scoreboard;
       if (own_tlp && !arrived(candidate.req)) continue;
       if (compare_dws(candidate.expected.pack(), own.expected.pack(), 1, 32'h0000_FF00) != "")
         continue;
-      twin = candidate;
-      slot = i;
-      break;
+      swap_expectations(req, candidate.req);
+      fits = answer_problem(req) == "";
+      swap_expectations(req, candidate.req);
+      if (!fits && own_arrived) continue;
+      if (slot < 0 || fits) begin
+        twin = candidate;
+        slot = i;
+      end
+      if (fits) break;
     end
     if (twin == null) return;
     if (trace)
@@ -964,33 +974,37 @@ class trv_scoreboard;
   // The error response is accepted in place of the normal answer
   function bit answered_either(trv_cpu_req req);
     int index;
-    bit ones;
-    index = -1;
-    foreach (either_req[i]) begin
-      if (either_req[i] == req) begin
-        index = i;
-        break;
-      end
-    end
+    bit fits;
+    index = either_index(req);
     if (index < 0) return 0;
-    ones = either_ones[index];
-    if (req.resp != either_resp[index]) begin
-      either_req.delete(index);
-      either_resp.delete(index);
-      either_ones.delete(index);
-      return 0;
-    end
+    fits = either_fits(req, index);
     either_req.delete(index);
     either_resp.delete(index);
     either_ones.delete(index);
-    if (!req.write && ones) begin
-      for (bit [63:0] a = req.span_start(); a < req.span_end(); a++) begin
-        int beat;
-        beat = int'((a >> 6) - (req.span_start() >> 6));
-        if (beat >= req.rdata.size() || req.rdata[beat][8*int'(a[5:0])+:8] != 8'hFF) return 0;
-      end
-    end
+    if (!fits) return 0;
     drop_unsent(req);
+    return 1;
+  endfunction
+
+  function bit either_accepts(trv_cpu_req req);
+    int index;
+    index = either_index(req);
+    return index >= 0 && either_fits(req, index);
+  endfunction
+
+  function int either_index(trv_cpu_req req);
+    foreach (either_req[i]) if (either_req[i] == req) return i;
+    return -1;
+  endfunction
+
+  function bit either_fits(trv_cpu_req req, int index);
+    if (req.resp != either_resp[index]) return 0;
+    if (req.write || !either_ones[index]) return 1;
+    for (bit [63:0] a = req.span_start(); a < req.span_end(); a++) begin
+      int beat;
+      beat = int'((a >> 6) - (req.span_start() >> 6));
+      if (beat >= req.rdata.size() || req.rdata[beat][8*int'(a[5:0])+:8] != 8'hFF) return 0;
+    end
     return 1;
   endfunction
 
