@@ -757,9 +757,13 @@ cycles after the eop beat of its last completion is accepted on ``s_rx``.
 The beats of one read are given in consecutive cycles while
 ``s_axi_rready`` is high, and no beat of another read comes between them,
 with one exception. The error answers of a containment flush (section 11)
-take R after the beat in progress, and a read of another ID that has begun
-resumes after them, so its beats can interleave with theirs as AXI4 allows
-for different IDs.
+take R after at most three further beats of an answer in progress, and a
+read of another port or of the local answers that has begun resumes after
+them, so its beats can interleave with theirs as AXI4 allows for different
+IDs. A read whose answer was decided at its last completion before its
+port was contained keeps that answer, and its remaining beats follow with
+their data. An ID owes a read response until the handshake of the RLAST
+beat of its last read.
 
 A completion arrives in the cycle in which its eop beat is accepted on
 ``s_rx``. Its tag is checked then, and a completion whose tag is not
