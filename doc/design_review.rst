@@ -882,7 +882,7 @@ R34 has no fix.
      - high
      - Flush answers take R after the beat in progress, and an answer of
        another ID resumes after them (Interface Specification, section
-       10). The last of 32 flush answers is on R 67 cycles after cycle 0
+       10). The last of 32 flush answers is on R 36 cycles after cycle 0
        with a 64-beat or 256-beat answer on R at the trigger. Two ports
        contained with 64 R beats owed each still need 128 cycles of R,
        which is listed in the README known issues.
@@ -904,3 +904,87 @@ R34 has no fix.
      - low
      - Measured again on main with both changes (README, section 2).
      - ``ob_read``, ``ctn_target``, ``ctn_window_loss``
+
+
+11 Review of the One-Class Side Queue and the Flush Interleave
+==============================================================
+
+The rule that a parked request counts against one wait class, the room
+freed one cycle after an entry leaves, and the flush answers that
+interleave with an answer on R (Torrevieja-RC Interface Specification,
+sections 9.3, 10 and 11) were reviewed from the requirements and the
+documents alone. The findings are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R36
+     - Port 3 hangs with its 32 tags held. IDs 1 to 8 each read port 0
+       and then port 3, so rule 2 charges the eight reads to port 3 to
+       the class of port 0, where they stay after port 0 answers. ID 9
+       then reads port 0 and port 1, and its read to port 1 finds the
+       class of port 0 full and holds the read address channel.
+     - medium
+     - No fix. The rule is kept and section 9.3 states the case. The
+       channel is held until the healthy port answers the ID, 55 cycles
+       in the test. Listed in the README known issues.
+     - ``probe_hung_owed_then_full``,
+       ``probe_hung_owed_then_full_config_writes``
+   * - R37
+     - An answer of port 1 is paused by the flush answers of port 2, and
+       port 1 is then contained. If the paused answer were granted again
+       from the head of its queue, its ID would get repeated beats, and
+       if it were skipped, the queue of port 1 would never move.
+     - high
+     - The R stage never grants a paused answer from its queue, and the
+       paused answer resumes in the idle cycles between flush answers.
+       Its read keeps the answer decided at its last completion (section
+       10).
+     - ``ctn_paused_port_contained``, the paused cases of
+       ``unit:trv_obreq_tb``, assertion ``a_r_paused_not_granted``
+   * - R38
+     - Four ports lose their links in one cycle with 32 one-beat reads
+       owed by each. The 128 answers share one R channel, so they cannot
+       all be given within 100 cycles.
+     - medium
+     - No fix. Section 11 states the bound for one port at a time, and
+       the case is listed in the README known issues.
+     - ``ctn_four_ports_at_once`` (129 to 132 cycles, a known failure)
+   * - R39
+     - One port owes 31 one-beat reads and one of 33 beats, its whole R
+       beat budget. With one flush answer every second cycle, the last
+       RLAST came 101 cycles after an ERR_FATAL trigger.
+     - medium
+     - The tag table shows the read behind the head of each answer
+       queue, so the answers of one port leave back to back. The last
+       RLAST now comes at 70 cycles.
+     - ``ctn_multi_beat_flush``, ``unit:trv_obreq_tb_edge``
+   * - R40
+     - A held posted write is admitted to join the run of its ID in the
+       cycle before that run gives its last B and leaves.
+     - high if not guarded
+     - None needed. The run keeps the joined write, and every write gets
+       one B in AW order with the added write swept from 4 cycles before
+       to 4 cycles after the last B of the run.
+     - ``ob_held_posted_join_edge``
+   * - R41
+     - Every read counts against a port, so the class of the other
+       destinations of the read side queue is never used, and at most 14
+       reads park, not 16.
+     - low
+     - Section 9.3 states 14.
+     - ``r3_side_queue_full``
+   * - R42
+     - Without containment, a timed-out tag is held for one more period,
+       so a read that waits for room can wait up to two and a half
+       periods, not two.
+     - low
+     - Section 9.3 corrected.
+     - None, a figure of section 9.3
+
