@@ -979,7 +979,7 @@ documents alone. The findings are given in the following table.
        reads park, not 16.
      - low
      - Section 9.3 states 14.
-     - ``r3_side_queue_full``
+     - None, a figure of section 9.3
    * - R42
      - Without containment, a timed-out tag is held for one more period,
        so a read that waits for room can wait up to two and a half
