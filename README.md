@@ -100,8 +100,8 @@ prints the R demand of its mix.
 | Containment, 32 outstanding requests answered | Interface Specification, section 11 | Within 100 cycles of the trigger, one port at a time | 66 cycles with R free at the trigger, 36 cycles behind a 64-beat or 256-beat answer already on R, 68 and 70 cycles for 31 one-beat reads and one of 33 beats, 24 to 79 cycles for a port contained 5 to 60 cycles after another | met | `make test`: `ctn_target:1`, `ctn_flush_behind_long_r:1`, `ctn_flush_behind_long_r_narrow:1`, `ctn_multi_beat_flush:1`, `ctn_paused_port_contained:1` |
 | Re-enable after containment with a late link-down | Interface Specification, section 11 | CONTAINED only once `link_up` is low, full transmit credit windows after recovery | No CONTAINED read with the link up, posted and non-posted windows 4 of 4 | met | `make test`: `ctn_reenable_link_late:1` |
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
-| Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | -464.4 ps of setup slack at WC before placement on main commit c2a8de1 (1,021,482 cells), from a tag table register of port 1 through the admission of a parked configuration write to the room flops of the write side queue, 54 cells. Main commit 9fa1bb1 feeds push and pop to those flops only as a final select, and `make unit-sta STA_RUN=trv_obreq` then gives -197.6 ps on this path and -234.5 ps in all (`port_running[1]` to `cfg_req_valid` within the unit port budget). The block has not been synthesized and timed again since | miss | `make synth`, `make unit-sta` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
-| Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -48.6 ps at BC, from a register of trv_tlrx straight to a completion pool macro of trv_obreq, and -42.1 ps from `s_axi_wdata` to the write buffer macro, with ideal clocks, on main commit 3674270 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
+| Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | +46.1 ps of setup slack at WC before placement on main commit ed75ca2 (1,045,040 cells), from the block input `txfc_cpld_limit[44]` through the credit check of trv_fc into the transmit queue of trv_ord, 35 cells. The worst path between unit registers has +126.2 ps, and `make unit-sta STA_RUN=trv_obreq` gives +211.3 ps on main commit e6f9213 | met | `make synth`, `make unit-sta` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
+| Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -48.7 ps at BC, from a register of trv_tlrx straight to a register file macro of trv_ord or trv_obreq, and -42.1 ps from `s_axi_wdata` to the write buffer macro, with ideal clocks, on main commit ed75ca2 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
 | Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the present port clock figures (62.92 ps to 469.49 ps at WC, 31.99 ps to 342.30 ps at BC), trv_obreq_decode_read and trv_obreq_decode_write (main commit f4bdb28) route with no DRC violation and miss hold by 105.10 ps and 112.84 ps from `out_ready` to `in_ready`. trv_tlrx_port0 (main commit fa98e4b, late figures 459.37 ps and 333.04 ps) routes with no DRC violation and misses setup by 229.43 ps and hold by 178.35 ps, with 29 transition limit violations. The runs of earlier commits with lower figures miss hold on paths from an input to an output (Torrevieja-RC Layout, section 6), and the other runs of the table have not been laid out with the present figures | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of main commit 3674270 (994,173 cells, every unit in gates), 46 min 42 s from an empty build folder on a shared machine, 5.27 GB peak | met on 3674270, not run since | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | All 25 control outputs at their reset values over 8 cycles in reset and known for 200 after, on the whole netlist of main commit 3674270 (994,173 cells, every unit in gates), 2 min 31 s to compile at 9.22 GB and 3 min 17 s to run | met on 3674270, not run since | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
@@ -185,8 +185,7 @@ also listed in `dv/tests/known_failures.txt`.
 | Unit timing of the trv_obreq_rdissue run | `make unit-sta STA_RUN=trv_obreq_rdissue` on commit 3db165d misses setup at WC by 234.3 ps from `port_beats` to `alloc_valid`, a path from an input to an output under the 700 ps budgets of the run's own ports. In the trv_obreq unit both ends are registers of the tag table, and the path has 601.7 ps of slack there. From the decoded request to `cmd_ready` the run has 201.8 ps of slack, and the trv_obreq_wr run 337.2 ps. |
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
-| Core clock missed before placement | The side queue admission reaches the room flops of both side queues after the tag search of a port (about 2,070 ps at WC), so the block misses 425 MHz by 464.4 ps at commit c2a8de1, and by 197.6 ps in the unit timing of main commit 9fa1bb1. Closing it needs the room to be freed one cycle after an entry leaves, or the admission to read registered tag state. The gate-level runs (`make gls`, `make gls-reset`) have not been run on any netlist since main commit 3674270. |
-| Hold at BC before layout, -48.6 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
+| Hold at BC before layout, -48.7 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
 | Layout runs not passed | With the present port clock figures, a path from an input to an output must take at least 260.31 ps at BC, and the repair aims 40 ps above that, within 496.43 ps of setup budget at WC. A hold buffer adds about twice as much delay at WC as at BC, so no run with such a path closes: the two decoder runs miss hold by 105.10 ps and 112.84 ps (`out_ready` to `in_ready`), and trv_tlrx_port0 misses setup by 229.43 ps (`ibd_ready` to `cpl_arrive_desc[170]`) and hold by 178.35 ps (`pb_rd_en` to `pb_peer_rd_grant`). The runs of earlier commits, with lower late figures, miss hold in the same way (trv_ctn, trv_obreq_bresp, trv_fc, trv_obreq_rresp, trv_obreq_tags). Such paths are in 22 of the 29 runs, and a register stage does not fit on all of them, because the 8 cycles from the last completion to R and the containment cycles of Interface Specification, sections 10 and 11, have no cycle to spare. A port clock with a smaller spread needs a block clock tree balanced to the units, which no run here builds. The runs not named here have not been laid out with the present figures, because a run of 20,000 to 45,000 cells takes one to three hours on the build machine (Torrevieja-RC Layout, sections 6 and 7) |
 | The trv_dmaw parent has not been laid out on the present RTL | Its macro run routes and misses hold by 3.09 ps (above). The parent run over its views was stopped in global placement to leave the machine to shorter runs, with no figures. The path from `rst_n` through both write masters that failed setup in the earlier parent runs is not in the present RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1) |
 | Port clock figures and the tree of trv_tlrx_port0 | The late figures of the constraint file (469.49 ps at WC and 342.30 ps at BC) are those of the clock tree of trv_tlrx_port0 in its run of main commit fa98e4b, which was made with the figures before them (459.37 ps and 333.04 ps). Each of its three runs has grown the tree above the figures that it was made with, and no run of trv_tlrx_port0 with the present figures has been made (Torrevieja-RC Layout, section 2). |
