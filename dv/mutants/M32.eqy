@@ -51,6 +51,8 @@ gold-nomatch u_wr.u_park.pick_dest
 gate-nomatch u_wr.u_park.pick_dest
 gold-nomatch u_wr.u_park.pick_entry_free
 gate-nomatch u_wr.u_park.pick_entry_free
+gold-nomatch u_wr.u_park.pick_bit
+gate-nomatch u_wr.u_park.pick_bit
 gold-nomatch u_wr.u_park.u_room.pop*
 gate-nomatch u_wr.u_park.u_room.pop*
 gold-nomatch u_wr.u_park.cfg_*

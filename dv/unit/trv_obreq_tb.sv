@@ -1228,19 +1228,7 @@ module trv_obreq_tb;
     check(long_r.last_cycle > last_flush, {what, ": long answer ended before the flush answers"});
 
     // Clean up once the hung port has nothing left
-    start = cycle;
-    while (!idle[FLUSH_PORT] && (cycle - start < 500)) @(posedge clk);
-    check(idle[FLUSH_PORT], {what, ": hung port not idle after the flush"});
-    while (np_tlps[FLUSH_PORT].size() != 0) @(posedge clk);
-    repeat (100) @(posedge clk);
-    flush[FLUSH_PORT] = 1'b0;
-    port_running[FLUSH_PORT] = 1'b1;
-    hung_port = -1;
-    program_config(0, TIMEOUT);
-    repeat (20) @(posedge clk);
-    check(idle == '1, {what, ": idle at the end"});
-    for (int id = 0; id < TAGS; id++)
-    check(read_results[id].size() == 0, $sformatf("%s: id %0d answered twice", what, id));
+    release_flush_port(what);
     check(read_results[long_id].size() == 0, {what, ": long answer given twice"});
   endtask
 
@@ -1424,9 +1412,15 @@ module trv_obreq_tb;
     check(last_answer - trigger <= FLUSH_BOUND, $sformatf(
           "%s: last flush answer %0d cycles after the trigger", what, last_answer - trigger));
 
+    release_flush_port(what);
+  endtask
+
+  // Contained port back to running once it has nothing left
+  task automatic release_flush_port(input string what);
+    longint start;
     start = cycle;
     while (!idle[FLUSH_PORT] && (cycle - start < 500)) @(posedge clk);
-    check(idle[FLUSH_PORT], {what, ": contained port not idle"});
+    check(idle[FLUSH_PORT], {what, ": contained port not idle after the flush"});
     while (np_tlps[FLUSH_PORT].size() != 0) @(posedge clk);
     repeat (100) @(posedge clk);
     flush[FLUSH_PORT] = 1'b0;
@@ -1435,8 +1429,8 @@ module trv_obreq_tb;
     program_config(0, TIMEOUT);
     repeat (20) @(posedge clk);
     check(idle == '1, {what, ": idle at the end"});
-    for (int k = 0; k < TAGS; k++)
-    check(read_results[k].size() == 0, $sformatf("%s: id %0d answered twice", what, k));
+    for (int id = 0; id < TAGS; id++)
+    check(read_results[id].size() == 0, $sformatf("%s: id %0d answered twice", what, id));
   endtask
 
   // B results of one ID counted, and the cycle of the first one
