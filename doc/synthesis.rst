@@ -154,45 +154,45 @@ has ``fakeregfile_64x64`` and ``fakeregfile_32x46``, which would hold the
 ======
 
 The figures of this section were printed by ``make synth`` on main commit
-3674270, in the run of section 7, whose RTL is that of main commit 1d6f47c.
-Areas are in square micrometres from the WC Liberty files and include the
-register file macros. Flip-flop cells are the sequential cells of the
-library, and logic cells are all other standard cells, including the tie
-cells that the flow adds per module.
+ed75ca2, in the run of section 7. Areas are in square micrometres from the
+WC Liberty files and include the register file macros. Flip-flop cells are
+the sequential cells of the library, and logic cells are all other standard
+cells, including the tie cells that the flow adds per module.
 
 The block holds trv_fc and trv_ctn four times each, from one netlist. Its
 totals are given in the following table.
 
-=========  ======  ===========
-Cells      Count   Area (um2)
-=========  ======  ===========
-Flip-flop  125352  45700.6
-Logic      868593  80017.9
-Macro      228     62711.3
-Total      994173  188430.2
-=========  ======  ===========
+=========  =======  ==========
+Cells      Count    Area (um2)
+=========  =======  ==========
+Flip-flop  130983   47749.4
+Logic      913829   83646.7
+Macro      228      62711.3
+Total      1045040  194107.4
+=========  =======  ==========
 
 The runs are listed in the following table. The time and the peak memory
-are those that the flow logged for the synthesis step of each run, with
-two runs at a time and ``NUM_CORES=4`` each. The trv_obreq run is that of
-main commit 3674270, and the other runs are those of main commit e201863
-(section 7).
+are those that the flow logged for the synthesis step of each run, with up
+to two runs at a time. The trv_obreq and trv_top runs were made by
+``make synth`` on main commit ed75ca2 with ``NUM_CORES=4``. The other runs
+were made with ``NUM_CORES=2``, those of trv_ord, trv_dmar and trv_dmaw on
+main commit e6f9213 and the rest on main commit 6d06f37 (section 7).
 
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
 Run             Cells   Area     FF cells  FF area  Logic cells  Logic area  Macros  Macro area  Minutes  Peak (GiB)
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
-trv_ord         327693  59619.2  43369     15815.7  284260       26197.4     64      17606.0     20.8     0.7
-trv_obreq       259298  44214.4  35290     12865.6  223968       20348.8     40      11000.0     21.3     0.5
-trv_dmar        212151  50717.6  22030     8029.9   190029       17382.4     92      25305.3     11.3     0.5
-trv_dmaw        54442   7516.3   9337      3403.3   45105        4113.0      0       0.0         2.8      0.2
-trv_regs        22586   3101.2   3658      1333.3   18928        1767.8      0       0.0         1.4      0.2
-trv_tlrx_port0  26760   5443.1   2610      951.3    24142        2291.7      8       2200.0      2.1      0.2
-trv_tlrx_port1  26802   5450.8   2610      951.3    24184        2299.5      8       2200.0      2.1      0.2
-trv_tlrx_port2  26881   5451.8   2610      951.3    24263        2300.4      8       2200.0      2.0      0.2
-trv_tlrx_port3  27053   5469.6   2610      951.3    24435        2318.3      8       2200.0      2.0      0.2
-trv_fc          2495    341.5    286       104.2    2209         237.2       0       0.0         0.2      0.2
-trv_ctn         78      13.4     21        7.7      57           5.8         0       0.0         0.1      0.2
-trv_top         215     26.6     0         0.0      215          26.6        0       0.0         0.1      0.2
+trv_ord         325901  59538.4  43369     15815.7  282468       26116.7     64      17606.0     17.9     0.7
+trv_obreq       313936  50798.2  40917     14912.6  272979       24885.6     40      11000.0     28.4     0.6
+trv_dmar        212235  50348.1  22030     8029.9   190113       17012.9     92      25305.3     10.7     0.5
+trv_dmaw        54488   7379.9   9337      3403.3   45151        3976.6      0       0.0         3.0      0.2
+trv_regs        22585   3075.5   3658      1333.3   18927        1742.2      0       0.0         1.1      0.2
+trv_tlrx_port0  26233   5372.9   2611      951.7    23614        2221.2      8       2200.0      1.7      0.2
+trv_tlrx_port1  26273   5378.7   2611      951.7    23654        2227.0      8       2200.0      2.1      0.2
+trv_tlrx_port2  26355   5380.3   2611      951.7    23736        2228.6      8       2200.0      2.4      0.2
+trv_tlrx_port3  26527   5397.6   2611      951.7    23908        2245.9      8       2200.0      2.2      0.2
+trv_fc          2495    340.4    286       104.2    2209         236.1       0       0.0         0.3      0.2
+trv_ctn         78      13.5     21        7.7      57           5.8         0       0.0         0.1      0.2
+trv_top         215     22.3     0         0.0      215          22.3        0       0.0         0.1      0.2
 ==============  ======  =======  ========  =======  ===========  ==========  ======  ==========  =======  ==========
 
 Each unit that has sub-modules is broken down in one of the tables below,
@@ -207,24 +207,24 @@ The sub-modules of trv_ord are given in the following table.
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
 Instance            Copies  Module            Cells   FF area  Logic area  Macros  Area     Share (%)
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
-trv_ord             1       trv_ord           327693  15815.7  26197.4     64      59619.2  100.0
-. (own logic)       1                         1105    3.3      120.8       0       124.1    0.2
-. g_port[*].u_peer  4       trv_ord_peer      15008   632.4    1208.1      0       1840.5   12.3
-. . (own logic)     1                         10484   253.0    904.8       0       1157.7   7.8
-. . u_out           1       trv_fifo          4524    379.4    303.4       0       682.8    4.6
-. g_port[*].u_rx    4       trv_ord_rx        40491   1846.7   3347.3      8       7395.5   49.6
-. . (own logic)     1                         26757   1410.0   2074.6      0       3484.6   23.4
+trv_ord             1       trv_ord           325901  15815.7  26116.7     64      59538.4  100.0
+. (own logic)       1                         1939    3.3      190.2       0       193.4    0.3
+. g_port[*].u_peer  4       trv_ord_peer      15006   632.4    1192.9      0       1825.4   12.3
+. . (own logic)     1                         10483   253.0    893.4       0       1146.4   7.7
+. . u_out           1       trv_fifo          4523    379.4    299.5       0       678.9    4.6
+. g_port[*].u_rx    4       trv_ord_rx        40841   1846.7   3346.8      8       7395.0   49.7
+. . (own logic)     1                         26894   1410.0   2058.7      0       3468.7   23.3
 . . u_cpl_ram       1       trv_ram_1r1w      4       0.0      0.1         2       550.5    3.7
-. . u_epoch         1       trv_ord_epoch     13719   436.7    1272.4      0       1709.1   11.5
+. . u_epoch         1       trv_ord_epoch     13932   436.7    1287.8      0       1724.5   11.6
 . . u_np_ram        1       trv_ram_1r1w      5       0.0      0.1         3       825.7    5.5
 . . u_store         1       trv_ram_1r1w      5       0.0      0.1         3       825.7    5.5
-. g_port[*].u_tx    4       trv_ord_tx        26148   1474.0   1963.7      8       5637.7   37.8
-. . (own logic)     1                         2429    201.9    166.3       0       368.2    2.5
-. . u_out           1       trv_fifo          7870    569.3    534.9       0       1104.3   7.4
-. . u_queue         1       trv_ord_tx_queue  15849   702.8    1262.5      8       4165.2   27.9
-. . . (own logic)   1                         6686    91.1     600.0       0       691.1    4.6
-. . . u_c_desc      1       trv_fifo          4167    275.9    300.9       0       576.8    3.9
-. . . u_p_desc      1       trv_fifo          4987    335.7    361.6       0       697.3    4.7
+. g_port[*].u_tx    4       trv_ord_tx        25144   1474.0   1941.8      8       5615.9   37.7
+. . (own logic)     1                         2402    201.9    159.6       0       361.5    2.4
+. . u_out           1       trv_fifo          7870    569.3    564.6       0       1134.0   7.6
+. . u_queue         1       trv_ord_tx_queue  14872   702.8    1217.7      8       4120.4   27.7
+. . . (own logic)   1                         5714    91.1     561.6       0       652.7    4.4
+. . . u_c_desc      1       trv_fifo          4167    275.9    294.3       0       570.2    3.8
+. . . u_p_desc      1       trv_fifo          4982    335.7    361.7       0       697.4    4.7
 . . . u_ring_ram    1       trv_ram_1r1w      9       0.0      0.0         8       2200.0   14.8
 ==================  ======  ================  ======  =======  ==========  ======  =======  =========
 
@@ -234,61 +234,67 @@ buffer (``u_rob0`` and ``u_rob1``, one per master) holds two banks.
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
 Instance                                Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
-trv_dmar                                1       trv_dmar           212151  8029.9   17382.4     92      50717.6  100.0
+trv_dmar                                1       trv_dmar           212235  8029.9   17012.9     92      50348.1  100.0
 . (own logic)                           1                          46      0.0      3.6         0       3.6      0.0
-. g_cpl[*].u_cpl                        4       trv_dmar_cpl       39557   1307.5   3264.0      2       5121.8   40.4
-. . (own logic)                         1                          9724    158.2    863.2       0       1021.4   8.1
-. . u_entries                           1       trv_ram_1r1w       4       0.0      0.1         2       550.5    4.3
-. . u_fmt                               1       trv_dmar_fmt       12032   360.5    1076.5      0       1437.0   11.3
-. . u_walk                              1       trv_dmar_walk      17797   788.8    1324.3      0       2113.0   16.7
-. u_issue                               1       trv_dmar_issue     12693   589.8    1112.7      0       1702.4   3.4
-. . (own logic)                         1                          11458   564.6    987.5       0       1552.1   3.1
-. . u_share                             1       trv_dmar_share     1235    25.1     125.2       0       150.3    0.3
-. u_rob0                                1       trv_dmar_rob       20517   1105.2   1629.2      42      14286.2  28.2
-. . (own logic)                         1                          16041   909.8    1258.1      0       2167.9   4.3
-. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.4
-. . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2128    96.6     177.1       0       273.7    1.1
-. . . (own logic)                       1                          1546    96.6     125.1       0       221.7    0.9
+. g_cpl[*].u_cpl                        4       trv_dmar_cpl       39555   1307.5   3205.2      2       5063.1   40.2
+. . (own logic)                         1                          9722    158.2    851.4       0       1009.6   8.0
+. . u_entries                           1       trv_ram_1r1w       4       0.0      0.1         2       550.5    4.4
+. . u_fmt                               1       trv_dmar_fmt       12034   360.5    1059.7      0       1420.2   11.3
+. . u_walk                              1       trv_dmar_walk      17796   788.8    1294.1      0       2082.9   16.5
+. u_issue                               1       trv_dmar_issue     12807   589.8    1107.6      0       1697.3   3.4
+. . (own logic)                         1                          11573   564.6    983.1       0       1547.7   3.1
+. . u_share                             1       trv_dmar_share     1234    25.1     124.5       0       149.7    0.3
+. u_rob0                                1       trv_dmar_rob       20589   1105.2   1535.4      42      14192.5  28.2
+. . (own logic)                         1                          16121   909.8    1169.4      0       2079.2   4.1
+. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.5
+. . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2124    96.6     175.3       0       271.9    1.1
+. . . (own logic)                       1                          1542    96.6     123.3       0       219.9    0.9
 . . . u_lowest                          1       trv_first_set      582     0.0      52.0        0       52.0     0.2
-. . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.5
-. u_rob1                                1       trv_dmar_rob       20667   1105.2   1581.0      42      14238.0  28.1
-. . (own logic)                         1                          16191   909.8    1209.9      0       2119.7   4.2
-. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.4
-. . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2128    96.6     177.1       0       273.7    1.1
-. . . (own logic)                       1                          1546    96.6     125.1       0       221.7    0.9
+. . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      7.7         5       1384.7   5.5
+. u_rob1                                1       trv_dmar_rob       20571   1105.2   1545.3      42      14202.4  28.2
+. . (own logic)                         1                          16103   909.8    1179.3      0       2089.1   4.1
+. . g_bank[*].u_bank.g_row[*].u_buffer  4       trv_ram_1r1w       9       0.0      0.0         8       2200.0   17.5
+. . g_bank[*].u_bank.u_freelist         2       trv_dmar_freelist  2124    96.6     175.3       0       271.9    1.1
+. . . (own logic)                       1                          1542    96.6     123.3       0       219.9    0.9
 . . . u_lowest                          1       trv_first_set      582     0.0      52.0        0       52.0     0.2
-. . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      8.4         5       1385.4   5.5
+. . g_bank[*].u_bank.u_table            2       trv_ram_1r1w       92      1.1      7.7         5       1384.7   5.5
 ======================================  ======  =================  ======  =======  ==========  ======  =======  =========
 
 The sub-modules of trv_obreq are given in the following table. The
-completion pool (trv_obreq_pool) is not kept as a sub-module in this run.
-Its chain FIFO (``u_chains``) and its RAM keep their own rows, and the rest
-of each pool is counted in the own logic of trv_obreq.
+completion pool (trv_obreq_pool) is not kept as a sub-module. Its chain FIFO
+(``u_chains``) and its RAM keep their own rows, and the rest of each pool is
+counted in the own logic of trv_obreq. The read and write side queues
+(``u_park``) each keep the room of their wait classes in a sub-module of
+their own (``u_room``).
 
-===========================  ======  =================  ======  =======  ==========  ======  =======  =========
-Instance                     Copies  Module             Cells   FF area  Logic area  Macros  Area     Share (%)
-===========================  ======  =================  ======  =======  ==========  ======  =======  =========
-trv_obreq                    1       trv_obreq          259298  12865.6  20348.8     40      44214.4  100.0
-. (own logic)                1                          27775   799.0    2420.0      0       3219.0   7.3
-. g_port[*].u_pool.u_chains  4       trv_fifo           14256   943.7    1006.0      0       1949.7   17.6
-. g_port[*].u_pool.u_ram     4       trv_ram_1r1w       10      0.0      0.1         8       2200.1   19.9
-. g_port[*].u_tags           4       trv_obreq_tags     23425   1190.0   1818.1      0       3008.1   27.2
-. u_ar_decode                1       trv_obreq_decode   2361    67.8     223.9       0       291.7    0.7
-. u_aw_decode                1       trv_obreq_decode   2193    67.4     209.8       0       277.2    0.6
-. u_rdissue                  1       trv_obreq_rdissue  27699   1362.4   2233.7      0       3596.1   8.1
-. . (own logic)              1                          2855    153.1    218.8       0       371.9    0.8
-. . u_order                  1       trv_obreq_idord    20556   1030.0   1668.3      0       2698.3   6.1
-. . u_park                   1       trv_obreq_rdpark   4288    179.3    346.7       0       526.0    1.2
-. u_rresp                    1       trv_obreq_rresp    5141    52.5     438.4       0       490.9    1.1
-. u_wr                       1       trv_obreq_wr       43365   1981.7   3526.0      8       7707.7   17.4
-. . (own logic)              1                          5947    297.4    440.2       0       737.6    1.7
-. . u_emit                   1       trv_obreq_wemit    11104   419.5    922.6       8       3542.2   8.0
-. . . (own logic)            1                          11094   419.5    922.6       0       1342.1   3.0
-. . . u_buffer               1       trv_ram_1r1w       10      0.0      0.1         8       2200.1   5.0
-. . u_order                  1       trv_obreq_idord    20556   1030.0   1668.3      0       2698.3   6.1
-. . u_park                   1       trv_obreq_wrpark   3524    140.7    301.9       0       442.6    1.0
-. . u_scan                   1       trv_obreq_wscan    2234    94.0     193.0       0       287.1    0.6
-===========================  ======  =================  ======  =======  ==========  ======  =======  =========
+===========================  ======  ==================  ======  =======  ==========  ======  =======  =========
+Instance                     Copies  Module              Cells   FF area  Logic area  Macros  Area     Share (%)
+===========================  ======  ==================  ======  =======  ==========  ======  =======  =========
+trv_obreq                    1       trv_obreq           313936  14912.6  24885.6     40      50798.2  100.0
+. (own logic)                1                           27927   810.6    2399.9      0       3210.5   6.3
+. g_port[*].u_pool.u_chains  4       trv_fifo            14277   943.7    982.7       0       1926.4   15.2
+. g_port[*].u_pool.u_ram     4       trv_ram_1r1w        10      0.0      0.1         8       2200.1   17.3
+. g_port[*].u_tags           4       trv_obreq_tags      27560   1330.1   2150.4      0       3480.5   27.4
+. u_ar_decode                1       trv_obreq_decode    2460    67.8     238.8       0       306.6    0.6
+. u_aw_decode                1       trv_obreq_decode    2477    67.8     239.2       0       307.0    0.6
+. u_rdissue                  1       trv_obreq_rdissue   45589   1946.7   3844.4      0       5791.1   11.4
+. . (own logic)              1                           3063    153.1    226.1       0       379.2    0.7
+. . u_order                  1       trv_obreq_idord     19354   1030.0   1616.2      0       2646.2   5.2
+. . u_park                   1       trv_obreq_rdpark    23172   763.6    2002.1      0       2765.7   5.4
+. . . (own logic)            1                           22516   745.0    1943.7      0       2688.7   5.3
+. . . u_room                 1       trv_obreq_parkroom  656     18.6     58.4        0       77.0     0.2
+. u_rresp                    1       trv_obreq_rresp     9967    468.0    774.7       0       1242.7   2.4
+. u_wr                       1       trv_obreq_wr        58130   2456.7   4855.9      8       9512.6   18.7
+. . (own logic)              1                           6040    302.9    443.0       0       745.9    1.5
+. . u_emit                   1       trv_obreq_wemit     11102   419.5    908.0       8       3527.6   6.9
+. . . (own logic)            1                           11092   419.5    908.0       0       1327.5   2.6
+. . . u_buffer               1       trv_ram_1r1w        10      0.0      0.1         8       2200.1   4.3
+. . u_order                  1       trv_obreq_idord     19354   1030.0   1616.2      0       2646.2   5.2
+. . u_park                   1       trv_obreq_wrpark    19432   610.2    1700.0      0       2310.2   4.5
+. . . (own logic)            1                           18776   591.6    1641.6      0       2233.2   4.4
+. . . u_room                 1       trv_obreq_parkroom  656     18.6     58.4        0       77.0     0.2
+. . u_scan                   1       trv_obreq_wscan     2202    94.0     188.7       0       282.7    0.6
+===========================  ======  ==================  ======  =======  ==========  ======  =======  =========
 
 The sub-modules of trv_dmaw are given in the following table. The write
 tracking table (``trv_dmaw_track``) is in flip-flops.
@@ -296,31 +302,31 @@ tracking table (``trv_dmaw_track``) is in flip-flops.
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area    Share (%)
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
-trv_dmaw         1       trv_dmaw         54442  3403.3   4113.0      0       7516.3  100.0
-. (own logic)    1                        345    0.4      33.0        0       33.3    0.4
-. u_master0      1       trv_dmaw_master  27017  1701.5   2044.4      0       3745.9  49.8
-. . (own logic)  1                        8057   333.5    611.0       0       944.5   12.6
-. . u_beatq      1       trv_fifo         8764   633.9    656.2       0       1290.1  17.2
-. . u_track      1       trv_dmaw_track   10196  734.1    777.2       0       1511.3  20.1
-. u_master1      1       trv_dmaw_master  27080  1701.5   2035.6      0       3737.0  49.7
-. . (own logic)  1                        8085   333.5    612.8       0       946.4   12.6
-. . u_beatq      1       trv_fifo         8764   633.9    656.2       0       1290.1  17.2
-. . u_track      1       trv_dmaw_track   10231  734.1    766.5       0       1500.6  20.0
+trv_dmaw         1       trv_dmaw         54488  3403.3   3976.6      0       7379.9  100.0
+. (own logic)    1                        344    0.4      32.8        0       33.2    0.4
+. u_master0      1       trv_dmaw_master  27054  1701.5   1972.2      0       3673.7  49.8
+. . (own logic)  1                        8095   333.5    602.8       0       936.3   12.7
+. . u_beatq      1       trv_fifo         8764   633.9    612.8       0       1246.6  16.9
+. . u_track      1       trv_dmaw_track   10195  734.1    756.7       0       1490.8  20.2
+. u_master1      1       trv_dmaw_master  27090  1701.5   1971.5      0       3673.0  49.8
+. . (own logic)  1                        8094   333.5    603.5       0       937.0   12.7
+. . u_beatq      1       trv_fifo         8764   633.9    612.8       0       1246.6  16.9
+. . u_track      1       trv_dmaw_track   10232  734.1    755.2       0       1489.3  20.2
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 
 The sub-modules of trv_tlrx on port 0 are given in the following table. The
-ports differ only in their decoder (``u_decode``), which has 4,633 to 4,926
+ports differ only in their decoder (``u_decode``), which has 4,632 to 4,926
 cells.
 
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 Instance         Copies  Module           Cells  FF area  Logic area  Macros  Area    Share (%)
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
-trv_tlrx         1       trv_tlrx         26760  951.3    2291.7      8       5443.1  100.0
-. (own logic)    1                        11963  512.9    982.5       0       1495.3  27.5
-. u_decode       1       trv_tlrx_decode  4633   101.3    447.3       0       548.6   10.1
-. u_pbuf         1       trv_tlrx_pbuf    10164  337.2    862.0       8       3399.1  62.4
-. . (own logic)  1                        10155  337.2    861.9       0       1199.1  22.0
-. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  40.4
+trv_tlrx         1       trv_tlrx         26233  951.7    2221.2      8       5372.9  100.0
+. (own logic)    1                        11441  513.2    922.5       0       1435.7  26.7
+. u_decode       1       trv_tlrx_decode  4632   101.3    446.0       0       547.3   10.2
+. u_pbuf         1       trv_tlrx_pbuf    10160  337.2    852.7       8       3389.9  63.1
+. . (own logic)  1                        10151  337.2    852.7       0       1189.8  22.1
+. . u_ram        1       trv_ram_1r1w     9      0.0      0.0         8       2200.0  40.9
 ===============  ======  ===============  =====  =======  ==========  ======  ======  =========
 
 The sub-modules of trv_regs are given in the following table.
@@ -328,9 +334,9 @@ The sub-modules of trv_regs are given in the following table.
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
 Instance            Copies  Module         Cells  FF area  Logic area  Macros  Area    Share (%)
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
-trv_regs            1       trv_regs       22586  1333.3   1767.8      0       3101.2  100.0
-. (own logic)       1                      1155   51.8     87.9        0       139.6   4.5
-. g_port[*].u_port  4       trv_regs_port  5358   320.4    420.0       0       740.4   95.5
+trv_regs            1       trv_regs       22585  1333.3   1742.2      0       3075.5  100.0
+. (own logic)       1                      1155   51.8     86.4        0       138.2   4.5
+. g_port[*].u_port  4       trv_regs_port  5357   320.4    413.9       0       734.3   95.5
 ==================  ======  =============  =====  =======  ==========  ======  ======  =========
 
 5 Block timing
@@ -338,28 +344,29 @@ trv_regs            1       trv_regs       22586  1333.3   1767.8      0       3
 
 The figures of this section were printed by the link and timing steps of
 ``make synth`` (``syn/link.tcl``, ``syn/sta.tcl`` and ``syn/report.py``) in
-the run of section 4, on main commit 3674270. OpenSTA linked all 994,173
+the run of section 4, on main commit ed75ca2. OpenSTA linked all 1,045,040
 cells and the 17 unit instances under ``trv_top`` and timed them with the
 constraints of section 2, at WC for setup and at BC for hold. Slacks are in
 ps at 425 MHz, and the depth counts the cells on the path.
 
 The worst slacks of the block are given in the following table against the
 targets of the requirements. Setup at WC meets 425 MHz. Hold at BC misses
-by 48.6 ps (section 6).
+by 48.7 ps (section 6).
 
 ===========  ===========  ==========  ======
 Check        Target (ps)  Worst (ps)  Result
 ===========  ===========  ==========  ======
-Setup at WC  0 or more    105.5       met
-Hold at BC   0 or more    -48.6       missed
+Setup at WC  0 or more    46.1        met
+Hold at BC   0 or more    -48.7       missed
 ===========  ===========  ==========  ======
 
-The worst setup path starts at the block input ``txfc_cpld_limit[32]`` and
-passes through the credit check of trv_fc on port 2 into the transmit queue
-of trv_ord (``u_ord/g_port[2].u_tx.u_queue.p_used_reg[6]``), where it ends
-after 34 cells. The worst hold paths start at a register of trv_tlrx on
-port 0 and end, with no cell between, at the data input ``wdata_in[0]`` of
-a register file macro in trv_ord or trv_obreq.
+The worst setup path starts at the block input ``txfc_cpld_limit[44]`` and
+passes through the credit check of trv_fc on port 3 into the transmit queue
+of trv_ord (``u_ord/g_port[3].u_tx.u_queue.p_used_reg[4]``), where it ends
+after 35 cells. The worst path between unit registers starts at
+``u_epoch.cur_reg`` of trv_ord on port 1 and ends, through trv_tlrx of the
+same port, in the chain FIFO of the trv_obreq completion pool, with 126.2 ps
+of slack.
 
 The worst setup path into each unit is given in the following table, with
 the units it passes through (port stands for a port of the block) and the
@@ -367,39 +374,38 @@ worst hold slack at an endpoint in the unit. The four copies of trv_tlrx,
 trv_fc and trv_ctn are timed each, and the worst copy is shown with its
 port. Register names are given without the cell suffix that synthesis adds.
 
-=========  =============  ============  =====  ===============================================================  =============================
-Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                                 Units on the way
-=========  =============  ============  =====  ===============================================================  =============================
-trv_ord    105.5          -48.6         34     ``txfc_cpld_limit`` to ``u_tx.u_queue.p_used_reg`` (port 2)      port, trv_fc, trv_ord
-trv_fc     200.1          -3.0          31     ``txfc_cpld_limit`` to ``data_room_reg`` (port 2)                port, trv_fc, trv_ord, trv_fc
-trv_obreq  263.1          -48.6         42     trv_ord ``cpl_rd_reg`` to ``u_pool.next_reg``                    trv_ord, trv_obreq
-trv_regs   429.0          -2.1          40     trv_ord ``cpl_rd_reg`` to ``err_hdr_reg``                        trv_ord, trv_obreq, trv_regs
-trv_tlrx   532.0          -48.6         31     trv_ord ``u_epoch.cnt_reg`` to ``u_pbuf.next_reg`` (port 3)      trv_ord, trv_tlrx
-trv_dmar   804.2          -48.6         33     a register of ``u_rob0`` to ``u_freelist.head_line`` of bank 0   trv_dmar
-trv_dmaw   897.2          -0.4          30     ``u_master1.u_beatq.count`` to ``u_master1.read_line``           trv_dmaw, trv_tlrx, trv_dmaw
-trv_ctn    1115.5         -0.4          23     trv_tlrx ``u_decode.tlp_is_cpl`` to ``cause`` (port 0)           trv_tlrx, trv_obreq, trv_ctn
-=========  =============  ============  =====  ===============================================================  =============================
+=========  =============  ============  =====  ================================================================  =============================
+Unit       Setup WC (ps)  Hold BC (ps)  Depth  Worst setup path                                                  Units on the way
+=========  =============  ============  =====  ================================================================  =============================
+trv_ord    46.1           -48.7         35     ``txfc_cpld_limit`` to ``u_tx.u_queue.p_used_reg`` (port 3)       port, trv_fc, trv_ord
+trv_obreq  126.2          -48.6         32     trv_ord ``u_epoch.cur_reg`` to ``u_pool.u_chains.mem`` (port 1)   trv_ord, trv_tlrx, trv_obreq
+trv_tlrx   202.1          -48.6         34     trv_ord ``u_epoch.cur_reg`` to ``u_pbuf.next_reg`` (port 1)       trv_ord, trv_tlrx
+trv_fc     216.5          -3.0          30     ``txfc_npd_limit`` to ``data_room_reg`` (port 3)                  port, trv_fc, trv_ord, trv_fc
+trv_regs   444.1          -2.1          36     trv_obreq ``u_tags.beat_budget`` to ``shadow_reg``                trv_obreq, trv_regs
+trv_dmaw   541.5          -0.4          27     ``u_master1.u_beatq.count`` to ``u_master0.read_line``            trv_dmaw, trv_tlrx, trv_dmaw
+trv_dmar   556.0          -48.6         19     ``u_rob0`` slot table macro to ``u_freelist.head_line`` (bank 0)  trv_dmar
+trv_ctn    1193.2         -0.4          19     trv_tlrx ``u_decode.tlp_tag`` to ``cause`` (port 3)               trv_tlrx, trv_obreq, trv_ctn
+=========  =============  ============  =====  ================================================================  =============================
 
 A path between units is one that passes through two units or more. None of
 the 1,866 paths between units among the 200 worst endpoints of each unit
 misses 425 MHz at WC. The worst of them are given in the following table.
-The four worst run from the transmit credit limits of the block through the
-credit check of trv_fc, and the worst that starts at a register runs from
-``cpl_rd_reg`` of trv_ord through trv_obreq into the line links of its
-completion pool.
+Four of the five worst run from the transmit credit limits of the block
+through the credit check of trv_fc into the transmit queue of trv_ord, and
+the worst that starts at a register is the path into trv_obreq above.
 
-==========  =====  ===========================================  =====================================================================  =============================
-Slack (ps)  Depth  Start                                        End                                                                    Units on the way
-==========  =====  ===========================================  =====================================================================  =============================
-105.5       34     ``txfc_cpld_limit[32]``                      trv_ord ``g_port[2].u_tx.u_queue.p_used_reg[6]``                       port, trv_fc, trv_ord
-135.3       32     ``txfc_cpld_limit[20]``                      trv_ord ``g_port[1].u_tx.u_queue.c_used_reg[5]``                       port, trv_fc, trv_ord
-200.1       31     ``txfc_cpld_limit[32]``                      trv_fc ``g_class[2].data_room_reg[11]`` (port 2)                       port, trv_fc, trv_ord, trv_fc
-238.4       32     ``txfc_cpld_limit[32]``                      trv_fc ``g_class[0].data_used_reg[11]`` (port 2)                       port, trv_fc, trv_ord, trv_fc
-263.1       42     trv_ord ``g_port[1].u_rx.cpl_rd_reg[2]``     trv_obreq ``g_port[1].u_pool.next_reg[38][4]``                         trv_ord, trv_obreq
-324.5       23     ``txfc_cpld_limit[8]``                       trv_ord ``g_port[0].u_tx.u_queue.u_ring_ram`` macro ``raddr_in[2]``    port, trv_fc, trv_ord
-429.0       40     trv_ord ``g_port[1].u_rx.cpl_rd_reg[2]``     trv_regs ``g_port[0].u_port.err_hdr_reg[100]``                         trv_ord, trv_obreq, trv_regs
-480.4       26     ``txfc_cpld_limit[20]``                      trv_fc ``g_class[2].hdr_used_reg[7]`` (port 1)                         port, trv_fc, trv_ord, trv_fc
-==========  =====  ===========================================  =====================================================================  =============================
+==========  =====  =============================================  ===================================================  =============================
+Slack (ps)  Depth  Start                                          End                                                  Units on the way
+==========  =====  =============================================  ===================================================  =============================
+46.1        35     ``txfc_cpld_limit[44]``                        trv_ord ``g_port[3].u_tx.u_queue.p_used_reg[4]``     port, trv_fc, trv_ord
+82.5        34     ``txfc_npd_limit[2]``                          trv_ord ``g_port[0].u_tx.u_queue.p_used_reg[4]``     port, trv_fc, trv_ord
+126.2       32     trv_ord ``g_port[1].u_rx.u_epoch.cur_reg[2]``  trv_obreq ``g_port[1].u_pool.u_chains.mem[15][13]``  trv_ord, trv_tlrx, trv_obreq
+135.7       32     ``txfc_cpld_limit[44]``                        trv_ord ``g_port[3].u_tx.u_queue.c_used_reg[5]``     port, trv_fc, trv_ord
+170.6       31     ``txfc_npd_limit[2]``                          trv_ord ``g_port[0].u_tx.u_queue.c_used_reg[5]``     port, trv_fc, trv_ord
+202.1       34     trv_ord ``g_port[1].u_rx.u_epoch.cur_reg[2]``  trv_tlrx ``u_pbuf.next_reg[87][0]`` (port 1)         trv_ord, trv_tlrx
+216.5       30     ``txfc_npd_limit[38]``                         trv_fc ``g_class[2].data_room_reg[11]`` (port 3)     port, trv_fc, trv_ord, trv_fc
+218.8       31     ``txfc_npd_limit[38]``                         trv_fc ``g_class[0].data_used_reg[11]`` (port 3)     port, trv_fc, trv_ord, trv_fc
+==========  =====  =============================================  ===================================================  =============================
 
 The trigger to transmit stop chain of every port meets 425 MHz, as the
 following table shows. The chain runs from the ``trig_malformed`` register
@@ -411,100 +417,137 @@ from any start begins at the configuration register of the port in trv_regs
 ====  ===================  =====  ==============  =====
 Port  trig_malformed (ps)  Depth  Any start (ps)  Depth
 ====  ===================  =====  ==============  =====
-0     1132.4               25     1129.4          25
-1     1132.5               25     1129.6          25
-2     1132.4               25     1129.4          25
-3     1162.1               23     1161.2          23
+0     1078.5               26     1075.5          26
+1     1106.3               26     1103.4          26
+2     1106.3               26     1103.3          26
+3     1047.3               27     1046.3          27
 ====  ===================  =====  ==============  =====
 
 The three worst setup paths from the data inputs of the block are the
-first, second and third paths between units above. The worst setup paths
+first, second and fourth paths between units above. The worst setup paths
 to the outputs of the block are given in the following table.
 
-==========  =====  =================================================  =================  ==========================================
-Slack (ps)  Depth  Start                                              End                Units on the way
-==========  =====  =================================================  =================  ==========================================
-510.4       10     ``s_axi_wvalid``                                   ``s_axi_wready``   port, trv_obreq, trv_top, port
-543.5       22     trv_tlrx ``ibd[114]`` (port 0)                     ``s_rx_ready[0]``  trv_tlrx, trv_ord, trv_tlrx, trv_top, port
-561.5       22     trv_ord ``g_port[3].u_rx.u_epoch.cnt_reg[80][2]``  ``s_rx_ready[3]``  trv_ord, trv_tlrx, trv_top, port
-==========  =====  =================================================  =================  ==========================================
+==========  =====  =============================================  ====================  ================================
+Slack (ps)  Depth  Start                                          End                   Units on the way
+==========  =====  =============================================  ====================  ================================
+383.3       24     trv_ord ``g_port[3].u_rx.u_epoch.cur_reg[2]``  ``s_rx_ready[3]``     trv_ord, trv_tlrx, trv_top, port
+477.5       10     ``s_axi_wvalid``                               ``s_axi_wready``      port, trv_obreq, trv_top, port
+542.3       6      ``link_up[3]``                                 ``rxfc_nph_inc[29]``  port, trv_fc, trv_top, port
+==========  =====  =============================================  ====================  ================================
 
 ``rst_n`` is timed with no exception, with the port delays of the data
 inputs, and before placement with an ideal drive (section 2). Its three
 worst setup paths are given in the following table. All three end at a
-block output after three cells, so every path from ``rst_n`` to a register
-has at least 803.3 ps of slack.
+block output of trv_regs, so every path from ``rst_n`` to a register has at
+least 783.6 ps of slack.
 
-==========  =====  ==========  ======================  ======================
-Slack (ps)  Depth  Start       End                     Units on the way
-==========  =====  ==========  ======================  ======================
-773.4       3      ``rst_n``   ``irq_err[3]``          port, trv_regs, port
-773.4       3      ``rst_n``   ``irq_intx[0]``         port, trv_regs, port
-803.3       3      ``rst_n``   ``rxfc_npd_inc[41]``    port, trv_top, port
-==========  =====  ==========  ======================  ======================
+==========  =====  =========  ================  ====================
+Slack (ps)  Depth  Start      End               Units on the way
+==========  =====  =========  ================  ====================
+695.4       3      ``rst_n``  ``irq_err[3]``    port, trv_regs, port
+695.4       3      ``rst_n``  ``irq_intx[0]``   port, trv_regs, port
+783.6       2      ``rst_n``  ``s_apb_pready``  port, trv_regs, port
+==========  =====  =========  ================  ====================
 
 6 Hold before layout
 ====================
 
 The block misses hold at BC in the timing of ``make synth``, with a worst
-slack of -48.6 ps. Every unit has an endpoint with negative hold slack
+slack of -48.7 ps. Every unit has an endpoint with negative hold slack
 (section 5). The timing has an ideal clock at every register and no hold
 repair, which is a step of layout and is not part of ``make synth``. The
-worst hold paths that the report lists are given in the following table.
+worst hold paths are given in the following table. The first is the worst
+path of the block, which lies inside trv_ord (section 7). The others are
+those that the report lists, the three worst hold paths between units and
+the worst hold path from a data input.
 
-==========  =====  ====================================  ==========================================================  ===================
-Slack (ps)  Depth  Start                                 End                                                         Units on the way
-==========  =====  ====================================  ==========================================================  ===================
--48.6       0      trv_tlrx ``ibd[0]`` (port 0)          trv_ord ``g_port[0].u_rx.u_np_ram`` macro ``wdata_in[0]``   trv_tlrx, trv_ord
--48.6       0      trv_tlrx ``ibd[0]`` (port 0)          trv_ord ``g_port[0].u_rx.u_store`` macro ``wdata_in[0]``    trv_tlrx, trv_ord
--48.6       0      trv_tlrx ``cpl_wr_data[0]`` (port 0)  trv_obreq ``g_port[0].u_pool.u_ram`` macro ``wdata_in[0]``  trv_tlrx, trv_obreq
--42.1       0      ``s_axi_wdata[0]``                    trv_obreq ``u_wr.u_emit.u_buffer`` macro ``wdata_in[0]``    port, trv_obreq
-==========  =====  ====================================  ==========================================================  ===================
+==========  =====  ========================================  ==========================================================  ===================
+Slack (ps)  Depth  Start                                     End                                                         Units on the way
+==========  =====  ========================================  ==========================================================  ===================
+-48.7       0      trv_ord ``g_port[0].u_rx.cpl_wr_reg[5]``  trv_ord ``g_port[0].u_rx.u_cpl_ram`` macro ``waddr_in[5]``  trv_ord
+-48.6       0      trv_tlrx ``cpl_wr_data[0]`` (port 0)      trv_obreq ``g_port[0].u_pool.u_ram`` macro ``wdata_in[0]``  trv_tlrx, trv_obreq
+-48.6       0      trv_tlrx ``ibd[0]`` (port 0)              trv_ord ``g_port[0].u_rx.u_np_ram`` macro ``wdata_in[0]``   trv_tlrx, trv_ord
+-48.6       0      trv_tlrx ``ibd[0]`` (port 0)              trv_ord ``g_port[0].u_rx.u_store`` macro ``wdata_in[0]``    trv_tlrx, trv_ord
+-42.1       0      ``s_axi_wdata[0]``                        trv_obreq ``u_wr.u_emit.u_buffer`` macro ``wdata_in[0]``    port, trv_obreq
+==========  =====  ========================================  ==========================================================  ===================
 
-A macro data input that is wired straight to a port or a register sees only
-the minimum input delay (50 ps) or the clock to output delay of the
-register, against the 50 ps hold time of the macro and the 50 ps clock
-uncertainty. Such paths give -42.1 ps from a port and -48.6 ps from a
-register, and -48.6 ps is the worst hold slack of each of the four units
-with register file macros (trv_obreq, trv_ord, trv_dmar and trv_tlrx). In
-the other units the worst hold slack is -3.0 ps (trv_fc), -2.1 ps
-(trv_regs), -0.4 ps (trv_ctn) and -0.4 ps (trv_dmaw). The report gives the
-worst hold slack of each unit, the three worst hold paths between units and
-the worst hold path from a data input, and does not count the endpoints
-that miss.
+A macro input that is wired straight to a port or a register sees only the
+minimum input delay (50 ps) or the clock to output delay of the register,
+against the 50 ps hold time of the macro and the 50 ps clock uncertainty.
+Such paths give -42.1 ps from a port and -48.6 ps or -48.7 ps from a
+register. The worst path of the block runs from the write address register
+(``cpl_wr_reg``) of the inbound completion queue of trv_ord to its macro,
+with a clock to output delay of 51.3 ps. The worst hold slack is -48.7 ps in
+trv_ord and -48.6 ps in each of the other units with register file macros
+(trv_obreq, trv_dmar and trv_tlrx). In the other units it is -3.0 ps
+(trv_fc), -2.1 ps (trv_regs), -0.4 ps (trv_ctn) and -0.4 ps (trv_dmaw). The
+report gives the worst hold slack of each unit, the three worst hold paths
+between units and the worst hold path from a data input, and does not count
+the endpoints that miss.
 
 7 What was run
 ==============
 
 The figures of sections 4 to 6 come from one run of ``make synth`` with
-``SYN_JOBS=2`` on main commit 3674270, whose RTL is that of main commit
-1d6f47c. The run synthesized trv_obreq and kept the other eleven runs of
-``SYN_RUNS`` from the run of ``make synth`` on main commit e201863. The two
-commits differ in the four RTL files of trv_obreq (``trv_obreq.v``,
-``trv_obreq_tags.v``, ``trv_obreq_wr.v`` and ``trv_obreq_wrpark.v``) and in
-the timing scripts ``syn/sta.tcl`` and ``syn/report.py``, and in no other
-file of ``rtl/`` or ``syn/``. The run then linked the block and timed it,
-and the report found every run finished, no unit linked as a black box and
-exactly the cells of the unit netlists in the linked block. The steps of
-the run are given in the following table. The synthesis and link steps
-logged their own time and memory, and the other times are taken from the
-times of the files that the run wrote.
+``SYN_JOBS=2`` and ``JOBS=4`` in a copy of the repository at main commit
+ed75ca2. That run synthesized trv_obreq and trv_top, linked the block and
+timed it. The ten other unit netlists were made before it in the same copy
+by the flow's synthesis step alone
+(``make $(BUILD)/syn/results/asap7/<run>/base/1_2_yosys.v JOBS=2``), one
+run after the other, at the commits given in the following table.
 
-=============================  ============  ==========
-Step                           Wall time     Peak (GiB)
-=============================  ============  ==========
-Synthesis of trv_obreq         21 min 19 s   0.54
-Link (``syn/link.tcl``)        3 min 49 s    3.67
-Timing (``syn/sta.tcl``)       8 min 34 s    not logged
-``make synth``, whole run      about 34 min  not logged
-=============================  ============  ==========
+===========================================================  ===========  =====================
+Runs                                                         Main commit  Made by
+===========================================================  ===========  =====================
+trv_regs, trv_tlrx_port0 to trv_tlrx_port3, trv_fc, trv_ctn  6d06f37      flow's synthesis step
+trv_ord, trv_dmar, trv_dmaw                                  e6f9213      flow's synthesis step
+trv_obreq, trv_top                                           ed75ca2      ``make synth``
+===========================================================  ===========  =====================
 
-``make synth`` sets ``TRV_BLOCK_SYNTH``, under which the configuration
-ignores the macros that the layout run table (Torrevieja-RC Layout,
-sections 3 and 4) gives trv_ord, trv_dmar, trv_obreq and trv_dmaw. Every
-unit of both runs was therefore synthesized whole, and the flow command of
-each run shows ``TRV_BLOCK_SYNTH=1``. ``make unit-sta`` was not run for
-this document.
+The RTL of every unit at those commits is the RTL of ed75ca2. Between
+6d06f37 and ed75ca2 only the files of trv_obreq, ``rtl/trv_obreq_defs.vh``
+and the round-robin arbiter ``rtl/trv_rr_arb.v`` changed in ``rtl/``, and
+``trv_obreq_defs.vh`` is included only by files of trv_obreq. The netlists
+of trv_ord, trv_dmar and trv_dmaw were made again at e6f9213 because these
+units contain the arbiter, which changed after 6d06f37. Between e6f9213 and
+ed75ca2 only files of trv_obreq changed. The configuration is the same at
+all three commits. The constraint file differs between 6d06f37 and ed75ca2
+only in the port clock latency figures, which synthesis does not use (it
+takes only the clock period), and the timing of ``make synth`` has ideal
+clocks (``TRV_PRELAYOUT``). The earlier netlists were therefore kept by
+bringing their timestamps forward, not made again.
+
+The report of the run found every run finished, no unit linked as a black
+box and exactly the cells of the unit netlists in the linked block. The
+steps of the run are given in the following table. The synthesis and link
+steps logged their own time and memory, and the time of the timing step is
+taken from the times of the files that the run wrote. The whole run was
+measured with ``/usr/bin/time -v``, whose peak is that of the largest
+single process.
+
+=========================  ===========  ==========
+Step                       Wall time    Peak (GiB)
+=========================  ===========  ==========
+Synthesis of trv_obreq     28 min 21 s  0.64
+Synthesis of trv_top       5 s          0.16
+Link (``syn/link.tcl``)    3 min 59 s   4.09
+Timing (``syn/sta.tcl``)   8 min 10 s   not logged
+``make synth``, whole run  40 min 50 s  5.17
+=========================  ===========  ==========
+
+The report gives the worst hold slack of each unit but no path for it. The
+worst hold path of section 6 was found by timing the linked netlist of the
+run again in OpenSTA at BC, with the same libraries and constraints, which
+gave the same worst slack of -48.7 ps.
+
+Every synthesis run of the Makefile, within ``make synth`` or by its own
+target, sets ``TRV_BLOCK_SYNTH``, under which the configuration ignores the
+macros that the layout run table (Torrevieja-RC Layout, sections 3 and 4)
+gives trv_ord, trv_dmar, trv_obreq and trv_dmaw. Every unit was therefore
+synthesized whole. Every run used the present list of cells left out
+(section 1), with the hold buffer cells allowed, and 73,674 of the cells of
+the block are HB1xp67. ``make unit-sta`` is not part of ``make synth``,
+and no figure of sections 4 to 6 comes from it.
 
 Floorplan, placement and routing are not part of ``make synth``, so no
 figure of sections 4 to 6 includes wire delay, buffering, resizing, hold
