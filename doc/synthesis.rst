@@ -54,9 +54,10 @@ Temporary files        ``TMPDIR=/tmp``
 
 With the hold buffer cells allowed, ABC maps some buffers to HB1xp67, the
 smallest buffer of the library (488 of the 5,121 cells of the
-trv_obreq_rresp run of the layout). The figures of this document were
-made on main commit 3674270, whose configuration left all four cells out,
-and ``make synth`` has not been run with the present list.
+trv_obreq_rresp run of the layout, and 73,674 cells of the block in the
+run of sections 4 to 7). That run used the present list. The gate-level
+netlist of section 8 is that of main commit 3674270, whose configuration
+left all four cells out.
 
 In the link, each unit netlist is flattened into one module, the four
 receive unit netlists are renamed after their port, and the parameters that
