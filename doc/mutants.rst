@@ -165,16 +165,18 @@ timed-out partition fails it.
 -----------
 
 The results from ``make mutants-eqy`` are given in the following table.
-They were run on the RTL of main commit 3674270, with two partitions at a time (``EQY_JOBS`` of 2), on a machine
-loaded by synthesis, gate-level and layout runs. The run time is wall-clock
+M15 was run on the RTL of main commit ed75ca2 with two partitions at a
+time (``EQY_JOBS`` of 2), and M32 with the proof script of main commit
+5121b74 on the same RTL with three, on a machine loaded by synthesis,
+gate-level and layout runs. The run time is wall-clock
 for the whole eqy run.
 
 ======  ================  ======================  ===========  ==========  ========  ======
 Mutant  Module            Strategy and engine     Depth        Partitions  Run time  Result
 ======  ================  ======================  ===========  ==========  ========  ======
-M15     trv_ord_peer      ``sat`` (Yosys SAT)     induction    2           173 s     pass
+M15     trv_ord_peer      ``sat`` (Yosys SAT)     induction    2           175 s     pass
                                                   at step 1
-M32     trv_obreq         ``sat``, then ``sby``   induction    2814        376 s     pass
+M32     trv_obreq         ``sat``, then ``sby``   induction    3524        988 s     pass
                                                   to depth 4,
                           with abc pdr            then PDR
 ======  ================  ======================  ===========  ==========  ========  ======
@@ -238,10 +240,11 @@ flag, the removal logic, the turn check of the picked entry, the pop of the
 room counter with the mask popped and their registered copies, the
 request-field nets and the arbiter's request and grant nets are left
 unmatched. Every port of trv_obreq is compared. With the room counter that
-frees an entry one cycle after it leaves, 3250 of the 3440 partitions are
-proved by SAT induction at a depth of at most 4, and the 190 that hold the
-pick and the turn flag by PDR, which needs no depth. The proof passes in
-940 s with three jobs, and the waiver stands with it.
+frees an entry one cycle after it leaves, and the one-hot pick mask that
+the entry compares read only under a removal also unmatched, all 3,524
+partitions are proved, by SAT induction at a depth of at most 4 or, for
+those that hold the pick and the turn flag, by PDR, which needs no depth.
+The proof passes in 988 s with three jobs, and the waiver stands with it.
 
 4 Make targets
 ==============
