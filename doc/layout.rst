@@ -618,6 +618,15 @@ trv_tlrx_port0 run of commit fa98e4b misses setup from ``ibd_ready`` to
 ``pb_peer_rd_grant``, both paths from an input to an output, and both
 decoder runs miss hold from ``out_ready`` to ``in_ready``.
 
+The trv_obreq_wr run of commit e6f9213, with the present figures, was
+stopped by the flow in global routing with congestion (GRT-0116). It has
+58,356 cells from synthesis on a core of 23,818.3 um2 at 40 % utilization,
+routed on M2 to M5 as a macro run of the trv_obreq parent, and after the
+router's 30 extra iterations 11,904 overflows were left, 5,509 of them on
+M2 and 4,134 on M3. Its steps took 102.9 minutes at a peak of 1.9 GB. A
+lower utilization, as the receive unit runs have, is the next setting to
+try, and no second run was made.
+
 The synthesis cells, unrouted nets and DRC count of the trv_obreq_rresp
 run were not kept with its other figures (n/r). Its clock tree reaches
 244.58 ps to 337.87 ps at WC and 163.05 ps to 246.83 ps at BC.
@@ -818,6 +827,8 @@ Make target                                                                     
                                                                                                                                                                  342.30 ps at BC
 ``make pnr PNR_RUNS="trv_obreq_decode_read trv_obreq_decode_write" JOBS=3``                                                                             f4bdb28  both routed, hold -105.10 and
                                                                                                                                                                  -112.84 ps
+``make pnr PNR_RUNS=trv_obreq_wr JOBS=4``                                                                                                               e6f9213  stopped in global routing with
+                                                                                                                                                                 11,904 overflows, no figures
 ======================================================================================================================================================  =======  ============================================
 
 The earlier runs of the following table were made in a copy of the
