@@ -623,9 +623,8 @@ stopped by the flow in global routing with congestion (GRT-0116). It has
 58,356 cells from synthesis on a core of 23,818.3 um2 at 40 % utilization,
 routed on M2 to M5 as a macro run of the trv_obreq parent, and after the
 router's 30 extra iterations 11,904 overflows were left, 5,509 of them on
-M2 and 4,134 on M3. Its steps took 102.9 minutes at a peak of 1.9 GB. A
-lower utilization, as the receive unit runs have, is the next setting to
-try, and no second run was made.
+M2 and 4,134 on M3. Its steps took 102.9 minutes at a peak of 1.9 GB. It
+was run once.
 
 The synthesis cells, unrouted nets and DRC count of the trv_obreq_rresp
 run were not kept with its other figures (n/r). Its clock tree reaches
