@@ -186,6 +186,6 @@ also listed in `dv/tests/known_failures.txt`.
 | TLPs with two prefixes get no class | The receive decode looks one header deep behind a prefix, so a TLP with two prefixes is malformed and returns no credits. Interface Specification, section 4.1, does not cover the case (found by review, no test). |
 | Formal ordering proofs are bounded at 10 cycles and the epoch-count proof at 7 | Deeper runs of the general harness do not finish within the 600 s limit of a proof (Torrevieja-RC Formal Proofs, sections 2 and 6). |
 | Hold at BC before layout, -48.7 ps | A register or port wired to a register file macro's data input with no cell between misses the macro's 50 ps hold time and the 50 ps clock uncertainty, with ideal clocks and no hold repair. Layout adds both, and the whole block has not been timed after layout (Torrevieja-RC Synthesis, section 6). |
-| Layout runs not passed | With the present port clock figures, a path from an input to an output must take at least 260.31 ps at BC, and the repair aims 40 ps above that, within 496.43 ps of setup budget at WC. A hold buffer adds about twice as much delay at WC as at BC, so no run with such a path closes: the two decoder runs miss hold by 105.10 ps and 112.84 ps (`out_ready` to `in_ready`), and trv_tlrx_port0 misses setup by 229.43 ps (`ibd_ready` to `cpl_arrive_desc[170]`) and hold by 178.35 ps (`pb_rd_en` to `pb_peer_rd_grant`). The runs of earlier commits, with lower late figures, miss hold in the same way (trv_ctn, trv_obreq_bresp, trv_fc, trv_obreq_rresp, trv_obreq_tags). Such paths are in 22 of the 29 runs, and a register stage does not fit on all of them, because the 8 cycles from the last completion to R and the containment cycles of Interface Specification, sections 10 and 11, have no cycle to spare. A port clock with a smaller spread needs a block clock tree balanced to the units, which no run here builds. The runs not named here have not been laid out with the present figures, because a run of 20,000 to 45,000 cells takes one to three hours on the build machine (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout runs not passed | With the present port clock figures, a path from an input to an output must take at least 260.31 ps at BC, and the repair aims 40 ps above that, within 496.43 ps of setup budget at WC. A hold buffer adds about twice as much delay at WC as at BC, so no run with such a path closes: the two decoder runs miss hold by 105.10 ps and 112.84 ps (`out_ready` to `in_ready`), and trv_tlrx_port0 misses setup by 229.43 ps (`ibd_ready` to `cpl_arrive_desc[170]`) and hold by 178.35 ps (`pb_rd_en` to `pb_peer_rd_grant`). The runs of earlier commits, with lower late figures, miss hold in the same way (trv_ctn, trv_obreq_bresp, trv_fc, trv_obreq_rresp, trv_obreq_tags). trv_obreq_wr, run once, stopped in global routing with 11,904 overflows at 40 % utilization on M2 to M5. Such paths are in 22 of the 29 runs, and a register stage does not fit on all of them, because the 8 cycles from the last completion to R and the containment cycles of Interface Specification, sections 10 and 11, have no cycle to spare. A port clock with a smaller spread needs a block clock tree balanced to the units, which no run here builds. The runs not named here have not been laid out with the present figures, because a run of 20,000 to 45,000 cells takes one to three hours on the build machine (Torrevieja-RC Layout, sections 6 and 7) |
 | The trv_dmaw parent has not been laid out on the present RTL | Its macro run routes and misses hold by 3.09 ps (above). The parent run over its views was stopped in global placement to leave the machine to shorter runs, with no figures. The path from `rst_n` through both write masters that failed setup in the earlier parent runs is not in the present RTL, and the worst path from `rst_n` in the block timing has 773.4 ps of slack (Torrevieja-RC Layout, section 6.1) |
 | Port clock figures and the tree of trv_tlrx_port0 | The late figures of the constraint file (469.49 ps at WC and 342.30 ps at BC) are those of the clock tree of trv_tlrx_port0 in its run of main commit fa98e4b, which was made with the figures before them (459.37 ps and 333.04 ps). Each of its three runs has grown the tree above the figures that it was made with, and no run of trv_tlrx_port0 with the present figures has been made (Torrevieja-RC Layout, section 2). |
