@@ -55,9 +55,8 @@ Temporary files        ``TMPDIR=/tmp``
 With the hold buffer cells allowed, ABC maps some buffers to HB1xp67, the
 smallest buffer of the library (488 of the 5,121 cells of the
 trv_obreq_rresp run of the layout, and 73,674 cells of the block in the
-run of sections 4 to 7). That run used the present list. The gate-level
-netlist of section 8 is that of main commit 3674270, whose configuration
-left all four cells out.
+run of sections 4 to 7). That run used the present list, and section 8
+ran on its netlist.
 
 In the link, each unit netlist is flattened into one module, the four
 receive unit netlists are renamed after their port, and the parameters that
@@ -689,11 +688,12 @@ Outputs                                                               In reset
 ----------------
 
 Both targets ran on the block netlist that ``make synth`` linked on main
-commit 3674270, with 994,173 cells and 228 register file macros, whose RTL
-is that of main. The netlist was the default ``GLS_NETLIST``, and every
-step ran under the address space limit of 12 GiB (``GLS_VMEM_KB``) on the
-shared build machine, beside layout runs and a ``.ci/run``, with the
-following commands.
+commit ed75ca2 (sections 4 and 7), with 1,045,040 cells and 228 register
+file macros, whose RTL is that of main. The netlist was the default
+``GLS_NETLIST``, and every step ran under the address space limit of
+12 GiB (``GLS_VMEM_KB``) on the shared build machine, beside a layout run
+and ``.ci/run``, with the following commands in the copy of the
+repository that made the netlist.
 
 ::
 
@@ -705,25 +705,25 @@ the resident memory of the largest single process of the step, so a step
 that compiles with ``JOBS=3`` can hold up to three compilers of that size.
 
 ``make gls`` ran on the whole netlist, with every unit in gates, from an
-empty build folder and compiler cache, and took 46 min 42 s, at a peak of
-5.27 GB. Its steps are listed in the following table. trv_fc and trv_ctn
-have one library each for their four instances, and trv_top is compiled
-into the testbench build.
+empty gate-level build folder, and took 57 min 36 s, at a peak of 5.30 GB.
+Its steps are listed in the following table. trv_fc and trv_ctn have one
+library each for their four instances, and trv_top is compiled into the
+testbench build.
 
 ==================  =======  ============  ==========  ============  ==========
 Module              Cells    Inlining      Peak (GB)   Library       Peak (GB)
 ==================  =======  ============  ==========  ============  ==========
-trv_ord             327,693  3 min 17 s    5.02        10 min 57 s   3.84
-trv_obreq           259,298  2 min 41 s    4.02        8 min 4 s     3.03
-trv_dmar            212,151  2 min 11 s    3.35        6 min 40 s    2.58
-trv_dmaw            54,442   28 s          0.83        1 min 46 s    0.57
-trv_regs            22,586   11 s          0.37        44 s          0.30
-trv_tlrx_port0      26,760   15 s          0.46        54 s          0.35
-trv_tlrx_port1      26,802   14 s          0.46        56 s          0.35
-trv_tlrx_port2      26,881   12 s          0.46        52 s          0.35
-trv_tlrx_port3      27,053   12 s          0.46        47 s          0.35
-trv_fc              2,495    2 s           0.07        16 s          0.28
-trv_ctn             78       0.4 s         0.05        12 s          0.30
+trv_ord             325,901  3 min 26 s    5.06        10 min 47 s   3.89
+trv_obreq           313,936  4 min 7 s     4.84        9 min 56 s    3.68
+trv_dmar            212,235  1 min 42 s    3.33        9 min 6 s     2.57
+trv_dmaw            54,488   46 s          0.83        2 min 26 s    0.57
+trv_regs            22,585   12 s          0.37        49 s          0.30
+trv_tlrx_port0      26,233   16 s          0.47        1 min 10 s    0.38
+trv_tlrx_port1      26,273   15 s          0.47        1 min 10 s    0.38
+trv_tlrx_port2      26,355   15 s          0.47        1 min 11 s    0.38
+trv_tlrx_port3      26,527   16 s          0.47        1 min 8 s     0.38
+trv_fc              2,495    2 s           0.07        17 s          0.28
+trv_ctn             78       0.3 s         0.05        11 s          0.30
 trv_top             215      2 s           0.09
 ==================  =======  ============  ==========  ============  ==========
 
@@ -732,9 +732,9 @@ The testbench build and the two tests are listed in the following table.
 ============================  ============  ==========  ======
 Step                          Wall time     Peak (GB)   Result
 ============================  ============  ==========  ======
-Testbench build               1 min 58 s    0.41
-``bringup:1``                 8 s           0.03        pass
-``main_mix:1``                2 min 39 s    0.08        pass
+Testbench build               3 min 32 s    0.42
+``bringup:1``                 13 s          0.04        pass
+``main_mix:1``                4 min 17 s    0.08        pass
 ============================  ============  ==========  ======
 
 The tests printed the following lines.
@@ -744,14 +744,14 @@ The tests printed the following lines.
    FIGURE bringup.enable_to_link_up               57.00 cycles         (model delay 40)
    FIGURE bringup.commit                           8.00 cycles         (APB write to COMMIT clear)
    TEST bringup PASSED
-   FIGURE main_mix.max_writes_out_m0              41.00 writes         (limit 128)
-   FIGURE main_mix.max_reads_out_m0               32.00 reads          (limit 64)
-   FIGURE main_mix.max_writes_out_m1              24.00 writes         (limit 128)
-   FIGURE main_mix.max_reads_out_m1               25.00 reads          (limit 64)
+   FIGURE main_mix.max_writes_out_m0              45.00 writes         (limit 128)
+   FIGURE main_mix.max_reads_out_m0               40.00 reads          (limit 64)
+   FIGURE main_mix.max_writes_out_m1              35.00 writes         (limit 128)
+   FIGURE main_mix.max_reads_out_m1               18.00 reads          (limit 64)
    TEST main_mix PASSED
 
 ``make gls-reset`` ran on the whole netlist. The Icarus compile took
-2 min 31 s at a peak of 9.22 GB, and the reset run 3 min 17 s at 3.34 GB,
+3 min 17 s at a peak of 9.72 GB, and the reset run 4 min 12 s at 3.52 GB,
 with ``GLS_RESET_CYCLES`` (8) and ``GLS_AFTER_CYCLES`` (200). It printed the
 following line.
 
