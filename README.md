@@ -70,14 +70,14 @@ the following table. The Required column states each target, and the Stated
 in column names the Torrevieja-RC document and section that also states it
 or its ceiling (none where only this table states it). The figures of
 `make test`, `make formal`, `make mutants-ci`, `make coverage` and the CI
-time come from one `.ci/run` of main commit 8466a22, and the test figures
+time come from one `.ci/run` of main commit b193bd6, and the test figures
 are the FIGURE lines that the named tests printed. In that run `make test`
-passed the four unit testbenches and 109 of the 117 top-level runs, the other
-eight being the known failures of section 4. The figures of the MMIO
-latency from the last completion beat to R, of the containment answers and
-of the read rates at evenly spread offsets come from the top-level tests of
-`make test` on main commit c2a8de1, where 119 of its 128 runs passed and the
-other nine were known failures. The other figures come from the runs that the cited sections describe. Read rates are completion beats in
+passed the six unit testbench runs and 128 of the 140 top-level runs, the
+other twelve being the known failures of section 4. The read rates over 32
+seeds come from `make test-sweep` on main commit de61fec. The RTL of the
+read path that they measure has changed since only in its round-robin
+arbiters, which eqy proves equal to the earlier ones. The other
+figures come from the runs that the cited sections describe. Read rates are completion beats in
 percent of the link beat slots of each port, and every read-rate test also
 prints the R demand of its mix.
 
@@ -105,11 +105,11 @@ prints the R demand of its mix.
 | Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the present port clock figures (62.92 ps to 469.49 ps at WC, 31.99 ps to 342.30 ps at BC), trv_obreq_decode_read and trv_obreq_decode_write (main commit f4bdb28) route with no DRC violation and miss hold by 105.10 ps and 112.84 ps from `out_ready` to `in_ready`. trv_obreq_wr (main commit e6f9213) was stopped in global routing with 11,904 overflows. trv_tlrx_port0 (main commit fa98e4b, late figures 459.37 ps and 333.04 ps) routes with no DRC violation and misses setup by 229.43 ps and hold by 178.35 ps, with 29 transition limit violations. The runs of earlier commits with lower figures miss hold on paths from an input to an output (Torrevieja-RC Layout, section 6), and the other runs of the table have not been laid out with the present figures | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of main commit ed75ca2 (1,045,040 cells, every unit in gates), 57 min 36 s from an empty gate-level build folder on a shared machine, 5.30 GB peak | met | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | All 25 control outputs at their reset values over 8 cycles in reset and known for 200 after, on the whole netlist of main commit ed75ca2 (1,045,040 cells, every unit in gates), 3 min 17 s to compile at 9.72 GB and 4 min 12 s to run | met | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
-| Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.3 % of lines, 98.8 % of branches, 36 of 36 cover points, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
+| Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.0 % of lines, 98.9 % of branches, 37 cover points hit, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
 | Formal proofs | Torrevieja-RC Formal Proofs, section 1 | Pass at 2 ports, 4 tags and 4 AXI transactions outstanding, bounded depth stated | 9 of 9 pass with their 4 cover runs, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` (Torrevieja-RC Formal Proofs, section 2) |
 | Mutants | Torrevieja-RC Mutants, section 1 | 30 one-line faults, half in control logic, each killed, at most two waived as equivalent | 28 killed, M15 and M32 waived, each proved equivalent by eqy on the present RTL | met | `make mutants-ci` and `make mutants-eqy` (Torrevieja-RC Mutants, sections 2 and 3) |
 | Murphi models of inbound ordering | Torrevieja-RC Ordering Engine, section 6 | Each model finishes within 5 minutes | 128 s and 180 s | met | `make model` |
-| CI time | none | `make ci` within half an hour | 14 min 46 s on a fresh clone of main commit 41fa0d2 with an empty HOME, with `JOBS=3`, `MUTANT_JOBS=3` and `TEST_JOBS=4`, on 8 cores shared with one layout run of 4 threads: 123 test runs pass with 9 known failures, formal passes, 30 of 30 mutants killed or waived, line 99.3 % and branch 98.9 % | met | `.ci/run` |
+| CI time | none | `make ci` within half an hour | 53 min 20 s on a fresh clone of main commit b193bd6 with an empty HOME, with `JOBS=3`, `MUTANT_JOBS=3` and `TEST_JOBS=4`, on 8 cores shared with a layout run of 4 threads and, for its first 20 minutes, the gate-level runs: 134 test runs pass with 12 known failures, formal passes, 30 of 30 mutants killed or waived (the mutants took 21 min), line 99.0 % and branch 98.9 % | miss | `.ci/run` |
 
 The top-level tests were also run on second seeds, and the tests of the
 sweep list on further seeds, outside CI. Their results, the commits they
@@ -180,6 +180,7 @@ also listed in `dv/tests/known_failures.txt`.
 | Containment answers of several ports at once | The flush answers of ports contained together share one R channel. With the links of all four ports down in one cycle and 32 one-beat reads owed by each, the last answers of ports 0 to 3 come 129 to 132 cycles after the trigger (`ctn_four_ports_at_once`), and two ports with 64 R beats owed each need 128 cycles of R, against the 100 cycles of the requirements (Interface Specification, section 11, and Torrevieja-RC Design Review Record, section 10, R33). |
 | Requests waiting on a hung port can fill a healthy port's class | A request sent to a hung port whose ID owes a healthy port counts against the healthy port's class and keeps that entry while it waits for room at the hung port (Interface Specification, section 9.3). With 8 such requests parked, a request of that class holds its address channel until the healthy port answers its ID. `probe_hung_owed_then_full` measures the read channel held until that answer, 55 cycles after issue, and 109 cycles from issue to the slowest answer of the other IDs. |
 | A drive that holds one read delays the later reads of its port | Each port answers its reads in the order sent to it, so a read whose completion has arrived waits for every earlier read of the port, whatever their IDs, until that read is answered or times out (Interface Specification, section 10). Found by a probe, no test. |
+| CI time over half an hour on a loaded machine | `.ci/run` of main commit b193bd6 took 53 min 20 s on 8 cores shared with a layout run of 4 threads and the gate-level runs, against the aim of half an hour. The mutants took 21 min of it. The run of main commit 41fa0d2 took 14 min 46 s beside one layout run. No unloaded run of the present commit has been timed. |
 | Pool room returned before the lines are read | A read's lines return to its port's room when its tag is retired and are freed as its R beats are issued, so with RREADY held low in an answer, completions of new reads can wait for lines and hold `s_rx_ready` (Torrevieja-RC Design Review Record, section 10, R34). No test covers it. |
 | Order checks of `r3_parked_local` that cannot fail | The test compares the response cycles of the parked requests of one ID, which the CPU model matches to requests in ID order, so these comparisons hold by construction. The order of the three reads is still checked by their expected answers (error, header data and all-ones), which differ, but of the three writes only the DECERR of the decode miss differs from the others, so a swap of the first two B responses would pass. |
 | Unit timing of the trv_obreq_rdissue run | `make unit-sta STA_RUN=trv_obreq_rdissue` on commit 3db165d misses setup at WC by 234.3 ps from `port_beats` to `alloc_valid`, a path from an input to an output under the 700 ps budgets of the run's own ports. In the trv_obreq unit both ends are registers of the tag table, and the path has 601.7 ps of slack there. From the decoded request to `cmd_ready` the run has 201.8 ps of slack, and the trv_obreq_wr run 337.2 ps. |
