@@ -76,7 +76,8 @@ passed the six unit testbench runs and 128 of the 140 top-level runs, the
 other twelve being the known failures of section 4. The read rates over 32
 seeds come from `make test-sweep` on main commit de61fec. The RTL of the
 read path that they measure has changed since only in its round-robin
-arbiters, which eqy proves equal to the earlier ones. The other
+arbiters, which an eqy proof, not kept in the repository, found equal to the
+earlier ones. The other
 figures come from the runs that the cited sections describe. Read rates are completion beats in
 percent of the link beat slots of each port, and every read-rate test also
 prints the R demand of its mix.
