@@ -249,7 +249,7 @@ module trv_obreq_rresp #(
       current_line_reg;
 
   // ==========================================================================
-  // Load the granted_answer answer
+  // Load the granted answer
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
