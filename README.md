@@ -70,7 +70,7 @@ the following table. The Required column states each target, and the Stated
 in column names the Torrevieja-RC document and section that also states it
 or its ceiling (none where only this table states it). The figures of
 `make test`, `make formal`, `make mutants-ci`, `make coverage` and the CI
-time come from one `.ci/run` of main commit b193bd6, and the test figures
+time come from one `.ci/run` of main commit 0c67946, and the test figures
 are the FIGURE lines that the named tests printed. In that run `make test`
 passed the six unit testbench runs and 128 of the 140 top-level runs, the
 other twelve being the known failures of section 4. The read rates over 32
@@ -110,7 +110,7 @@ prints the R demand of its mix.
 | Formal proofs | Torrevieja-RC Formal Proofs, section 1 | Pass at 2 ports, 4 tags and 4 AXI transactions outstanding, bounded depth stated | 9 of 9 pass with their 4 cover runs, ordering bounded at 10 and 12 cycles and epoch counts at 7, tags and commit by induction | met | `make formal` (Torrevieja-RC Formal Proofs, section 2) |
 | Mutants | Torrevieja-RC Mutants, section 1 | 30 one-line faults, half in control logic, each killed, at most two waived as equivalent | 28 killed, M15 and M32 waived, each proved equivalent by eqy on the present RTL | met | `make mutants-ci` and `make mutants-eqy` (Torrevieja-RC Mutants, sections 2 and 3) |
 | Murphi models of inbound ordering | Torrevieja-RC Ordering Engine, section 6 | Each model finishes within 5 minutes | 128 s and 180 s | met | `make model` |
-| CI time | none | `make ci` within half an hour | 53 min 20 s on a fresh clone of main commit b193bd6 with an empty HOME, with `JOBS=3`, `MUTANT_JOBS=3` and `TEST_JOBS=4`, on 8 cores shared with a layout run of 4 threads and, for its first 20 minutes, the gate-level runs: 134 test runs pass with 12 known failures, formal passes, 30 of 30 mutants killed or waived (the mutants took 21 min), line 99.0 % and branch 98.9 % | miss | `.ci/run` |
+| CI time | none | `make ci` within half an hour | 46 min 32 s on a fresh clone of main commit 0c67946 with an empty HOME, with `JOBS=3`, `MUTANT_JOBS=3` and `TEST_JOBS=4`, on 8 cores shared with one layout run of 4 threads: 134 test runs pass with 12 known failures, formal passes, 30 of 30 mutants killed or waived (the mutants took 21 min 19 s), line 99.0 % and branch 98.9 % | miss | `.ci/run` |
 
 The top-level tests were also run on second seeds, and the tests of the
 sweep list on further seeds, outside CI. Their results, the commits they
@@ -181,7 +181,7 @@ also listed in `dv/tests/known_failures.txt`.
 | Containment answers of several ports at once | The flush answers of ports contained together share one R channel. With the links of all four ports down in one cycle and 32 one-beat reads owed by each, the last answers of ports 0 to 3 come 129 to 132 cycles after the trigger (`ctn_four_ports_at_once`), and two ports with 64 R beats owed each need 128 cycles of R, against the 100 cycles of the requirements (Interface Specification, section 11, and Torrevieja-RC Design Review Record, section 10, R33). |
 | Requests waiting on a hung port can fill a healthy port's class | A request sent to a hung port whose ID owes a healthy port counts against the healthy port's class and keeps that entry while it waits for room at the hung port (Interface Specification, section 9.3). With 8 such requests parked, a request of that class holds its address channel until the healthy port answers its ID. `probe_hung_owed_then_full` measures the read channel held until that answer, 55 cycles after issue, and 109 cycles from issue to the slowest answer of the other IDs. |
 | A drive that holds one read delays the later reads of its port | Each port answers its reads in the order sent to it, so a read whose completion has arrived waits for every earlier read of the port, whatever their IDs, until that read is answered or times out (Interface Specification, section 10). Found by a probe, no test. |
-| CI time over half an hour on a loaded machine | `.ci/run` of main commit b193bd6 took 53 min 20 s on 8 cores shared with a layout run of 4 threads and the gate-level runs, against the aim of half an hour. The mutants took 21 min of it. The run of main commit 41fa0d2 took 14 min 46 s beside one layout run. No unloaded run of the present commit has been timed. |
+| CI time over half an hour | `.ci/run` of main commit 0c67946 took 46 min 32 s on 8 cores beside one layout run of 4 threads, against the aim of half an hour, where the run of main commit 41fa0d2 took 14 min 46 s in the same way. The mutants took 21 min 19 s of it, and the six unit testbench builds, two of them new, run one after another. No run on an idle machine has been timed. |
 | Pool room returned before the lines are read | A read's lines return to its port's room when its tag is retired and are freed as its R beats are issued, so with RREADY held low in an answer, completions of new reads can wait for lines and hold `s_rx_ready` (Torrevieja-RC Design Review Record, section 10, R34). No test covers it. |
 | Order checks of `r3_parked_local` that cannot fail | The test compares the response cycles of the parked requests of one ID, which the CPU model matches to requests in ID order, so these comparisons hold by construction. The order of the three reads is still checked by their expected answers (error, header data and all-ones), which differ, but of the three writes only the DECERR of the decode miss differs from the others, so a swap of the first two B responses would pass. |
 | Unit timing of the trv_obreq_rdissue run | `make unit-sta STA_RUN=trv_obreq_rdissue` on commit 3db165d misses setup at WC by 234.3 ps from `port_beats` to `alloc_valid`, a path from an input to an output under the 700 ps budgets of the run's own ports. In the trv_obreq unit both ends are registers of the tag table, and the path has 601.7 ps of slack there. From the decoded request to `cmd_ready` the run has 201.8 ps of slack, and the trv_obreq_wr run 337.2 ps. |
