@@ -626,6 +626,14 @@ router's 30 extra iterations 11,904 overflows were left, 5,509 of them on
 M2 and 4,134 on M3. Its steps took 102.9 minutes at a peak of 1.9 GB. It
 was run once.
 
+The trv_obreq_tags run of commit d93a596, which holds the present RTL of
+the tag table, with the present figures, was still in detailed routing when
+these figures were taken, in the router's third optimization pass with 909
+violations left, and has no final figures. It has 27,599 cells from
+synthesis. After global routing it gave -71.15 ps of setup slack at WC
+(total -427.53 ps) and -106.52 ps of hold slack at BC, at the output
+``trig_cto``.
+
 The synthesis cells, unrouted nets and DRC count of the trv_obreq_rresp
 run were not kept with its other figures (n/r). Its clock tree reaches
 244.58 ps to 337.87 ps at WC and 163.05 ps to 246.83 ps at BC.
@@ -828,6 +836,9 @@ Make target                                                                     
                                                                                                                                                                  -112.84 ps
 ``make pnr PNR_RUNS=trv_obreq_wr JOBS=4``                                                                                                               e6f9213  stopped in global routing with
                                                                                                                                                                  11,904 overflows, no figures
+``make pnr PNR_RUNS=trv_obreq_tags JOBS=4``                                                                                                             d93a596  in detailed routing when the figures
+                                                                                                                                                                 were taken, setup -71.15 ps and hold
+                                                                                                                                                                 -106.52 ps after global routing
 ======================================================================================================================================================  =======  ============================================
 
 The earlier runs of the following table were made in a copy of the

@@ -103,7 +103,7 @@ prints the R demand of its mix.
 | Containment, throughput loss of the other ports | none | Below 5 % | At most 0.13 % | met | `make test`: `ctn_target:1`, `ctn_window_loss:1`, `dr07_pulled_peer:1` |
 | Core clock, full-size block synthesized and timed | Interface Specification, section 1, and Torrevieja-RC Synthesis, section 5 | 425 MHz with no negative setup slack at WC | +46.1 ps of setup slack at WC before placement on main commit ed75ca2 (1,045,040 cells), from the block input `txfc_cpld_limit[44]` through the credit check of trv_fc into the transmit queue of trv_ord, 35 cells. The worst path between unit registers has +126.2 ps, and `make unit-sta STA_RUN=trv_obreq` gives +158.1 ps on the same commit | met | `make synth`, `make unit-sta` (Torrevieja-RC Synthesis, sections 4, 5 and 7) |
 | Hold, full-size block before layout | Torrevieja-RC Synthesis, section 6 | No negative hold slack at BC | -48.7 ps at BC, from a register of trv_ord straight to the write address of a register file macro, -48.6 ps from registers of trv_tlrx to macro data inputs, and -42.1 ps from `s_axi_wdata` to the write buffer macro, with ideal clocks, on main commit ed75ca2 | miss | `make synth` (Torrevieja-RC Synthesis, sections 6 and 7) |
-| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the present port clock figures (62.92 ps to 469.49 ps at WC, 31.99 ps to 342.30 ps at BC), trv_obreq_decode_read and trv_obreq_decode_write (main commit f4bdb28) route with no DRC violation and miss hold by 105.10 ps and 112.84 ps from `out_ready` to `in_ready`. trv_obreq_wr (main commit e6f9213) was stopped in global routing with 11,904 overflows. trv_tlrx_port0 (main commit fa98e4b, late figures 459.37 ps and 333.04 ps) routes with no DRC violation and misses setup by 229.43 ps and hold by 178.35 ps, with 29 transition limit violations. The runs of earlier commits with lower figures miss hold on paths from an input to an output (Torrevieja-RC Layout, section 6), and the other runs of the table have not been laid out with the present figures | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
+| Layout, every run | Torrevieja-RC Layout, section 5 | Every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, minimum and maximum delays on every port | With the present port clock figures (62.92 ps to 469.49 ps at WC, 31.99 ps to 342.30 ps at BC), trv_obreq_decode_read and trv_obreq_decode_write (main commit f4bdb28) route with no DRC violation and miss hold by 105.10 ps and 112.84 ps from `out_ready` to `in_ready`. trv_obreq_wr (main commit e6f9213) was stopped in global routing with 11,904 overflows. trv_obreq_tags (main commit d93a596) gave -71.15 ps of setup and -106.52 ps of hold after global routing and was still in detailed routing when these figures were taken. trv_tlrx_port0 (main commit fa98e4b, late figures 459.37 ps and 333.04 ps) routes with no DRC violation and misses setup by 229.43 ps and hold by 178.35 ps, with 29 transition limit violations. The runs of earlier commits with lower figures miss hold on paths from an input to an output (Torrevieja-RC Layout, section 6), and the other runs of the table have not been laid out with the present figures | miss | `make pnr` (Torrevieja-RC Layout, sections 6 and 7) |
 | Gate-level bringup and top-level test | Torrevieja-RC Synthesis, section 8.2 | One top-level test passes on the synthesized netlist | `bringup:1` and `main_mix:1` pass on the whole netlist of main commit ed75ca2 (1,045,040 cells, every unit in gates), 57 min 36 s from an empty gate-level build folder on a shared machine, 5.30 GB peak | met | `make gls` (Torrevieja-RC Synthesis, section 8.4) |
 | Gate-level reset from X | Torrevieja-RC Synthesis, section 8.3 | Every control output at its reset value from the first edge in reset and known after it, in Icarus | All 25 control outputs at their reset values over 8 cycles in reset and known for 200 after, on the whole netlist of main commit ed75ca2 (1,045,040 cells, every unit in gates), 3 min 17 s to compile at 9.72 GB and 4 min 12 s to run | met | `make gls-reset` (Torrevieja-RC Synthesis, section 8.4) |
 | Coverage of `rtl/` | Torrevieja-RC Verification and Coverage, section 2 | 90 % of lines and of branches, every cover point hit or excluded with a reason | 99.0 % of lines, 98.9 % of branches, 37 cover points hit, 6 bins excluded | met | `make coverage` (Torrevieja-RC Verification and Coverage, section 3) |
